@@ -1,0 +1,15 @@
+rtl/lod_pkg.sv
+rtl/lod_ram_sp.sv
+rtl/lod_fetch.sv
+rtl/lod_bpu.sv
+rtl/lod_gdec.sv
+rtl/lod_ndec.sv
+rtl/lod_issue.sv
+rtl/lod_int.sv
+rtl/lod_fpu.sv
+rtl/lod_lsu.sv
+rtl/lod_mmu.sv
+rtl/lod_commit.sv
+rtl/lod_runahead.sv
+rtl/lod_biu.sv
+rtl/lod_core.sv
