@@ -1,0 +1,408 @@
+// One Sv39 table walk of the page walker
+//
+// A walk first looks its VPN up in the L2 TLB. On a miss it reads one PTE per
+// level through the D-cache until it reaches a leaf or a fault, writes a good
+// leaf into the L2 TLB as its 4 KB granule and then asks for the fill port. A
+// flush or a generation change marks the walk stale: it lets a PTE read that it
+// has already sent come back, drops whatever it found and starts over with the
+// lookup, so no fill from before the flush ever reaches an L1 TLB.
+module lod_mmu_walk
+  import lod_pkg::*;
+(
+  input  logic                   clk,
+  input  logic                   rst_n,
+
+  // Start and merge
+  input  logic                   start,
+  input  logic [VPN_W-1:0]       start_vpn,
+  input  logic                   start_itlb,
+  input  logic                   start_dtlb,
+  input  logic                   merge_itlb,
+  input  logic                   merge_dtlb,
+  output logic                   busy,
+  output logic [VPN_W-1:0]       walk_vpn,
+  output logic [ASID_W-1:0]      walk_asid,
+
+  // Configuration
+  input  logic [ASID_W-1:0]      cfg_asid,
+  input  logic [PPN_W+15:0]      cfg_root_ppn,
+  input  logic                   tc_enable,
+  input  logic [PADDR_W-1:0]     tc_base,
+  input  logic [PADDR_W-1:0]     tc_limit,
+  input  logic                   flush_event,
+
+  // L2 TLB
+  output logic                   lookup_request,
+  input  logic                   lookup_grant,
+  input  logic                   lookup_hit,
+  input  tlb_entry_t             lookup_entry,
+  output logic                   write_request,
+  input  logic                   write_grant,
+  output tlb_entry_t             write_entry,
+
+  // PTE reads
+  output logic                   pte_request,
+  input  logic                   pte_grant,
+  output logic [PADDR_W-1:0]     pte_address,
+  input  logic                   pte_response,
+  input  logic [XLEN-1:0]        pte_data,
+  input  logic                   pte_access_fault,
+
+  // Fill
+  output logic                   fill_request,
+  input  logic                   fill_grant,
+  output tlb_fill_t              fill,
+  output logic                   fill_itlb,
+  output logic                   fill_dtlb
+);
+
+  localparam int unsigned LEVEL_W = 2;
+  localparam int unsigned VPN_PART_W = 9;
+  localparam int unsigned PTE_PPN_W = 44;
+  localparam int unsigned PTE_PPN_LSB = 10;
+  localparam int unsigned PTE_RESERVED_LSB = 54;
+
+  typedef enum logic [2:0] {
+    WALK_IDLE        = 3'd0,
+    WALK_LOOKUP      = 3'd1,
+    WALK_COMPARE     = 3'd2,
+    WALK_PTE_REQUEST = 3'd3,
+    WALK_PTE_WAIT    = 3'd4,
+    WALK_PTE_CHECK   = 3'd5,
+    WALK_WRITE       = 3'd6,
+    WALK_FILL        = 3'd7
+  } walk_state_e;
+
+  typedef struct packed {
+    logic                   reserved_zero;
+    logic                   dirty;
+    logic                   accessed;
+    logic                   global_page;
+    logic                   user;
+    logic                   executable;
+    logic                   writable;
+    logic                   readable;
+    logic                   valid;
+  } pte_flags_t;
+
+  walk_state_e             state_q;
+  walk_state_e             state_d;
+  logic [VPN_W-1:0]        vpn_q;
+  logic [ASID_W-1:0]       asid_q;
+  logic [LEVEL_W-1:0]      level_q;
+  logic [LEVEL_W-1:0]      level_d;
+  logic                    global_q;
+  logic                    global_d;
+  logic                    itlb_q;
+  logic                    dtlb_q;
+  logic                    stale_q;
+  logic [PADDR_W-1:0]      address_q;
+  logic [PADDR_W-1:0]      address_d;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The RSW bits of a PTE are software's
+  logic [XLEN-1:0]         pte_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                    pte_fault_q;
+  tlb_entry_t              entry_q;
+  tlb_entry_t              entry_d;
+  logic                    page_fault_q;
+  logic                    page_fault_d;
+  logic                    access_fault_q;
+  logic                    access_fault_d;
+
+  logic                    restart;
+
+  // PTE fields
+  pte_flags_t              pte_flags;
+  logic [PTE_PPN_W-1:0]    pte_ppn;
+  logic                    pte_invalid;
+  logic                    pte_leaf;
+  logic                    pte_misaligned;
+  logic                    pte_ppn_high;
+  logic [PPN_W-1:0]        leaf_ppn;
+  logic [VPN_PART_W-1:0]   next_index;
+  logic [PADDR_W-1:0]      next_address;
+  logic [PADDR_W-1:0]      root_address;
+  logic                    root_ppn_high;
+  logic                    next_in_tc;
+  logic                    root_in_tc;
+  tlb_entry_t              leaf_entry;
+  tlb_entry_t              fault_entry;
+
+  assign pte_flags = '{
+    reserved_zero: ~|pte_q[XLEN-1:PTE_RESERVED_LSB],
+    dirty:         pte_q[7],
+    accessed:      pte_q[6],
+    global_page:   pte_q[5],
+    user:          pte_q[4],
+    executable:    pte_q[3],
+    writable:      pte_q[2],
+    readable:      pte_q[1],
+    valid:         pte_q[0]
+  };
+  assign pte_ppn = pte_q[PTE_PPN_LSB+:PTE_PPN_W];
+
+  assign pte_invalid = !pte_flags.valid
+                     || (!pte_flags.readable && pte_flags.writable)
+                     || !pte_flags.reserved_zero;
+  assign pte_leaf = pte_flags.readable || pte_flags.executable;
+  assign pte_ppn_high = |pte_ppn[PTE_PPN_W-1:PPN_W];
+
+  // Superpage alignment and split into the 4 KB granule of this VPN
+  always_comb begin
+    pte_misaligned = 1'b0;
+    leaf_ppn = pte_ppn[PPN_W-1:0];
+    unique case (level_q)
+      2'd2: begin
+        pte_misaligned = |pte_ppn[2*VPN_PART_W-1:0];
+        leaf_ppn = {pte_ppn[PPN_W-1:2*VPN_PART_W], vpn_q[2*VPN_PART_W-1:0]};
+      end
+      2'd1: begin
+        pte_misaligned = |pte_ppn[VPN_PART_W-1:0];
+        leaf_ppn = {pte_ppn[PPN_W-1:VPN_PART_W], vpn_q[VPN_PART_W-1:0]};
+      end
+      default: begin
+        pte_misaligned = 1'b0;
+        leaf_ppn = pte_ppn[PPN_W-1:0];
+      end
+    endcase
+  end
+
+  // Next PTE address
+  assign next_index = (level_q == 2'd2) ? vpn_q[VPN_PART_W+:VPN_PART_W]
+                                        : vpn_q[VPN_PART_W-1:0];
+  assign next_address = {pte_ppn[PPN_W-1:0], next_index, 3'b000};
+  assign root_address = {cfg_root_ppn[PPN_W-1:0], vpn_q[2*VPN_PART_W+:VPN_PART_W], 3'b000};
+  assign root_ppn_high = |cfg_root_ppn[PTE_PPN_W-1:PPN_W];
+
+  // Translation cache range check on page-table reads
+  assign next_in_tc = tc_enable && (next_address >= tc_base) && (next_address <= tc_limit);
+  assign root_in_tc = tc_enable && (root_address >= tc_base) && (root_address <= tc_limit);
+
+  always_comb begin
+    leaf_entry = '0;
+    leaf_entry.valid = 1'b1;
+    leaf_entry.vpn = vpn_q;
+    leaf_entry.ppn = leaf_ppn;
+    leaf_entry.asid = asid_q;
+    leaf_entry.global_page = global_q || pte_flags.global_page;
+    leaf_entry.user = pte_flags.user;
+    leaf_entry.readable = pte_flags.readable;
+    leaf_entry.writable = pte_flags.writable;
+    leaf_entry.executable = pte_flags.executable;
+    leaf_entry.accessed = pte_flags.accessed;
+    leaf_entry.dirty = pte_flags.dirty;
+    leaf_entry.translated = 1'b0;
+  end
+
+  always_comb begin
+    fault_entry = '0;
+    fault_entry.vpn = vpn_q;
+    fault_entry.asid = asid_q;
+  end
+
+  // A stale walk restarts at the first point where nothing of it is in flight
+  assign restart = stale_q || flush_event;
+
+  // Next state
+  always_comb begin
+    state_d = state_q;
+    level_d = level_q;
+    global_d = global_q;
+    address_d = address_q;
+    entry_d = entry_q;
+    page_fault_d = page_fault_q;
+    access_fault_d = access_fault_q;
+
+    unique case (state_q)
+      WALK_IDLE: begin
+        if (start) begin
+          state_d = WALK_LOOKUP;
+        end
+      end
+
+      WALK_LOOKUP: begin
+        if (lookup_grant) begin
+          state_d = WALK_COMPARE;
+        end
+      end
+
+      WALK_COMPARE: begin
+        level_d = 2'd2;
+        global_d = 1'b0;
+        address_d = root_address;
+        page_fault_d = 1'b0;
+        access_fault_d = 1'b0;
+        if (restart) begin
+          state_d = WALK_LOOKUP;
+        end else if (lookup_hit) begin
+          state_d = WALK_FILL;
+          entry_d = lookup_entry;
+          entry_d.vpn = vpn_q;
+        end else if (root_ppn_high || root_in_tc) begin
+          state_d = WALK_FILL;
+          entry_d = fault_entry;
+          access_fault_d = 1'b1;
+        end else begin
+          state_d = WALK_PTE_REQUEST;
+        end
+      end
+
+      WALK_PTE_REQUEST: begin
+        if (pte_grant) begin
+          state_d = WALK_PTE_WAIT;
+        end
+      end
+
+      WALK_PTE_WAIT: begin
+        if (pte_response) begin
+          state_d = WALK_PTE_CHECK;
+        end
+      end
+
+      WALK_PTE_CHECK: begin
+        if (restart) begin
+          state_d = WALK_LOOKUP;
+        end else if (pte_fault_q) begin
+          state_d = WALK_FILL;
+          entry_d = fault_entry;
+          access_fault_d = 1'b1;
+        end else if (pte_invalid) begin
+          state_d = WALK_FILL;
+          entry_d = fault_entry;
+          page_fault_d = 1'b1;
+        end else if (pte_leaf) begin
+          if (pte_misaligned) begin
+            state_d = WALK_FILL;
+            entry_d = fault_entry;
+            page_fault_d = 1'b1;
+          end else if (pte_ppn_high) begin
+            state_d = WALK_FILL;
+            entry_d = fault_entry;
+            access_fault_d = 1'b1;
+          end else begin
+            state_d = WALK_WRITE;
+            entry_d = leaf_entry;
+          end
+        end else if (level_q == 2'd0) begin
+          state_d = WALK_FILL;
+          entry_d = fault_entry;
+          page_fault_d = 1'b1;
+        end else if (pte_ppn_high || next_in_tc) begin
+          state_d = WALK_FILL;
+          entry_d = fault_entry;
+          access_fault_d = 1'b1;
+        end else begin
+          state_d = WALK_PTE_REQUEST;
+          level_d = level_q - 2'd1;
+          global_d = global_q || pte_flags.global_page;
+          address_d = next_address;
+        end
+      end
+
+      WALK_WRITE: begin
+        if (restart) begin
+          state_d = WALK_LOOKUP;
+        end else if (write_grant) begin
+          state_d = WALK_FILL;
+        end
+      end
+
+      WALK_FILL: begin
+        if (restart) begin
+          state_d = WALK_LOOKUP;
+        end else if (fill_grant) begin
+          state_d = WALK_IDLE;
+        end
+      end
+
+      default: begin
+        state_d = WALK_IDLE;
+      end
+    endcase
+  end
+
+  // Control state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= WALK_IDLE;
+      stale_q <= 1'b0;
+      itlb_q <= 1'b0;
+      dtlb_q <= 1'b0;
+      level_q <= '0;
+      global_q <= 1'b0;
+      page_fault_q <= 1'b0;
+      access_fault_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      level_q <= level_d;
+      global_q <= global_d;
+      page_fault_q <= page_fault_d;
+      access_fault_q <= access_fault_d;
+
+      // A lookup granted in the cycle of a flush still saw old contents
+      if (start || state_q != WALK_IDLE) begin
+        stale_q <= flush_event || (stale_q && !(state_q == WALK_LOOKUP && lookup_grant));
+      end
+
+      if (start) begin
+        itlb_q <= start_itlb;
+        dtlb_q <= start_dtlb;
+      end else if (state_q == WALK_FILL && fill_grant) begin
+        itlb_q <= 1'b0;
+        dtlb_q <= 1'b0;
+      end else begin
+        itlb_q <= itlb_q || merge_itlb;
+        dtlb_q <= dtlb_q || merge_dtlb;
+      end
+    end
+  end
+
+  // Walk data
+  always_ff @(posedge clk) begin
+    if (start) begin
+      vpn_q <= start_vpn;
+    end
+
+    // The ASID is taken again on every restart, so a restarted walk uses the new one
+    if (start || (restart && state_d == WALK_LOOKUP)) begin
+      asid_q <= cfg_asid;
+    end
+
+    if (state_q == WALK_COMPARE || state_q == WALK_PTE_CHECK) begin
+      address_q <= address_d;
+      entry_q <= entry_d;
+    end
+
+    if (state_q == WALK_PTE_WAIT && pte_response) begin
+      pte_q <= pte_data;
+      pte_fault_q <= pte_access_fault;
+    end
+  end
+
+  // Outputs
+  assign busy = (state_q != WALK_IDLE);
+  assign walk_vpn = vpn_q;
+  assign walk_asid = asid_q;
+
+  assign lookup_request = (state_q == WALK_LOOKUP);
+  assign write_request = (state_q == WALK_WRITE) && !restart;
+  assign write_entry = entry_q;
+
+  assign pte_request = (state_q == WALK_PTE_REQUEST);
+  assign pte_address = address_q;
+
+  assign fill_request = (state_q == WALK_FILL) && !restart;
+  assign fill_itlb = itlb_q || merge_itlb;
+  assign fill_dtlb = dtlb_q || merge_dtlb;
+
+  always_comb begin
+    fill = '0;
+    fill.valid = 1'b1;
+    fill.vpn = vpn_q;
+    fill.entry = entry_q;
+    fill.page_fault = page_fault_q;
+    fill.access_fault = access_fault_q;
+  end
+
+endmodule
