@@ -1,0 +1,14 @@
+# Tool commands, kept in one place so the rest of the build names no tool.
+
+# Simulator: compile and run one testbench.
+# $(call sim_run,ARGS,TOP,SEED) with ARGS the file lists (-f LIST), files and plusargs
+SIMULATOR ?= poppy
+sim_run = $(SIMULATOR) sim $(1) --top $(2) --seed $(3)
+
+# Simulator from a random two-state start: $(call sim_run_random,ARGS,TOP,SEED,MODULE)
+sim_run_random = $(SIMULATOR) sim $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(4)
+
+# Synthesis front end as a design check: no latch, loop, undriven or multiply
+# driven net. $(call elab_check,TOP,FILELIST)
+SYNTHESIS_TOOL ?= gatesyn
+elab_check = $(SYNTHESIS_TOOL) lint --top $(1) --rules chip --no-latches -f $(2)
