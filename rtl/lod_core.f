@@ -8,8 +8,11 @@ rtl/lod_issue.sv
 rtl/lod_int.sv
 rtl/lod_fpu.sv
 rtl/lod_lsu.sv
+rtl/lod_mmu_walk.sv
+rtl/lod_mmu_l2tlb.sv
 rtl/lod_mmu.sv
 rtl/lod_commit.sv
 rtl/lod_runahead.sv
+rtl/lod_biu_skid.sv
 rtl/lod_biu.sv
 rtl/lod_core.sv

@@ -1,0 +1,36 @@
+# Lodi-DBT build: lint, test, elab, model
+SHELL := /bin/bash
+ROOT := $(abspath .)
+BUILD := $(ROOT)/build
+CORE_FILES := rtl/lod_core.f
+CHECKER_FILES := rtl/lod_checkers.f
+JOBS ?= $(shell nproc)
+
+include tools/tools.mk
+
+.PHONY: all lint lint-verilator lint-slang test elab model clean
+
+all: lint test elab
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall rtl/lint_waivers.vlt -f $(CORE_FILES) --top-module lod_core
+	verilator --lint-only -Wall rtl/lint_waivers.vlt -f $(CORE_FILES) -f $(CHECKER_FILES) --top-module lod_core
+
+lint-slang:
+	slang --quiet -f $(CORE_FILES) --top lod_core
+	slang --quiet -f $(CORE_FILES) -f $(CHECKER_FILES) --top lod_core
+
+elab:
+	$(call elab_check,lod_core,$(CORE_FILES))
+
+-include dv/tests.mk
+
+test: test-top
+
+model:
+	$(MAKE) -C model
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,3 @@
+rtl/lod_mmu_checker.sv
+rtl/lod_biu_checker.sv
+rtl/lod_axi_checker.sv
