@@ -1,0 +1,176 @@
+Design review
+=============
+
+The architecture was reviewed before design work by readers who had no part in
+it and got only the requirements and the plan. They worked concrete cases
+through it and reported only faults they could show. A second reading of the
+plan added the cases from B1 on. Every row below is fixed in the current
+design, and the last column names the test or run that would fail on the old
+plan. A row whose test is not yet in the suite says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 10 30 18
+
+   * - Row
+     - Failing case in the plan
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - A missing ``ld t0`` paired with ``addi t1``; the next bundle ``add t2,t0,t1``
+       holds in E4 while the older bundle drains, and its carried bypass select
+       for ``t1`` points at E5, which by then holds another bundle.
+     - data corruption
+     - A held stage captures each operand as it becomes available.
+     - not yet in the suite
+   * - 2
+     - A commit at W commits the gated store and clears the alias entry of the
+       next region, which a later interrupt or fault rolls back.
+     - data corruption
+     - Region number per bundle, kept in store buffer and alias entries; a
+       commit acts on its own region; a rollback first lets older bundles up to
+       the last commit finish W.
+     - needs native mode; not yet in the suite
+   * - 3
+     - Guest pair ``sd t0,0(a0); ld t0,8(a1)`` in memcpy: the store data read the
+       paired load's result.
+     - data corruption
+     - Pairing also forbids a register written by one and read by the other, and
+       store-then-load pairs.
+     - not yet in the suite
+   * - 4
+     - ``sd a4,-24(s0); ld a5,-24(s0)``: the load forwards in E3 while the store
+       data only arrives in E5.
+     - data corruption or hang
+     - Store address and mask written in E3, visible the same cycle; a load
+       whose store has no data yet completes up to two cycles late; no
+       store-then-load guest pairs; same-bundle overlap is an illegal bundle.
+     - not yet in the suite
+   * - 5
+     - A missing ``ld a5`` followed by a younger ``li a5,0``; the late load result
+       overwrites it.
+     - data corruption
+     - Every result is written at W in order; a bundle with a missing load,
+       divide or square root waits in W.
+     - not yet in the suite
+   * - 6
+     - A load refill returns an error after younger instructions have retired,
+       so the access fault cannot be precise.
+     - imprecise fault
+     - The load waits in W, so the fault is precise.
+     - not yet in the suite
+   * - 7
+     - Native runahead exit kept the region's gated stores and wrote the returned
+       data into a restored register.
+     - data corruption or hang
+     - Runahead exit is a rollback in the same mode; the returned line fills the
+       cache only.
+     - needs native mode; not yet in the suite
+   * - 8
+     - A page fault in firmware context rolled back to guest mode without leaving
+       firmware context.
+     - hang or security
+     - Firmware context never rolls back; its exceptions go to the firmware
+       exception vector.
+     - needs native mode; not yet in the suite
+   * - 9
+     - A lookup refill, walk or bitmap read in flight across an invalidate or
+       SFENCE.VMA installs a stale entry.
+     - data corruption or security
+     - Generation count; older fills are dropped and walks restarted.
+     - not yet in the suite
+   * - 10
+     - FENCE.I cleaned the D-cache without draining the store buffer.
+     - data corruption
+     - FENCE.I drains, cleans, then invalidates; a clean completes on its write
+       response.
+     - not yet in the suite
+   * - 11
+     - Periodic interrupts roll a long region back forever.
+     - livelock
+     - The lookup is skipped for the checkpoint PC until an instruction there has
+       retired in guest mode.
+     - needs native mode; not yet in the suite
+   * - 12
+     - A guest page-table entry pointing into the translation cache lets the
+       walker read firmware words as entries.
+     - security
+     - Page-table reads of guest walks inside the range raise an access fault.
+     - not yet in the suite
+   * - 13
+     - A reset of the core alone in mid-burst.
+     - bus protocol
+     - The core's reset is asserted with the interconnect's reset, as the
+       interface specification requires.
+     - not yet in the suite
+   * - 14
+     - A bundle at an entry point straddles a fetch block: three bubbles on a
+       lookup hit, 5.25 micro-ops per cycle on a misaligned loop.
+     - missed target
+     - Entry points and branch targets end in their first fetch block; the
+       next-fetch predictor makes loop branches free; predictor updates never
+       take an F1 cycle.
+     - needs native mode; not yet in the suite
+   * - 15
+     - Two load streams sharing bits 5:3 collide in one D-cache bank.
+     - missed target
+     - D-cache tags and data duplicated per pipe.
+     - not yet in the suite
+   * - 16
+     - Store buffer search, pick, data mux, merge and align all in E3.
+     - unbuildable at 400 MHz
+     - Pick by virtual address in E2, confirm by physical address in E3.
+     - not yet in the suite
+   * - 17
+     - A page-stride kernel needs a walk to memory per access, so runahead sends
+       one miss.
+     - missed target
+     - The walker allocates page-table lines in the D-cache; a runahead load
+       waits for a walk only while it hits.
+     - not yet in the suite
+   * - 18
+     - A single-port runahead store cache cannot serve two loads and a store.
+     - performance
+     - Built from flops in banks of at most 4,096 bits.
+     - not yet in the suite
+   * - B1
+     - A load held in E2 keeps its array output while the store it picked drains
+       and frees its entry, then returns the old data.
+     - data corruption
+     - A held load repeats its array read and store buffer pick when a drain,
+       refill or eviction touches the D-cache during the hold.
+     - not yet in the suite
+   * - B2
+     - A walker refill and a data refill of the same page-table line both
+       allocate it, and a store to it is lost.
+     - data corruption
+     - Walker line misses are tracked with the MSHRs and merged by physical line.
+     - not yet in the suite
+   * - B3
+     - A translation spanning two guest pages runs stale code after the second
+       page is remapped.
+     - data corruption
+     - Native code stays within one guest page between lookups; a crossing goes
+       through an exit (native code contract).
+     - needs native mode; not yet in the suite
+   * - B4
+     - Runahead repeats a device read paired with a missing load.
+     - data corruption
+     - A device load is sent only when its bundle is in W with every other load
+       complete, and runahead never starts on a device read.
+     - not yet in the suite
+   * - B5
+     - A refill error for a committed store cannot be precise and blocks the
+       store buffer.
+     - hang
+     - The store is dropped, the bus-error status is set and interrupt 16 is
+       raised.
+     - not yet in the suite
+   * - B6
+     - A native store forwarding to a load of its own bundle that feeds an ALU of
+       the same bundle deadlocks.
+     - hang
+     - Any overlap between a load and an older store of the same bundle is an
+       illegal bundle.
+     - needs native mode; not yet in the suite

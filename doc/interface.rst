@@ -1,0 +1,323 @@
+Lodi-DBT interface specification
+================================
+
+Lodi-DBT is one RV64GC hart with a single clock, a single active-low reset, an
+AXI4 master for every memory access, a time input and three interrupt inputs.
+This document gives everything that can be seen at those ports and in the
+CSRs, and the outcome wherever two requests meet on one address or resource.
+The native bundle encoding and the firmware's view of translation are in the
+native code contract.
+
+Ports
+-----
+
+=====================  =====  ==========================================================
+Port                   Dir    Meaning
+=====================  =====  ==========================================================
+``clk``                in     core clock, 400 MHz
+``rst_n``              in     active-low reset, asserted asynchronously, deasserted
+                              synchronously to ``clk`` by the integrator
+``boot_address[39:0]`` in     first fetch address after reset, sampled while reset ends
+``hart_id[63:0]``      in     value of ``mhartid``, constant while out of reset
+``time_value[63:0]``   in     the SoC's ``mtime``, read by ``time`` and compared with
+                              the timer compare registers
+``m_external_irq``     in     machine external interrupt, level-sensitive
+``s_external_irq``     in     supervisor external interrupt, level-sensitive
+``m_software_irq``     in     machine software interrupt, level-sensitive
+``axi_aw*``            out    AXI4 write address: ``awvalid``, ``awready`` (in),
+                              ``awid[3:0]``, ``awaddr[39:0]``, ``awlen[7:0]``,
+                              ``awsize[2:0]``, ``awburst[1:0]``, ``awlock``,
+                              ``awcache[3:0]``, ``awprot[2:0]``
+``axi_w*``             out    AXI4 write data: ``wvalid``, ``wready`` (in),
+                              ``wdata[127:0]``, ``wstrb[15:0]``, ``wlast``
+``axi_b*``             in     AXI4 write response: ``bvalid``, ``bready`` (out),
+                              ``bid[3:0]``, ``bresp[1:0]``
+``axi_ar*``            out    AXI4 read address, the same fields as AW
+``axi_r*``             in     AXI4 read data: ``rvalid``, ``rready`` (out),
+                              ``rid[3:0]``, ``rdata[127:0]``, ``rresp[1:0]``, ``rlast``
+=====================  =====  ==========================================================
+
+There is no debug or trace port. The interrupt inputs and ``time_value`` must be
+synchronous to ``clk``; the integrator synchronizes them if they are not.
+
+Physical memory map
+-------------------
+
+Physical addresses are 40 bits wide. Addresses from ``0x80_0000_0000`` down to
+``0x8000_0000`` form cacheable main memory, and everything below ``0x8000_0000``
+is device memory. Device memory is never cached, never accessed speculatively,
+and every access to it is performed exactly once, in program order with the
+other device accesses. Instruction fetch from device memory raises an
+instruction access fault. A physical address at or above 2^40 (bare mode with
+address bits 63:40 not zero) raises an access fault of the access's kind.
+
+PMP is not implemented (zero entries), and there are no other physical memory
+attributes.
+
+Reset
+-----
+
+While ``rst_n`` is low, and after it rises until the internal valid-bit sweep
+has finished, the core asserts no AXI ``valid`` and no ``ready`` and ignores its
+interrupt inputs. The sweep clears every valid bit of the caches, TLBs,
+translation lookup cache and predictor tables; it ends before the first fetch.
+The core then fetches from ``boot_address`` in M-mode, in guest mode, with every
+DBT feature off.
+
+Because AXI has no way to abandon a burst, ``rst_n`` must be asserted together
+with the reset of the AXI interconnect and of every slave that has an access of
+the core outstanding. A reset of the core alone while it has a transaction
+outstanding leaves the interconnect in an undefined state (a slave could take
+the data of the next burst as the rest of the old one), and is not supported.
+
+The reset values of the CSRs are in the CSR tables below. The register files
+are not reset; software must write a register before it reads it, as RISC-V
+allows.
+
+Bus interface
+-------------
+
+The core is one AXI4 master with 128-bit data and 4-bit IDs. Each requester
+owns fixed IDs, so responses are routed by ID and requesters never share one.
+
+=========================  ========  =====  ======================  =============
+Requester                  Channel   IDs    Transfer                Outstanding
+=========================  ========  =====  ======================  =============
+instruction refill         AR        0, 1   64-byte line            2
+data refill (one per MSHR) AR        2-9    64-byte line            8
+page walker                AR        10, 11 64-byte line            2
+lookup refill              AR        12     64-byte hash bucket     1
+device load                AR        13     one beat                1
+D-cache writeback          AW, W     0      64-byte line            several, in
+                                                                    order
+device store               AW, W     1      one beat                several, in
+                                                                    order
+=========================  ========  =====  ======================  =============
+
+A line transfer is an INCR burst of four 16-byte beats (``len = 3``,
+``size = 4``) at a 64-byte-aligned address. A device access is a single beat
+(``len = 0``) at the access's own address with ``size`` equal to the access
+size, and for stores ``wstrb`` selects the bytes within the 16-byte beat.
+``awlock`` and ``arlock`` are 0. ``arcache``/``awcache`` are ``0011`` for main
+memory and ``0000`` for device memory. ``arprot`` is ``100`` for instruction
+reads and ``000`` otherwise; ``awprot`` is ``000``.
+
+Read addresses from the two requester groups (instruction side and data side)
+are arbitrated round-robin among those with a request ready. Write data of a
+burst follows its write address in order, and writes are issued in the order
+the core produces them. ``rready`` and ``bready`` are held high while the core
+is out of reset, so responses are never back-pressured. Responses may return in
+any order across IDs; within one ID they return in order, as AXI requires.
+
+Error responses
+^^^^^^^^^^^^^^^
+
+``SLVERR`` and ``DECERR`` are handled by the requester:
+
+================================  ===============================================
+Response with an error on         Outcome
+================================  ===============================================
+instruction refill                instruction access fault on the instruction that
+                                  needed the line; the line is not allocated
+data refill for a load            load access fault on that load, precise; the line
+                                  is not allocated. In runahead the load returns
+                                  invalid
+data refill for a committed store the store is dropped, ``dbtstatus.BUSERR`` is set
+                                  and interrupt 16 is raised (imprecise)
+page-walker read                  access fault of the access that needed the walk
+lookup refill                     the bucket is ignored; no entry is installed
+device load                       load access fault, precise
+writeback or device store         ``dbtstatus.BUSERR`` is set and interrupt 16 is
+                                  raised (imprecise)
+================================  ===============================================
+
+An error on a store is imprecise because the store has already retired when
+its write or its write-allocate refill returns.
+
+Interrupts and timers
+---------------------
+
+The interrupt inputs are level-sensitive and are seen in ``mip`` one cycle after
+they change. ``MTIP`` is set while ``time_value >= mtimecmp``, where ``mtimecmp``
+is the custom CSR at 0x7D0. ``STIP`` is set while ``menvcfg.STCE`` is 1 and
+``time_value >= stimecmp`` (Sstc); while ``STCE`` is 0, ``STIP`` is the bit that
+M-mode writes. ``SEIP`` reads as the OR of the bit written by M-mode and
+``s_external_irq``. Interrupt 16 is the bus-error interrupt, pending while
+``dbtstatus.BUSERR`` is set and enabled by ``mie`` bit 16; it is never
+delegated.
+
+Interrupts are taken between bundles, so at a guest instruction boundary in
+guest mode. Their priority is MEI, MSI, MTI, SEI, SSI, STI, then interrupt 16,
+and delegation follows ``mideleg`` as the privileged architecture defines. WFI
+waits until an interrupt is pending and enabled in ``mie``, whatever the global
+enables. In native mode an interrupt first rolls the region back to its
+checkpoint, and is taken with ``mepc`` or ``sepc`` at the checkpoint's guest PC.
+In firmware context guest interrupts stay pending until the firmware returns.
+
+CSRs
+----
+
+Standard CSRs
+^^^^^^^^^^^^^
+
+The core implements the machine, supervisor and user CSRs that an RV64GC hart
+running a Linux-class operating system needs, with the fields and rules of the
+RISC-V privileged architecture (version 1.12) and the Sstc extension.
+
+=======  ================  ========  ============================================
+Number   Name              Reset     Notes
+=======  ================  ========  ============================================
+0x001    ``fflags``        0         illegal while ``mstatus.FS`` is 0
+0x002    ``frm``           0
+0x003    ``fcsr``          0
+0xC00    ``cycle``         0         ``mcounteren``/``scounteren`` rules
+0xC01    ``time``          --        reads ``time_value``
+0xC02    ``instret``       0         counts retired guest instructions
+0x100    ``sstatus``       --        view of ``mstatus``
+0x104    ``sie``           --        view of ``mie`` through ``mideleg``
+0x105    ``stvec``         0         direct and vectored
+0x106    ``scounteren``    0
+0x10A    ``senvcfg``       0
+0x140    ``sscratch``      0
+0x141    ``sepc``          0
+0x142    ``scause``        0
+0x143    ``stval``         0
+0x144    ``sip``           --        view of ``mip`` through ``mideleg``
+0x14D    ``stimecmp``      all ones  Sstc
+0x180    ``satp``          0         Bare and Sv39; other modes leave it unchanged
+0x300    ``mstatus``       see text  ``UXL = SXL = 2``
+0x301    ``misa``          RV64 IMAFDC S U, read-only
+0x302    ``medeleg``       0
+0x303    ``mideleg``       0
+0x304    ``mie``           0         bit 16 enables the bus-error interrupt
+0x305    ``mtvec``         0         direct and vectored
+0x306    ``mcounteren``    0
+0x30A    ``menvcfg``       0         ``STCE`` implemented
+0x320    ``mcountinhibit`` 0         CY and IR implemented
+0x340    ``mscratch``      0
+0x341    ``mepc``          0
+0x342    ``mcause``        0
+0x343    ``mtval``         0
+0x344    ``mip``           0
+0x3A0    ``pmpcfg0``       0         reads zero, writes ignored
+0x3A2    ``pmpcfg2``       0         reads zero, writes ignored
+0x3B0..  ``pmpaddr0-15``   0         read zero, writes ignored
+0xB00    ``mcycle``        0
+0xB02    ``minstret``      0
+0xB03..  ``mhpmcounter3-31`` 0       read zero, writes ignored
+0x323..  ``mhpmevent3-31`` 0         read zero, writes ignored
+0xF11    ``mvendorid``     0
+0xF12    ``marchid``       0
+0xF13    ``mimpid``        0
+0xF14    ``mhartid``       --        ``hart_id`` port
+0xF15    ``mconfigptr``    0
+=======  ================  ========  ============================================
+
+``mstatus`` resets with every field 0 except ``UXL``, ``SXL`` and ``MPP``
+(M-mode). Any other CSR number, a CSR above the current privilege, a write to a
+read-only CSR, ``satp`` or SFENCE.VMA in S-mode with ``TVM`` set, and a counter
+read that the counter-enable registers forbid raise an illegal-instruction
+exception with ``mtval`` holding the instruction.
+
+DBT CSRs
+^^^^^^^^
+
+The DBT CSRs lie in the custom machine read/write space. Guest M-mode may read
+and write them until it sets ``dbtctrl.LOCK``; after that only firmware context
+can access them, and any guest access raises an illegal-instruction exception.
+The lock is cleared only by reset.
+
+=======  ================  ======  ===================================================
+Number   Name              Reset   Contents
+=======  ================  ======  ===================================================
+0x7C0    ``dbtctrl``       0x1     bit 0 guest decode, 1 native execution, 2 runahead,
+                                   3 profiling, 4 translation lookup, 63 lock
+0x7C1    ``dbthot``        0       hot-target threshold (bits 15:0)
+0x7C2    ``dbtflip``       0       resolutions between flip reports of one branch
+                                   (bits 15:0)
+0x7C3    ``dbtmisstimer``  0       runahead miss timer in cycles (bits 15:0)
+0x7C4    ``dbttcbase``     0       translation cache base, physical, 4 KB aligned
+0x7C5    ``dbttcmask``     0       translation cache size mask: the range is
+                                   ``[base, base | ~mask]``; 0 disables it
+0x7C6    ``dbthashbase``   0       hash table base, physical, 64-byte aligned
+0x7C7    ``dbthashsize``   0       log2 of the number of buckets (bits 4:0)
+0x7C8    ``dbtbitmap``     0       translated-page bitmap base, physical
+0x7C9    ``dbtuintvec``    0       micro-interrupt vector, native address
+0x7CA    ``dbtfwvec``      0       firmware exception vector, native address
+0x7CB    ``dbtstatus``     0       bit 0 ``BUSERR``: an error response on a store;
+                                   software clears it by writing 0
+0x7D0    ``mtimecmp``      all ones  machine timer compare
+=======  ================  ======  ===================================================
+
+Firmware CSRs
+^^^^^^^^^^^^^
+
+The firmware CSRs hold the micro-interrupt and firmware-exception state. They
+follow the same access rule as the DBT CSRs.
+
+=======  ==================  =======================================================
+Number   Name                Contents
+=======  ==================  =======================================================
+0x7E0    ``fwresumepc``      PC at which a micro-interrupt return resumes
+0x7E1    ``fwresumemode``    bit 0 native, bits 2:1 privilege of the resumed code
+0x7E2    ``fwuintcause``     micro-interrupt cause: 1 hot target, 2 prediction
+                             flip, 3 code modification
+0x7E3    ``fwuintaddr``      address reported with the micro-interrupt
+0x7E4    ``fwexccause``      cause of an exception in firmware context
+0x7E5    ``fwexcpc``         native PC of that exception
+0x7E6    ``fwexctval``       faulting address or instruction of that exception
+0x7E7    ``fwexcpriv``       privilege at that exception
+0x7E8    ``fwckptpc``        guest PC of the last commit
+0x7E9    ``fwckptnative``    native address of the bundle after the last commit
+=======  ==================  =======================================================
+
+Memory ordering
+---------------
+
+The core keeps RISC-V's RVWMO order and is stronger in most places: loads and
+stores to main memory are performed in program order as seen by this hart, and
+no store becomes visible before it commits. The table gives the outcome
+wherever two requests meet on one address or resource.
+
+=============================================  =====================================================
+Requests that meet                             Outcome
+=============================================  =====================================================
+store, then a load of the same bytes, any      the load returns the store's data: from the store
+distance                                       buffer when one older store covers every byte (up to
+                                               two cycles late while the store's data is on its way),
+                                               otherwise after the overlapping stores have drained.
+                                               In native mode a load that cannot forward from a gated
+                                               store rolls the region back.
+store then load in one native bundle,          illegal bundle (rollback) whenever they overlap;
+overlapping                                    the guest decoder never pairs a store with a later load
+load then store in one bundle                  the load returns the value from before the store
+two loads in one bundle                        independent; LS0 is older
+two stores in one bundle                       LS0 is older and drains first
+store drain against a refill of its line       the drain waits until the line is allocated
+refill against a writeback of the same line    the refill is sent only after the writeback's write
+                                               response has returned
+refill of a line already being refilled        merged into the refill in flight (loads, stores and
+(data or walker)                               page walks alike); a line is never fetched twice
+store to a page table, then a walk             a walk reads through the D-cache and sees every store
+                                               that has drained; SFENCE.VMA drains the store buffer
+                                               first, so every walk after it sees every earlier store.
+                                               A walk before the SFENCE.VMA may see the old or the new
+                                               entry, as RISC-V permits
+walk in flight across SFENCE.VMA               its result is dropped and the walk restarts
+lookup refill in flight across a lookup        the refill is dropped when it returns
+invalidate (or L1 TLB flush, SFENCE.VMA,
+micro-interrupt entry)
+device loads and stores                        in program order with each other; a device load is sent
+                                               only when it is the oldest operation and older stores
+                                               have drained, and is performed exactly once
+FENCE                                          completes when every older store has drained
+FENCE.I                                        drains the store buffer, writes back every dirty line,
+                                               waits for the write responses, then invalidates the
+                                               I-cache; later fetches see every earlier store
+atomic or LR/SC                                performed in the D-cache after the store buffer has
+                                               drained; one reservation, lost on a trap, an SC, or an
+                                               eviction of its line; an atomic to device memory raises
+                                               a store access fault
+misaligned load, store or atomic               raises the misaligned exception of its kind; there is
+                                               no hardware misaligned access
+=============================================  =====================================================
