@@ -1,3 +1,5 @@
 rtl/lod_mmu_checker.sv
 rtl/lod_biu_checker.sv
 rtl/lod_axi_checker.sv
+rtl/lod_commit_checker.sv
+rtl/lod_runahead_checker.sv

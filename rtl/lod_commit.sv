@@ -1,5 +1,12 @@
+// Commit unit: decides at W whether the bundle retires, waits, traps or
+// rolls back, and drives the register write mask, the CSR result, the flush
+// and the fetch redirect for it. In guest mode every bundle is a commit point,
+// so its masked writes also land in the shadow checkpoint and its stores are
+// committed by region. Memory-side system instructions run short sequences
+// while W holds, and a runahead exit is performed here as a rollback.
 module lod_commit
   import lod_pkg::*;
+  import lod_commit_pkg::*;
 (
   input  logic clk,
   input  logic rst_n,
@@ -17,29 +24,698 @@ module lod_commit
   output logic [NUM_ARCH_REGS-1:0][FLEN-1:0] commit_issue_shadow_f,
   output retire_t commit_retire,
   output commit_lsu_t commit_lsu_ctrl,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Sequences wait on the store buffer being empty, not on drain_done
   input  lsu_commit_t lsu_commit_status,
   input  lsu_status_t lsu_issue_status,
+  /* verilator lint_on UNUSEDSIGNAL */
   output commit_mmu_t commit_mmu_ctrl,
   input  logic mmu_commit_done,
   output commit_fetch_t commit_fetch_ctrl,
   input  logic fetch_commit_done,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Micro-interrupt requests are not taken in guest-only operation
   input  uint_req_t bpu_commit_uint,
+  /* verilator lint_on UNUSEDSIGNAL */
   output logic commit_bpu_uint_ack,
   input  logic biu_commit_bus_error,
   input  runahead_ctrl_t runahead_ctrl,
   output commit_runahead_t commit_runahead
 );
 
-  assign csr_cfg = '0;
-  assign commit_issue_ctrl = '0;
-  assign commit_issue_redirect = '0;
-  assign commit_issue_shadow_x = '0;
-  assign commit_issue_shadow_f = '0;
-  assign commit_retire = '0;
-  assign commit_lsu_ctrl = '0;
-  assign commit_mmu_ctrl = '0;
-  assign commit_fetch_ctrl = '0;
-  assign commit_bpu_uint_ack = '0;
-  assign commit_runahead = '0;
+  // Interrupt inputs, registered so that reset masks them
+  logic irq_m_external_q;
+  logic irq_s_external_q;
+  logic irq_m_software_q;
+  logic bus_error_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_m_external_q <= 1'b0;
+      irq_s_external_q <= 1'b0;
+      irq_m_software_q <= 1'b0;
+      bus_error_q <= 1'b0;
+    end else begin
+      irq_m_external_q <= m_external_irq;
+      irq_s_external_q <= s_external_irq;
+      irq_m_software_q <= m_software_irq;
+      bus_error_q <= biu_commit_bus_error;
+    end
+  end
+
+  // Shadow PC takes the boot address in the first cycle after reset
+  logic boot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      boot_q <= 1'b1;
+    end else if (boot_q) begin
+      boot_q <= 1'b0;
+    end
+  end
+
+  // Native commit fields and the firmware vectors have no user in guest-only operation
+  /* verilator lint_off UNUSEDSIGNAL */
+  w_bundle_t                     w_bundle;
+  logic [XLEN-1:0]               dbt_uint_vector;
+  logic [XLEN-1:0]               dbt_firmware_vector;
+  logic [FCSR_W-1:0]             csr_fcsr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Commit blocks
+  priv_e                         csr_priv;
+  priv_e                         csr_priv_next;
+  mstatus_t                      csr_mstatus;
+  logic [FCSR_W-1:0]             csr_fcsr_next;
+  logic [IRQ_W-1:0]              csr_mip;
+  logic [IRQ_W-1:0]              csr_mie;
+  logic [IRQ_W-1:0]              csr_mideleg;
+  logic [XLEN-1:0]               csr_medeleg;
+  logic [XLEN-1:0]               csr_mtvec;
+  logic [XLEN-1:0]               csr_stvec;
+  logic [XLEN-1:0]               csr_mepc;
+  logic [XLEN-1:0]               csr_sepc;
+  logic [NUM_COUNTERS-1:0]       csr_mcounteren;
+  logic [NUM_COUNTERS-1:0]       csr_scounteren;
+  logic                          csr_stce;
+  logic [3:0]                    csr_satp_mode;
+  logic [ASID_W-1:0]             csr_satp_asid;
+  logic [SATP_PPN_W-1:0]         csr_satp_ppn;
+  logic                          std_hit_w;
+  logic                          std_illegal_w;
+  logic [XLEN-1:0]               std_rdata_w;
+  logic [XLEN-1:0]               std_rmw_base_w;
+  logic                          timer_hit_w;
+  logic                          timer_illegal_w;
+  logic [XLEN-1:0]               timer_rdata_w;
+  logic                          timer_m_pending;
+  logic                          timer_s_pending;
+  logic                          dbt_hit_w;
+  logic                          dbt_illegal_w;
+  logic [XLEN-1:0]               dbt_rdata_w;
+  logic                          bus_error_pending;
+  logic [XLEN-1:0]               dbt_ctrl;
+  logic [15:0]                   dbt_hot_threshold;
+  logic [15:0]                   dbt_flip_interval;
+  logic [15:0]                   dbt_miss_timer;
+  logic [PADDR_W-1:0]            dbt_tc_base;
+  logic [PADDR_W-1:0]            dbt_tc_mask;
+  logic [PADDR_W-1:0]            dbt_hash_base;
+  logic [4:0]                    dbt_hash_size_log2;
+  logic [PADDR_W-1:0]            dbt_bitmap_base;
+  logic                          irq_take;
+  logic [CAUSE_W-1:0]            irq_cause;
+  logic                          irq_to_supervisor;
+  logic [XLEN-1:0]               irq_vector;
+  logic                          wfi_wake;
+  logic [CAUSE_W-1:0]            exc_cause_w;
+  logic                          exc_to_supervisor;
+  logic [XLEN-1:0]               exc_vector;
+  logic [FCSR_W-1:0]             shadow_fcsr;
+  priv_e                         shadow_priv;
+  logic [XLEN-1:0]               shadow_pc;
+  logic                          firmware;
+
+  assign w_bundle = issue_commit_w;
+  assign firmware = 1'b0;
+
+  // W bundle classes
+  logic  w_ready;
+  logic  suppress_w;
+  logic  sys_w;
+  logic  csr_op_w;
+  logic  ecall_w;
+  logic  ebreak_w;
+  logic  mret_w;
+  logic  sret_w;
+  logic  wfi_w;
+  logic  fence_w;
+  logic  fence_i_w;
+  logic  sfence_w;
+  logic  firmware_op_w;
+
+  assign w_ready = w_bundle.valid & w_bundle.complete;
+  assign suppress_w = runahead_ctrl.active | runahead_ctrl.enter;
+  assign sys_w = w_bundle.sys_valid & ~w_bundle.fault.valid;
+  assign csr_op_w = sys_w & ((w_bundle.sys_op == SYS_CSRRW) | (w_bundle.sys_op == SYS_CSRRS)
+                           | (w_bundle.sys_op == SYS_CSRRC));
+  assign ecall_w = sys_w & (w_bundle.sys_op == SYS_ECALL);
+  assign ebreak_w = sys_w & (w_bundle.sys_op == SYS_EBREAK);
+  assign mret_w = sys_w & (w_bundle.sys_op == SYS_MRET);
+  assign sret_w = sys_w & (w_bundle.sys_op == SYS_SRET);
+  assign wfi_w = sys_w & (w_bundle.sys_op == SYS_WFI);
+  assign fence_w = sys_w & (w_bundle.sys_op == SYS_FENCE);
+  assign fence_i_w = sys_w & (w_bundle.sys_op == SYS_FENCE_I);
+  assign sfence_w = sys_w & (w_bundle.sys_op == SYS_SFENCE_VMA);
+  assign firmware_op_w = sys_w & ~(csr_op_w | ecall_w | ebreak_w | mret_w | sret_w | wfi_w
+                                 | fence_w | fence_i_w | sfence_w);
+
+  // CSR access checks common to the standard and counter CSRs
+  logic  csr_level_ok;
+  logic  csr_read_only;
+  logic  csr_generic_illegal;
+  logic  csr_illegal_w;
+  logic  [XLEN-1:0] csr_rdata_w;
+  logic  [XLEN-1:0] csr_rmw_base_w;
+  logic  [XLEN-1:0] csr_wdata_w;
+
+  assign csr_level_ok = (csr_priv >= w_bundle.csr_addr[9:8]);
+  assign csr_read_only = (w_bundle.csr_addr[11:10] == 2'b11);
+  assign csr_generic_illegal = ~csr_level_ok | (w_bundle.csr_write & csr_read_only);
+
+  always_comb begin
+    if (dbt_hit_w) begin
+      csr_illegal_w = dbt_illegal_w | (w_bundle.csr_write & csr_read_only);
+    end else if (std_hit_w) begin
+      csr_illegal_w = std_illegal_w | csr_generic_illegal;
+    end else if (timer_hit_w) begin
+      csr_illegal_w = timer_illegal_w | csr_generic_illegal;
+    end else begin
+      csr_illegal_w = 1'b1;
+    end
+  end
+
+  assign csr_rdata_w = (std_hit_w ? std_rdata_w : '0) | (timer_hit_w ? timer_rdata_w : '0)
+                     | (dbt_hit_w ? dbt_rdata_w : '0);
+  assign csr_rmw_base_w = std_hit_w ? std_rmw_base_w : csr_rdata_w;
+
+  always_comb begin
+    unique case (w_bundle.sys_op)
+      SYS_CSRRS: csr_wdata_w = csr_rmw_base_w | w_bundle.sys_a;
+      SYS_CSRRC: csr_wdata_w = csr_rmw_base_w & ~w_bundle.sys_a;
+      default:   csr_wdata_w = w_bundle.sys_a;
+    endcase
+  end
+
+  // Privileged instruction checks
+  logic  sys_illegal_w;
+
+  assign sys_illegal_w = (csr_op_w & csr_illegal_w)
+                       | (mret_w & (csr_priv != PRIV_M))
+                       | (sret_w & ((csr_priv == PRIV_U) | ((csr_priv == PRIV_S) & csr_mstatus.tsr)))
+                       | (wfi_w & ((csr_priv == PRIV_U) | ((csr_priv == PRIV_S) & csr_mstatus.tw)))
+                       | (sfence_w & ((csr_priv == PRIV_U) | ((csr_priv == PRIV_S) & csr_mstatus.tvm)))
+                       | firmware_op_w;
+
+  // Decision at W
+  seq_state_e  seq_q;
+  seq_state_e  seq_d;
+  seq_kind_e   seq_kind_q;
+  seq_kind_e   seq_kind_d;
+  logic        decide_w;
+  logic        take_irq_w;
+  logic        fault_event_w;
+  logic        fault_exc_w;
+  logic        sys_exc_w;
+  logic        exc_w;
+  logic        partial_w;
+  logic        event_rollback_w;
+  logic        rollback_w;
+  logic        trap_w;
+  logic        plain_w;
+  logic        retire_now_w;
+  logic        seq_start_w;
+  logic        seq_finish_w;
+  logic        retire_full_w;
+  logic        xret_w;
+  logic        serial_w;
+  logic        flush_w;
+  logic        hold_w;
+  logic [1:0]  retire_count_w;
+  logic        commit_point_w;
+
+  assign decide_w = w_ready & (seq_q == SEQ_IDLE) & ~suppress_w & ~runahead_ctrl.exit;
+  assign take_irq_w = decide_w & irq_take;
+  assign fault_event_w = w_bundle.fault.valid & w_bundle.fault.cause[CAUSE_W-1];
+  assign fault_exc_w = w_bundle.fault.valid & ~w_bundle.fault.cause[CAUSE_W-1];
+  assign sys_exc_w = sys_illegal_w | ecall_w | ebreak_w;
+  assign exc_w = decide_w & ~take_irq_w & ~fault_event_w & (fault_exc_w | sys_exc_w);
+  assign partial_w = exc_w & fault_exc_w & w_bundle.fault_seq;
+  assign event_rollback_w = decide_w & ~take_irq_w & fault_event_w;
+  assign rollback_w = runahead_ctrl.exit | event_rollback_w;
+  assign trap_w = take_irq_w | exc_w;
+
+  // Bundles that pass W without an exception or interrupt
+  assign plain_w = decide_w & ~take_irq_w & ~w_bundle.fault.valid & ~sys_exc_w;
+
+  // Sequences start for FENCE with stores left, FENCE.I, SFENCE.VMA and WFI without a wake-up
+  assign seq_start_w = plain_w & ((fence_w & ~lsu_issue_status.sb_empty) | fence_i_w | sfence_w
+                                | (wfi_w & ~wfi_wake));
+  assign retire_now_w = plain_w & ~seq_start_w;
+  assign seq_finish_w = (seq_q == SEQ_RETIRE) | ((seq_q == SEQ_WFI) & wfi_wake);
+  assign retire_full_w = retire_now_w | seq_finish_w;
+  assign xret_w = retire_now_w & (mret_w | sret_w);
+  assign serial_w = (retire_now_w & ((csr_op_w & w_bundle.csr_write) | fence_w | wfi_w)) | seq_finish_w;
+  assign flush_w = trap_w | xret_w | serial_w | rollback_w;
+  assign hold_w = seq_start_w | ((seq_q != SEQ_IDLE) & ~seq_finish_w);
+  assign commit_point_w = retire_full_w | trap_w;
+
+  always_comb begin
+    if (retire_full_w) begin
+      retire_count_w = w_bundle.guest_count;
+    end else if (partial_w) begin
+      retire_count_w = 2'd1;
+    end else begin
+      retire_count_w = 2'd0;
+    end
+  end
+
+  // Sequence state
+  always_comb begin
+    seq_d = seq_q;
+    seq_kind_d = seq_kind_q;
+    unique case (seq_q)
+      SEQ_IDLE: begin
+        if (seq_start_w) begin
+          if (wfi_w) begin
+            seq_d = SEQ_WFI;
+          end else begin
+            seq_d = SEQ_DRAIN;
+          end
+          if (fence_i_w) begin
+            seq_kind_d = SEQ_KIND_FENCE_I;
+          end else if (sfence_w) begin
+            seq_kind_d = SEQ_KIND_SFENCE;
+          end else begin
+            seq_kind_d = SEQ_KIND_FENCE;
+          end
+        end
+      end
+      SEQ_DRAIN: begin
+        if (lsu_issue_status.sb_empty) begin
+          unique case (seq_kind_q)
+            SEQ_KIND_FENCE_I: seq_d = SEQ_CLEAN;
+            SEQ_KIND_SFENCE:  seq_d = SEQ_SFENCE;
+            default:          seq_d = SEQ_RETIRE;
+          endcase
+        end
+      end
+      SEQ_CLEAN: begin
+        if (lsu_commit_status.clean_done) begin
+          seq_d = SEQ_INVALIDATE;
+        end
+      end
+      SEQ_INVALIDATE: begin
+        if (fetch_commit_done) begin
+          seq_d = SEQ_RETIRE;
+        end
+      end
+      SEQ_SFENCE: begin
+        seq_d = mmu_commit_done ? SEQ_RETIRE : SEQ_SFENCE_WAIT;
+      end
+      SEQ_SFENCE_WAIT: begin
+        if (mmu_commit_done) begin
+          seq_d = SEQ_RETIRE;
+        end
+      end
+      SEQ_WFI: begin
+        if (wfi_wake) begin
+          seq_d = SEQ_IDLE;
+        end
+      end
+      default: begin
+        seq_d = SEQ_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_q <= SEQ_IDLE;
+      seq_kind_q <= SEQ_KIND_FENCE;
+    end else begin
+      seq_q <= seq_d;
+      seq_kind_q <= seq_kind_d;
+    end
+  end
+
+  // Generation advances as the TLB flush of an SFENCE.VMA starts
+  logic [GENERATION_W-1:0] generation_q;
+  logic                    generation_step;
+
+  assign generation_step = (seq_q == SEQ_DRAIN) & (seq_kind_q == SEQ_KIND_SFENCE) & lsu_issue_status.sb_empty;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      generation_q <= '0;
+    end else if (generation_step) begin
+      generation_q <= generation_q + 1'b1;
+    end
+  end
+
+  // Exception cause, value and PC
+  logic [XLEN-1:0]  exc_tval_w;
+  logic [XLEN-1:0]  exc_epc_w;
+
+  always_comb begin
+    exc_cause_w = w_bundle.fault.cause;
+    exc_tval_w = w_bundle.fault.tval;
+    if (!fault_exc_w) begin
+      if (sys_illegal_w) begin
+        exc_cause_w = EXC_ILLEGAL_INST;
+        exc_tval_w = {32'd0, w_bundle.fault_inst};
+      end else if (ecall_w) begin
+        unique case (csr_priv)
+          PRIV_U:  exc_cause_w = EXC_ECALL_U;
+          PRIV_S:  exc_cause_w = EXC_ECALL_S;
+          default: exc_cause_w = EXC_ECALL_M;
+        endcase
+        exc_tval_w = '0;
+      end else begin
+        exc_cause_w = EXC_BREAKPOINT;
+        exc_tval_w = w_bundle.pc;
+      end
+    end
+  end
+
+  assign exc_epc_w = (fault_exc_w & w_bundle.fault_seq) ? w_bundle.pc_second : w_bundle.pc;
+
+  trap_entry_t trap_entry_w;
+
+  always_comb begin
+    trap_entry_w.valid = trap_w;
+    trap_entry_w.is_interrupt = take_irq_w;
+    trap_entry_w.to_supervisor = take_irq_w ? irq_to_supervisor : exc_to_supervisor;
+    trap_entry_w.cause = take_irq_w ? irq_cause : exc_cause_w;
+    trap_entry_w.epc = take_irq_w ? w_bundle.pc : exc_epc_w;
+    trap_entry_w.tval = take_irq_w ? '0 : exc_tval_w;
+  end
+
+  // CSR write of a retiring CSR instruction
+  csr_write_t csr_write_w;
+
+  assign csr_write_w.valid = retire_now_w & csr_op_w & w_bundle.csr_write;
+  assign csr_write_w.addr = w_bundle.csr_addr;
+  assign csr_write_w.data = csr_wdata_w;
+
+  // Register write mask and CSR result
+  logic [NUM_SLOTS-1:0] valid_writes_w;
+  logic [NUM_SLOTS-1:0] first_writes_w;
+  logic [NUM_SLOTS-1:0] write_mask_w;
+  logic                 csr_rd_valid_w;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      valid_writes_w[s] = w_bundle.writes[s].valid;
+      first_writes_w[s] = w_bundle.writes[s].valid & ~w_bundle.writes[s].seq;
+    end
+  end
+
+  always_comb begin
+    if (rollback_w) begin
+      write_mask_w = '0;
+    end else if ((suppress_w & w_ready) | retire_full_w) begin
+      write_mask_w = valid_writes_w;
+    end else if (partial_w) begin
+      write_mask_w = first_writes_w;
+    end else begin
+      write_mask_w = '0;
+    end
+  end
+
+  assign csr_rd_valid_w = ~rollback_w & csr_op_w & ((suppress_w & w_ready) | retire_now_w);
+
+  // Redirect
+  redirect_t redirect_w;
+
+  always_comb begin
+    redirect_w.valid = flush_w;
+    redirect_w.native = 1'b0;
+    redirect_w.no_lookup = rollback_w;
+    if (rollback_w) begin
+      redirect_w.cause = RD_ROLLBACK;
+      redirect_w.pc = shadow_pc;
+    end else if (trap_w) begin
+      redirect_w.cause = RD_TRAP;
+      redirect_w.pc = take_irq_w ? irq_vector : exc_vector;
+    end else if (xret_w) begin
+      redirect_w.cause = RD_RETURN;
+      redirect_w.pc = mret_w ? csr_mepc : csr_sepc;
+    end else begin
+      redirect_w.cause = serial_w ? RD_SERIAL : RD_NONE;
+      redirect_w.pc = w_bundle.pc_next;
+    end
+  end
+
+  // Guest PC after this cycle's commit point
+  logic             shadow_pc_load;
+  logic [XLEN-1:0]  shadow_pc_next;
+
+  assign shadow_pc_load = boot_q | commit_point_w | (runahead_ctrl.enter & w_bundle.valid);
+
+  always_comb begin
+    if (boot_q) begin
+      shadow_pc_next = {{(XLEN-PADDR_W){1'b0}}, boot_address};
+    end else if (runahead_ctrl.enter) begin
+      shadow_pc_next = w_bundle.pc;
+    end else if (flush_w) begin
+      shadow_pc_next = redirect_w.pc;
+    end else if (w_bundle.has_ctrl && w_bundle.ctrl_taken) begin
+      shadow_pc_next = w_bundle.ctrl_target;
+    end else begin
+      shadow_pc_next = w_bundle.pc_next;
+    end
+  end
+
+  // CSR file
+  lod_commit_csr u_csr (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .hart_id           (hart_id),
+    .irq_m_external    (irq_m_external_q),
+    .irq_s_external    (irq_s_external_q),
+    .irq_m_software    (irq_m_software_q),
+    .irq_m_timer       (timer_m_pending),
+    .irq_s_timer       (timer_s_pending),
+    .irq_bus_error     (bus_error_pending),
+    .csr_addr_w        (w_bundle.csr_addr),
+    .csr_hit_w         (std_hit_w),
+    .csr_illegal_w     (std_illegal_w),
+    .csr_rdata_w       (std_rdata_w),
+    .csr_rmw_base_w    (std_rmw_base_w),
+    .csr_write_w       (csr_write_w),
+    .retire_fp_w       (retire_full_w | partial_w),
+    .retire_fflags_w   (w_bundle.fflags),
+    .retire_fp_dirty_w (w_bundle.fp_dirty),
+    .trap_entry_w      (trap_entry_w),
+    .mret_w            (xret_w & mret_w),
+    .sret_w            (xret_w & sret_w),
+    .restore_w         (rollback_w),
+    .restore_priv      (shadow_priv),
+    .restore_fcsr      (shadow_fcsr),
+    .csr_priv          (csr_priv),
+    .csr_priv_next     (csr_priv_next),
+    .csr_mstatus       (csr_mstatus),
+    .csr_fcsr          (csr_fcsr),
+    .csr_fcsr_next     (csr_fcsr_next),
+    .csr_mip           (csr_mip),
+    .csr_mie           (csr_mie),
+    .csr_mideleg       (csr_mideleg),
+    .csr_medeleg       (csr_medeleg),
+    .csr_mtvec         (csr_mtvec),
+    .csr_stvec         (csr_stvec),
+    .csr_mepc          (csr_mepc),
+    .csr_sepc          (csr_sepc),
+    .csr_mcounteren    (csr_mcounteren),
+    .csr_scounteren    (csr_scounteren),
+    .csr_stce          (csr_stce),
+    .csr_satp_mode     (csr_satp_mode),
+    .csr_satp_asid     (csr_satp_asid),
+    .csr_satp_ppn      (csr_satp_ppn)
+  );
+
+  lod_commit_timer u_timer (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .time_value      (time_value),
+    .csr_priv        (csr_priv),
+    .csr_mcounteren  (csr_mcounteren),
+    .csr_scounteren  (csr_scounteren),
+    .csr_stce        (csr_stce),
+    .csr_addr_w      (w_bundle.csr_addr),
+    .csr_hit_w       (timer_hit_w),
+    .csr_illegal_w   (timer_illegal_w),
+    .csr_rdata_w     (timer_rdata_w),
+    .csr_write_w     (csr_write_w),
+    .retire_count_w  (retire_count_w),
+    .timer_m_pending (timer_m_pending),
+    .timer_s_pending (timer_s_pending)
+  );
+
+  lod_commit_dbt u_dbt (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .csr_priv            (csr_priv),
+    .firmware            (firmware),
+    .csr_addr_w          (w_bundle.csr_addr),
+    .csr_hit_w           (dbt_hit_w),
+    .csr_illegal_w       (dbt_illegal_w),
+    .csr_rdata_w         (dbt_rdata_w),
+    .csr_write_w         (csr_write_w),
+    .bus_error           (bus_error_q),
+    .bus_error_pending   (bus_error_pending),
+    .dbt_ctrl            (dbt_ctrl),
+    .dbt_hot_threshold   (dbt_hot_threshold),
+    .dbt_flip_interval   (dbt_flip_interval),
+    .dbt_miss_timer      (dbt_miss_timer),
+    .dbt_tc_base         (dbt_tc_base),
+    .dbt_tc_mask         (dbt_tc_mask),
+    .dbt_hash_base       (dbt_hash_base),
+    .dbt_hash_size_log2  (dbt_hash_size_log2),
+    .dbt_bitmap_base     (dbt_bitmap_base),
+    .dbt_uint_vector     (dbt_uint_vector),
+    .dbt_firmware_vector (dbt_firmware_vector)
+  );
+
+  lod_commit_trap u_trap (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .csr_priv          (csr_priv),
+    .csr_mstatus       (csr_mstatus),
+    .firmware          (firmware),
+    .csr_mip           (csr_mip),
+    .csr_mie           (csr_mie),
+    .csr_mideleg       (csr_mideleg),
+    .csr_medeleg       (csr_medeleg),
+    .csr_mtvec         (csr_mtvec),
+    .csr_stvec         (csr_stvec),
+    .irq_take          (irq_take),
+    .irq_cause         (irq_cause),
+    .irq_to_supervisor (irq_to_supervisor),
+    .irq_vector        (irq_vector),
+    .wfi_wake          (wfi_wake),
+    .exc_cause         (exc_cause_w),
+    .exc_to_supervisor (exc_to_supervisor),
+    .exc_vector        (exc_vector)
+  );
+
+  lod_commit_checkpoint u_checkpoint (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .capture_w      (commit_point_w),
+    .writes_w       (w_bundle.writes),
+    .write_mask_w   (write_mask_w),
+    .csr_rd_valid_w (csr_rd_valid_w),
+    .csr_rdata_w    (csr_rdata_w),
+    .fcsr_next      (csr_fcsr_next),
+    .priv_next      (csr_priv_next),
+    .pc_load        (shadow_pc_load),
+    .pc_next        (shadow_pc_next),
+    .shadow_x       (commit_issue_shadow_x),
+    .shadow_f       (commit_issue_shadow_f),
+    .shadow_fcsr    (shadow_fcsr),
+    .shadow_priv    (shadow_priv),
+    .shadow_pc      (shadow_pc)
+  );
+
+  // Issue control
+  always_comb begin
+    commit_issue_ctrl.w_hold = hold_w;
+    commit_issue_ctrl.write_mask = write_mask_w;
+    commit_issue_ctrl.csr_rd_valid = csr_rd_valid_w;
+    commit_issue_ctrl.csr_rdata = csr_rdata_w;
+    commit_issue_ctrl.flush = flush_w;
+    commit_issue_ctrl.restore = rollback_w;
+    commit_issue_ctrl.region_reset = flush_w;
+  end
+
+  assign commit_issue_redirect = redirect_w;
+
+  // Retire report
+  always_comb begin
+    commit_retire.valid = retire_full_w | trap_w | rollback_w;
+    commit_retire.native = w_bundle.native;
+    commit_retire.pc = rollback_w ? shadow_pc : w_bundle.pc;
+    commit_retire.guest_count = retire_count_w;
+    commit_retire.native_count = '0;
+    commit_retire.commit_point = commit_point_w;
+    commit_retire.write_mask = write_mask_w;
+    commit_retire.trap = trap_w;
+    commit_retire.is_interrupt = take_irq_w;
+    commit_retire.cause = trap_w ? trap_entry_w.cause : (event_rollback_w ? w_bundle.fault.cause : '0);
+    commit_retire.tval = trap_w ? trap_entry_w.tval : '0;
+    commit_retire.rollback = rollback_w;
+    commit_retire.priv = csr_priv;
+  end
+
+  // Memory side
+  always_comb begin
+    commit_lsu_ctrl.commit = retire_full_w | partial_w;
+    commit_lsu_ctrl.commit_region = w_bundle.region;
+    commit_lsu_ctrl.discard_gated = trap_w | rollback_w;
+    commit_lsu_ctrl.drain = (seq_q == SEQ_DRAIN);
+    commit_lsu_ctrl.clean_all = (seq_q == SEQ_CLEAN);
+    commit_lsu_ctrl.clean_line = 1'b0;
+    commit_lsu_ctrl.clear_runahead = runahead_ctrl.exit;
+    commit_lsu_ctrl.clear_alias = rollback_w;
+    commit_lsu_ctrl.address = '0;
+  end
+
+  // The TLB flush request is a single pulse, answered by one done pulse.
+  // SFENCE.VMA with rs1 = x0 covers every address, with rs2 = x0 every ASID.
+  always_comb begin
+    commit_mmu_ctrl.sfence = (seq_q == SEQ_SFENCE);
+    commit_mmu_ctrl.flush_all = 1'b0;
+    commit_mmu_ctrl.flush.valid = (seq_q == SEQ_SFENCE);
+    commit_mmu_ctrl.flush.all_addresses = (w_bundle.fault_inst[19:15] == 5'd0);
+    commit_mmu_ctrl.flush.all_asids = (w_bundle.fault_inst[24:20] == 5'd0);
+    commit_mmu_ctrl.flush.vpn = w_bundle.sys_a[VPN_W+PAGE_OFFSET_W-1:PAGE_OFFSET_W];
+    commit_mmu_ctrl.flush.asid = w_bundle.sys_b[ASID_W-1:0];
+  end
+
+  always_comb begin
+    commit_fetch_ctrl.icache_invalidate_all = (seq_q == SEQ_INVALIDATE);
+    commit_fetch_ctrl.icache_invalidate_line = 1'b0;
+    commit_fetch_ctrl.tlc_invalidate_all = 1'b0;
+    commit_fetch_ctrl.tlc_invalidate_line = 1'b0;
+    commit_fetch_ctrl.address = '0;
+  end
+
+  // Micro-interrupts are not taken yet
+  assign commit_bpu_uint_ack = 1'b0;
+
+  always_comb begin
+    commit_runahead.interrupt_pending = irq_take;
+    commit_runahead.commit_point = commit_point_w;
+    commit_runahead.firmware = firmware;
+  end
+
+  // Configuration broadcast
+  priv_e data_priv;
+
+  assign data_priv = csr_mstatus.mprv ? csr_mstatus.mpp : csr_priv;
+
+  always_comb begin
+    csr_cfg = '0;
+    csr_cfg.priv = csr_priv;
+    csr_cfg.data_priv = data_priv;
+    csr_cfg.sum = csr_mstatus.sum;
+    csr_cfg.mxr = csr_mstatus.mxr;
+    csr_cfg.translate_fetch = (csr_satp_mode == SATP_MODE_SV39) & (csr_priv != PRIV_M);
+    csr_cfg.translate_data = (csr_satp_mode == SATP_MODE_SV39) & (data_priv != PRIV_M);
+    csr_cfg.asid = csr_satp_asid;
+    csr_cfg.root_ppn = csr_satp_ppn;
+    csr_cfg.frm = csr_fcsr[FCSR_W-1:FFLAGS_W];
+    csr_cfg.fs_off = (csr_mstatus.fs == FS_OFF);
+    csr_cfg.native_mode = 1'b0;
+    csr_cfg.firmware = firmware;
+    csr_cfg.guest_enable = dbt_ctrl[DBT_CTRL_GUEST];
+    csr_cfg.native_enable = dbt_ctrl[DBT_CTRL_NATIVE];
+    csr_cfg.runahead_enable = dbt_ctrl[DBT_CTRL_RUNAHEAD];
+    csr_cfg.profile_enable = dbt_ctrl[DBT_CTRL_PROFILE];
+    csr_cfg.lookup_enable = dbt_ctrl[DBT_CTRL_LOOKUP];
+    csr_cfg.hot_threshold = dbt_hot_threshold;
+    csr_cfg.flip_interval = dbt_flip_interval;
+    csr_cfg.miss_timer = dbt_miss_timer;
+    csr_cfg.tc_base = dbt_tc_base;
+    csr_cfg.tc_mask = dbt_tc_mask;
+    csr_cfg.hash_base = dbt_hash_base;
+    csr_cfg.hash_size_log2 = dbt_hash_size_log2;
+    csr_cfg.bitmap_base = dbt_bitmap_base;
+    csr_cfg.generation = generation_q;
+    csr_cfg.tvm = csr_mstatus.tvm;
+    csr_cfg.tw = csr_mstatus.tw;
+    csr_cfg.tsr = csr_mstatus.tsr;
+  end
 
 endmodule

@@ -1,4 +1,5 @@
 rtl/lod_pkg.sv
+rtl/lod_commit_pkg.sv
 rtl/lod_ram_sp.sv
 rtl/lod_fetch.sv
 rtl/lod_bpu.sv
@@ -11,6 +12,11 @@ rtl/lod_lsu.sv
 rtl/lod_mmu_walk.sv
 rtl/lod_mmu_l2tlb.sv
 rtl/lod_mmu.sv
+rtl/lod_commit_csr.sv
+rtl/lod_commit_timer.sv
+rtl/lod_commit_dbt.sv
+rtl/lod_commit_trap.sv
+rtl/lod_commit_checkpoint.sv
 rtl/lod_commit.sv
 rtl/lod_runahead.sv
 rtl/lod_biu_skid.sv

@@ -774,6 +774,9 @@ package lod_pkg;
     logic [4:0]             hash_size_log2;
     logic [PADDR_W-1:0]     bitmap_base;
     logic [GENERATION_W-1:0] generation;
+    logic                   tvm;
+    logic                   tw;
+    logic                   tsr;
   } csr_cfg_t;
 
   // ---------------------------------------------------------------------------

@@ -1,0 +1,121 @@
+// Assertions on the W decision and the commit-side requests
+module lod_commit_checker
+  import lod_pkg::*;
+  import lod_commit_pkg::*;
+(
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The properties read only some fields of each struct
+  input  logic              clk,
+  input  logic              rst_n,
+  input  w_bundle_t         issue_commit_w,
+  input  commit_ctrl_t      commit_issue_ctrl,
+  input  redirect_t         commit_issue_redirect,
+  input  retire_t           commit_retire,
+  input  commit_lsu_t       commit_lsu_ctrl,
+  input  commit_mmu_t       commit_mmu_ctrl,
+  input  commit_fetch_t     commit_fetch_ctrl,
+  input  runahead_ctrl_t    runahead_ctrl,
+  input  logic              take_irq_w,
+  input  logic              exc_w,
+  input  logic              xret_w,
+  input  logic              serial_w,
+  input  logic              rollback_w,
+  input  logic              csr_write_valid_w,
+  input  seq_state_e        seq_q,
+  input  logic              boot_q,
+  input  logic [XLEN-1:0]   shadow_pc
+  /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  logic [NUM_SLOTS-1:0] valid_writes;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      valid_writes[s] = issue_commit_w.writes[s].valid;
+    end
+  end
+
+  // W control
+  a_hold_needs_bundle: assert property (@(posedge clk) disable iff (!rst_n)
+    commit_issue_ctrl.w_hold |-> issue_commit_w.valid);
+
+  a_hold_not_flush: assert property (@(posedge clk) disable iff (!rst_n)
+    !(commit_issue_ctrl.w_hold && commit_issue_ctrl.flush));
+
+  a_sequence_needs_bundle: assert property (@(posedge clk) disable iff (!rst_n)
+    (seq_q != SEQ_IDLE) |-> issue_commit_w.valid);
+
+  a_mask_subset: assert property (@(posedge clk) disable iff (!rst_n)
+    (commit_issue_ctrl.write_mask & ~valid_writes) == '0);
+
+  // One outcome per cycle
+  a_outcome_onehot: assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0({take_irq_w, exc_w, xret_w, serial_w, rollback_w}));
+
+  a_flush_redirects: assert property (@(posedge clk) disable iff (!rst_n)
+    commit_issue_ctrl.flush == commit_issue_redirect.valid);
+
+  a_restore_flushes: assert property (@(posedge clk) disable iff (!rst_n)
+    commit_issue_ctrl.restore |-> commit_issue_ctrl.flush);
+
+  a_trap_flushes: assert property (@(posedge clk) disable iff (!rst_n)
+    commit_retire.trap |-> (commit_issue_ctrl.flush && (commit_issue_redirect.cause == RD_TRAP)));
+
+  a_csr_write_retires: assert property (@(posedge clk) disable iff (!rst_n)
+    csr_write_valid_w |-> (commit_retire.valid && !commit_retire.trap && !commit_retire.rollback));
+
+  a_interrupt_cause: assert property (@(posedge clk) disable iff (!rst_n)
+    commit_retire.is_interrupt |-> (commit_retire.cause inside {6'(IRQ_SSI), 6'(IRQ_MSI), 6'(IRQ_STI),
+                                   6'(IRQ_MTI), 6'(IRQ_SEI), 6'(IRQ_MEI), 6'(IRQ_BUS_ERROR)}));
+
+  a_retire_count: assert property (@(posedge clk) disable iff (!rst_n)
+    commit_retire.valid |-> (commit_retire.guest_count <= issue_commit_w.guest_count));
+
+  // Runahead
+  a_no_retire_in_runahead: assert property (@(posedge clk) disable iff (!rst_n)
+    runahead_ctrl.active |-> !(commit_retire.valid && !commit_retire.rollback));
+
+  a_exit_rolls_back: assert property (@(posedge clk) disable iff (!rst_n)
+    runahead_ctrl.exit |-> (commit_issue_ctrl.restore && commit_lsu_ctrl.clear_runahead
+                            && commit_lsu_ctrl.discard_gated && commit_issue_redirect.no_lookup
+                            && (commit_issue_redirect.cause == RD_ROLLBACK)));
+
+  a_no_commit_in_runahead: assert property (@(posedge clk) disable iff (!rst_n)
+    (runahead_ctrl.active || runahead_ctrl.enter) |-> !commit_lsu_ctrl.commit);
+
+  // In guest mode the shadow PC names the next bundle to reach W
+  a_shadow_pc_in_step: assert property (@(posedge clk) disable iff (!rst_n)
+    (issue_commit_w.valid && !issue_commit_w.native && !boot_q && (seq_q == SEQ_IDLE)
+     && !runahead_ctrl.active) |-> (shadow_pc == issue_commit_w.pc));
+
+  // Memory-side requests
+  a_one_request: assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0({commit_lsu_ctrl.drain, commit_lsu_ctrl.clean_all, commit_mmu_ctrl.sfence,
+              commit_fetch_ctrl.icache_invalidate_all}));
+
+  a_sfence_flush_valid: assert property (@(posedge clk) disable iff (!rst_n)
+    commit_mmu_ctrl.sfence |-> commit_mmu_ctrl.flush.valid);
+
+endmodule
+
+bind lod_commit lod_commit_checker u_commit_checker (
+  .clk                   (clk),
+  .rst_n                 (rst_n),
+  .issue_commit_w        (issue_commit_w),
+  .commit_issue_ctrl     (commit_issue_ctrl),
+  .commit_issue_redirect (commit_issue_redirect),
+  .commit_retire         (commit_retire),
+  .commit_lsu_ctrl       (commit_lsu_ctrl),
+  .commit_mmu_ctrl       (commit_mmu_ctrl),
+  .commit_fetch_ctrl     (commit_fetch_ctrl),
+  .runahead_ctrl         (runahead_ctrl),
+  .take_irq_w            (take_irq_w),
+  .exc_w                 (exc_w),
+  .xret_w                (xret_w),
+  .serial_w              (serial_w),
+  .rollback_w            (rollback_w),
+  .csr_write_valid_w     (csr_write_w.valid),
+  .seq_q                 (seq_q),
+  .boot_q                (boot_q),
+  .shadow_pc             (shadow_pc)
+);
