@@ -1,3 +1,9 @@
+// Runahead control: counts the cycles the W bundle waits on a cacheable
+// data miss and enters runahead when the count reaches the CSR miss timer.
+// Entry is a one-cycle pulse taken in the same cycle as the wait it ends, so
+// the held load is still outstanding. The exit is registered, and the commit
+// unit performs it as a rollback to the checkpoint. After an exit, runahead
+// stays off until the next commit point.
 module lod_runahead
   import lod_pkg::*;
 (
@@ -11,7 +17,74 @@ module lod_runahead
   output runahead_bpu_t runahead_bpu_ctrl
 );
 
-  assign runahead_ctrl = '0;
-  assign runahead_bpu_ctrl = '0;
+  localparam int unsigned TIMER_W = 16;
+
+  logic                 waiting;
+  logic [TIMER_W-1:0]   timer_q;
+  logic                 timer_expired;
+  logic                 allowed_q;
+  logic                 active_q;
+  logic                 exit_q;
+  logic                 enter;
+  logic                 exit_request;
+
+  assign waiting = issue_runahead.w_valid & issue_runahead.w_waiting_load & lsu_runahead.w_miss_wait;
+  assign timer_expired = (timer_q >= csr_cfg.miss_timer);
+
+  // Miss timer, saturating
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timer_q <= '0;
+    end else if (!waiting || active_q) begin
+      timer_q <= '0;
+    end else if (timer_q != '1) begin
+      timer_q <= timer_q + 1'b1;
+    end
+  end
+
+  // A pending interrupt is taken at W after the miss rather than in runahead
+  assign enter = csr_cfg.runahead_enable & ~commit_runahead.firmware & ~csr_cfg.native_mode
+               & waiting & timer_expired & allowed_q & ~active_q & ~commit_runahead.interrupt_pending;
+
+  // The trigger may come back in the entry cycle itself
+  assign exit_request = (enter | (active_q & ~exit_q))
+                      & (lsu_runahead.trigger_returned | commit_runahead.interrupt_pending);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else if (enter) begin
+      active_q <= 1'b1;
+    end else if (exit_q) begin
+      active_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exit_q <= 1'b0;
+    end else begin
+      exit_q <= exit_request;
+    end
+  end
+
+  // Re-entry waits for a commit point after the exit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      allowed_q <= 1'b1;
+    end else if (exit_q) begin
+      allowed_q <= 1'b0;
+    end else if (commit_runahead.commit_point) begin
+      allowed_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    runahead_ctrl.active = active_q;
+    runahead_ctrl.enter = enter;
+    runahead_ctrl.exit = exit_q;
+    runahead_bpu_ctrl.save = enter;
+    runahead_bpu_ctrl.restore = exit_q;
+  end
 
 endmodule
