@@ -3,3 +3,4 @@ rtl/lod_biu_checker.sv
 rtl/lod_axi_checker.sv
 rtl/lod_commit_checker.sv
 rtl/lod_runahead_checker.sv
+rtl/lod_fetch_checker.sv

@@ -1,6 +1,9 @@
 rtl/lod_pkg.sv
 rtl/lod_commit_pkg.sv
 rtl/lod_ram_sp.sv
+rtl/lod_fetch_itlb.sv
+rtl/lod_fetch_icache.sv
+rtl/lod_fetch_queue.sv
 rtl/lod_fetch.sv
 rtl/lod_bpu.sv
 rtl/lod_gdec.sv
