@@ -1,5 +1,15 @@
+// Branch prediction for the fetch unit
+//
+// In F1 the next-fetch predictor answers at once from flops while the BTB,
+// TAGE and indirect arrays are read with a hash of the block address and the
+// global history. In F2 we pick the first predicted-taken control transfer at
+// or after the fetch offset; fetch compares it with what the next-fetch
+// predictor said and redirects F1 when they differ. History and the return
+// stack move when fetch accepts a block, and a mispredict repairs both from the
+// block's record.
 module lod_bpu
   import lod_pkg::*;
+  import lod_bpu_pkg::*;
 (
   input  logic clk,
   input  logic rst_n,
@@ -15,8 +25,359 @@ module lod_bpu
   input  logic commit_bpu_uint_ack
 );
 
-  assign bpu_fetch_nfp = '0;
-  assign bpu_fetch_pred = '0;
+  // Profiling events come with the DBT features
   assign bpu_commit_uint = '0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Used by the hot-target and flip detectors, which are not built yet
+  csr_cfg_t  unused_csr_cfg;
+  retire_t   unused_retire;
+  logic      unused_uint_ack;
+  logic      unused_fetch_status;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_csr_cfg = csr_cfg;
+  assign unused_retire = commit_retire;
+  assign unused_uint_ack = commit_bpu_uint_ack;
+  assign unused_fetch_status = fetch_bpu.f1_stall ^ fetch_bpu.f2_kill ^ runahead_ctrl.enter
+                               ^ runahead_ctrl.exit;
+
+  // Global history and its runahead copy
+  logic [GHIST_W-1:0]   ghist_q;
+  logic [GHIST_W-1:0]   ghist_saved_q;
+  logic [GHIST_W-1:0]   ghist_d;
+  logic                 ghist_shift;
+
+  // F1 hash and array read
+  logic                 valid_f2_q;
+  bpu_hash_t            hash_f1;
+  logic                 read_valid_f1;
+  logic                 sweep_done;
+
+  // The index history leaves out the youngest block that moved it. While a
+  // block sits in F2 its bits are not in yet, so we take the low bits; once
+  // it has gone we drop its two bits. The record notes which case applied.
+  logic [HIST_W-1:0]    history_f1;
+  logic                 history_drop_f1;
+
+  assign history_drop_f1 = !valid_f2_q || ghist_shift;
+  assign history_f1 = valid_f2_q ? ghist_q[HIST_W-1:0] : ghist_q[GHIST_W-1:BLOCK_HIST_W];
+  assign hash_f1 = bpu_hash(fetch_bpu.f1_pc, fetch_bpu.f1_native, history_f1);
+  assign read_valid_f1 = fetch_bpu.f1_valid && sweep_done;
+
+  btb_entry_t [BTB_WAYS-1:0]                     btb_f2;
+  logic [BTB_WAYS-1:0][BIMODAL_CTR_W-1:0]        bimodal_f2;
+  tage_entry_t [TAGE_TABLES-1:0][BTB_WAYS-1:0]   tage_f2;
+  ind_entry_t                                    ind_f2;
+  logic                                          write_valid;
+  bpu_write_t                                    write_request;
+  logic                                          write_done;
+
+  lod_bpu_arrays u_arrays (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .read_valid_f1 (read_valid_f1),
+    .read_hash_f1  (hash_f1),
+    .btb_f2        (btb_f2),
+    .bimodal_f2    (bimodal_f2),
+    .tage_f2       (tage_f2),
+    .ind_f2        (ind_f2),
+    .write_valid   (write_valid),
+    .write_request (write_request),
+    .write_done    (write_done),
+    .sweep_done    (sweep_done)
+  );
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Watched by the bound checker
+  logic [NFP_ENTRIES-1:0]        nfp_hit;
+  logic [WRITE_QUEUE_PTR_W:0]    write_queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                          write_queue_full;
+
+  // Next-fetch predictor
+  logic                        nfp_train_f2;
+  logic                        taken_f2;
+  logic [FETCH_OFFSET_W-1:0]   taken_last_f2;
+  logic [XLEN-1:0]             taken_target_f2;
+  logic [XLEN-1:0]             pc_f2_q;
+  logic                        native_f2_q;
+  nfp_pred_t                   nfp_f2_q;
+  logic                        accept_f2;
+
+  lod_bpu_nfp u_nfp (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .lookup_pc_f1     (fetch_bpu.f1_pc),
+    .lookup_native_f1 (fetch_bpu.f1_native),
+    .lookup_pred_f1   (bpu_fetch_nfp),
+    .lookup_hit_f1    (nfp_hit),
+    .train_valid_f2   (nfp_train_f2),
+    .train_pc_f2      (pc_f2_q),
+    .train_native_f2  (native_f2_q),
+    .train_nfp_f2     (nfp_f2_q),
+    .train_taken_f2   (taken_f2),
+    .train_last_f2    (taken_last_f2),
+    .train_target_f2  (taken_target_f2)
+  );
+
+  // F1 to F2
+  logic                          drop_f2_q;
+  logic [BTB_TAG_W-1:0]          btb_tag_f2_q;
+  logic [TAGE_TABLES-1:0][TAGE_TAG_W-1:0] tage_tag_f2_q;
+  logic [IND_TAG_W-1:0]          ind_tag_f2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_f2_q <= 1'b0;
+    end else begin
+      valid_f2_q <= read_valid_f1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid_f1) begin
+      pc_f2_q <= fetch_bpu.f1_pc;
+      native_f2_q <= fetch_bpu.f1_native;
+      nfp_f2_q <= bpu_fetch_nfp;
+      drop_f2_q <= history_drop_f1;
+      btb_tag_f2_q <= hash_f1.btb_tag;
+      tage_tag_f2_q <= hash_f1.tage_tag;
+      ind_tag_f2_q <= hash_f1.ind_tag;
+    end
+  end
+
+  // F2: per-way direction from the longest matching table
+  logic [FETCH_OFFSET_W-1:0]      start_f2;
+  logic [BTB_WAYS-1:0]            match_f2;
+  logic [BTB_WAYS-1:0]            in_range_f2;
+  logic [BTB_WAYS-1:0]            way_taken_f2;
+  logic [BTB_WAYS-1:0]            first_f2;
+  way_record_t [BTB_WAYS-1:0]     way_record_f2;
+  logic                           ind_hit_f2;
+  logic [RAS_PTR_W-1:0]           ras_ptr;
+  logic [TARGET_W-1:0]            ras_top;
+
+  assign start_f2 = pc_f2_q[FETCH_OFFSET_W-1:0];
+  assign ind_hit_f2 = ind_f2.valid && ind_f2.tag == ind_tag_f2_q;
+
+  always_comb begin
+    for (int way = 0; way < BTB_WAYS; way++) begin
+      logic [PROVIDER_W-1:0] provider;
+      logic                  provider_taken;
+      logic                  alt_taken;
+      logic [TAGE_CTR_W-1:0] provider_ctr;
+
+      match_f2[way] = btb_f2[way].valid && btb_f2[way].tag == btb_tag_f2_q;
+      in_range_f2[way] = match_f2[way] && btb_f2[way].last >= start_f2;
+
+      provider = '0;
+      provider_ctr = '0;
+      for (int table_index = 0; table_index < TAGE_TABLES; table_index++) begin
+        if (tage_f2[table_index][way].valid
+            && tage_f2[table_index][way].tag == tage_tag_f2_q[table_index]) begin
+          provider = PROVIDER_W'(table_index + 1);
+          provider_ctr = tage_f2[table_index][way].ctr;
+        end
+      end
+
+      alt_taken = bimodal_f2[way][BIMODAL_CTR_W-1];
+      for (int table_index = 0; table_index < TAGE_TABLES; table_index++) begin
+        if (tage_f2[table_index][way].valid
+            && tage_f2[table_index][way].tag == tage_tag_f2_q[table_index]
+            && PROVIDER_W'(table_index + 1) != provider) begin
+          alt_taken = tage_f2[table_index][way].ctr[TAGE_CTR_W-1];
+        end
+      end
+
+      provider_taken = (provider != '0) ? provider_ctr[TAGE_CTR_W-1]
+                                        : bimodal_f2[way][BIMODAL_CTR_W-1];
+
+      case (btb_f2[way].kind)
+        CT_BRANCH: way_taken_f2[way] = in_range_f2[way] && provider_taken;
+        CT_JAL, CT_JALR, CT_CALL, CT_RETURN: way_taken_f2[way] = in_range_f2[way];
+        default: way_taken_f2[way] = 1'b0;
+      endcase
+
+      way_record_f2[way] = '{
+          valid: btb_f2[way].valid,
+          match: match_f2[way],
+          last: btb_f2[way].last,
+          kind: btb_f2[way].kind,
+          indirect: btb_f2[way].indirect,
+          provider: provider,
+          provider_ctr: provider_ctr,
+          alt_taken: alt_taken,
+          bimodal_ctr: bimodal_f2[way]
+      };
+    end
+  end
+
+  // First taken transfer: the smallest last byte, lower way on a tie
+  always_comb begin
+    for (int way = 0; way < BTB_WAYS; way++) begin
+      first_f2[way] = way_taken_f2[way];
+      for (int other = 0; other < BTB_WAYS; other++) begin
+        if (other != way && way_taken_f2[other]
+            && (btb_f2[other].last < btb_f2[way].last
+                || (btb_f2[other].last == btb_f2[way].last && other < way))) begin
+          first_f2[way] = 1'b0;
+        end
+      end
+    end
+  end
+
+  logic [WAY_W-1:0]   taken_way_f2;
+  ctrl_kind_e         taken_kind_f2;
+  logic               shift_f2;
+  logic [XLEN-1:0]    block_base_f2;
+  logic [XLEN-1:0]    return_address_f2;
+  meta_fields_t       meta_f2;
+
+  assign taken_f2 = |first_f2;
+  assign block_base_f2 = {pc_f2_q[XLEN-1:FETCH_OFFSET_W], FETCH_OFFSET_W'(0)};
+
+  always_comb begin
+    taken_way_f2 = '0;
+    taken_last_f2 = '0;
+    taken_kind_f2 = CT_NONE;
+    taken_target_f2 = '0;
+    for (int way = 0; way < BTB_WAYS; way++) begin
+      if (first_f2[way]) begin
+        taken_way_f2 = WAY_W'(way);
+        taken_last_f2 = btb_f2[way].last;
+        taken_kind_f2 = btb_f2[way].kind;
+        if (btb_f2[way].kind == CT_RETURN) begin
+          taken_target_f2 = target_expand(ras_top);
+        end else if ((btb_f2[way].indirect || btb_f2[way].kind == CT_JALR) && ind_hit_f2) begin
+          taken_target_f2 = target_expand(ind_f2.target);
+        end else begin
+          taken_target_f2 = target_expand(btb_f2[way].target);
+        end
+      end
+    end
+  end
+
+  // A block with a transfer at or before its exit adds one history bit
+  always_comb begin
+    shift_f2 = 1'b0;
+    for (int way = 0; way < BTB_WAYS; way++) begin
+      if (in_range_f2[way] && (!taken_f2 || btb_f2[way].last <= taken_last_f2)) begin
+        shift_f2 = 1'b1;
+      end
+    end
+  end
+
+  assign return_address_f2 = block_base_f2 + XLEN'({1'b0, taken_last_f2} + 1'b1);
+
+  // Block prediction to fetch. Valid clear asks F1 to leave the arrays alone
+  // for this cycle: during the reset sweep, and when the write queue is full,
+  // so training cannot starve behind a fetch stream that never pauses.
+  always_comb begin
+    bpu_fetch_pred = '0;
+    bpu_fetch_pred.valid = sweep_done && !write_queue_full;
+    bpu_fetch_pred.taken = taken_f2;
+    bpu_fetch_pred.finish = taken_f2 ? {1'b0, taken_last_f2} + 1'b1
+                                     : (FETCH_OFFSET_W + 1)'(FETCH_BYTES);
+    bpu_fetch_pred.pred.taken = taken_f2;
+    bpu_fetch_pred.pred.target = taken_f2 ? taken_target_f2 : block_base_f2 + XLEN'(FETCH_BYTES);
+    bpu_fetch_pred.pred.kind = taken_f2 ? taken_kind_f2 : CT_NONE;
+    bpu_fetch_pred.pred.meta = bpu_meta_t'(meta_f2);
+  end
+
+  // Accepted blocks move history, the return stack and the next-fetch predictor
+  assign accept_f2 = fetch_bpu.f2_accept && valid_f2_q;
+  assign nfp_train_f2 = accept_f2 && !runahead_ctrl.active;
+  assign ghist_shift = accept_f2 && shift_f2;
+
+  logic                   repair_valid;
+  logic [GHIST_W-1:0]     repair_ghist;
+  logic [RAS_PTR_W-1:0]   repair_ras_ptr;
+  logic [TARGET_W-1:0]    repair_ras_top;
+  logic                   repair_ras_push;
+  logic                   repair_ras_pop;
+  logic [TARGET_W-1:0]    repair_ras_address;
+
+  always_comb begin
+    ghist_d = ghist_q;
+    if (runahead_bpu_ctrl.restore) begin
+      ghist_d = ghist_saved_q;
+    end else if (repair_valid) begin
+      ghist_d = repair_ghist;
+    end else if (ghist_shift) begin
+      ghist_d = {ghist_q[HIST_W-1:0], block_history(taken_f2, taken_last_f2[3:2])};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ghist_q <= '0;
+      ghist_saved_q <= '0;
+    end else begin
+      ghist_q <= ghist_d;
+      if (runahead_bpu_ctrl.save) begin
+        ghist_saved_q <= ghist_q;
+      end
+    end
+  end
+
+  lod_bpu_ras u_ras (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .push_f2         (accept_f2 && taken_f2 && taken_kind_f2 == CT_CALL),
+    .pop_f2          (accept_f2 && taken_f2 && taken_kind_f2 == CT_RETURN),
+    .push_address_f2 (target_pack(return_address_f2)),
+    .repair_valid    (repair_valid),
+    .repair_ptr      (repair_ras_ptr),
+    .repair_top      (repair_ras_top),
+    .repair_push     (repair_ras_push),
+    .repair_pop      (repair_ras_pop),
+    .repair_address  (repair_ras_address),
+    .save            (runahead_bpu_ctrl.save),
+    .restore         (runahead_bpu_ctrl.restore),
+    .ras_ptr         (ras_ptr),
+    .ras_top         (ras_top)
+  );
+
+  // Record of the accepted block
+  pred_record_t  record_f2;
+
+  always_comb begin
+    record_f2 = '{
+        lap: meta_f2.lap,
+        block_check: block_address(pc_f2_q, native_f2_q)[REC_CHECK_W-1:0],
+        ghist: ghist_q,
+        drop: drop_f2_q,
+        ras_ptr: ras_ptr,
+        ras_top: ras_top,
+        taken: taken_f2,
+        taken_way: taken_way_f2,
+        taken_target: target_pack(taken_target_f2),
+        way: way_record_f2
+    };
+  end
+
+  lod_bpu_update u_update (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .record_write_f2    (accept_f2),
+    .record_data_f2     (record_f2),
+    .record_meta_f2     (meta_f2),
+    .int_bpu_update     (int_bpu_update),
+    .runahead_active    (runahead_ctrl.active),
+    .repair_valid       (repair_valid),
+    .repair_ghist       (repair_ghist),
+    .repair_ras_ptr     (repair_ras_ptr),
+    .repair_ras_top     (repair_ras_top),
+    .repair_ras_push    (repair_ras_push),
+    .repair_ras_pop     (repair_ras_pop),
+    .repair_ras_address (repair_ras_address),
+    .write_queue_count  (write_queue_count),
+    .write_queue_full   (write_queue_full),
+    .write_valid        (write_valid),
+    .write_request      (write_request),
+    .write_done         (write_done)
+  );
 
 endmodule

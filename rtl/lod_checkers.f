@@ -4,3 +4,4 @@ rtl/lod_axi_checker.sv
 rtl/lod_commit_checker.sv
 rtl/lod_runahead_checker.sv
 rtl/lod_fetch_checker.sv
+rtl/lod_bpu_checker.sv

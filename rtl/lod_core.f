@@ -6,6 +6,12 @@ rtl/lod_fetch_icache.sv
 rtl/lod_fetch_queue.sv
 rtl/lod_fetch.sv
 rtl/lod_bpu.sv
+rtl/lod_bpu_pkg.sv
+rtl/lod_bpu_ras.sv
+rtl/lod_bpu_nfp.sv
+rtl/lod_bpu_arrays.sv
+rtl/lod_bpu_update.sv
+rtl/lod_bpu.sv
 rtl/lod_gdec.sv
 rtl/lod_ndec.sv
 rtl/lod_issue.sv

@@ -1,0 +1,69 @@
+// Predictor array port discipline, prediction shape and queue bounds
+/* verilator lint_off UNUSEDSIGNAL */
+// A checker watches only part of each struct it is given
+module lod_bpu_checker
+  import lod_pkg::*;
+  import lod_bpu_pkg::*;
+(
+  input  logic                          clk,
+  input  logic                          rst_n,
+  input  fetch_bpu_t                    fetch_bpu,
+  input  block_pred_t                   bpu_fetch_pred,
+  input  nfp_pred_t                     bpu_fetch_nfp,
+  input  logic                          valid_f2,
+  input  logic [XLEN-1:0]               pc_f2,
+  input  logic                          read_valid_f1,
+  input  logic                          write_done,
+  input  logic                          sweep_done,
+  input  logic [NFP_ENTRIES-1:0]        nfp_hit,
+  input  logic [WRITE_QUEUE_PTR_W:0]    write_queue_count,
+  input  uint_req_t                     bpu_commit_uint
+);
+
+  // Single-port arrays: a write never takes a cycle that F1 reads in
+  array_write_free: assert property (@(posedge clk) disable iff (!rst_n)
+    write_done |-> !read_valid_f1 && sweep_done);
+  array_read_swept: assert property (@(posedge clk) disable iff (!rst_n)
+    read_valid_f1 |-> sweep_done);
+
+  // A taken block ends after its fetch offset and inside the block
+  pred_finish: assert property (@(posedge clk) disable iff (!rst_n)
+    valid_f2 && bpu_fetch_pred.taken
+    |-> bpu_fetch_pred.finish > {1'b0, pc_f2[FETCH_OFFSET_W-1:0]}
+        && bpu_fetch_pred.finish <= 6'd32 && bpu_fetch_pred.pred.taken);
+  pred_not_taken: assert property (@(posedge clk) disable iff (!rst_n)
+    valid_f2 && !bpu_fetch_pred.taken |-> bpu_fetch_pred.finish == 6'd32);
+
+  // Next-fetch guesses
+  nfp_single_hit: assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0(nfp_hit));
+  nfp_shape: assert property (@(posedge clk) disable iff (!rst_n)
+    bpu_fetch_nfp.hit |-> bpu_fetch_nfp.taken
+                          && bpu_fetch_nfp.finish > {1'b0, fetch_bpu.f1_pc[FETCH_OFFSET_W-1:0]});
+
+  // Update queue
+  write_queue_bound: assert property (@(posedge clk) disable iff (!rst_n)
+    write_queue_count <= (WRITE_QUEUE_PTR_W + 1)'(WRITE_QUEUE_DEPTH));
+
+  // Profiling requests are not raised yet
+  no_uint: assert property (@(posedge clk) disable iff (!rst_n)
+    !bpu_commit_uint.valid);
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind lod_bpu lod_bpu_checker u_bpu_checker (
+  .clk               (clk),
+  .rst_n             (rst_n),
+  .fetch_bpu         (fetch_bpu),
+  .bpu_fetch_pred    (bpu_fetch_pred),
+  .bpu_fetch_nfp     (bpu_fetch_nfp),
+  .valid_f2          (valid_f2_q),
+  .pc_f2             (pc_f2_q),
+  .read_valid_f1     (read_valid_f1),
+  .write_done        (write_done),
+  .sweep_done        (sweep_done),
+  .nfp_hit           (nfp_hit),
+  .write_queue_count (write_queue_count),
+  .bpu_commit_uint   (bpu_commit_uint)
+);
