@@ -5,7 +5,6 @@ rtl/lod_fetch_itlb.sv
 rtl/lod_fetch_icache.sv
 rtl/lod_fetch_queue.sv
 rtl/lod_fetch.sv
-rtl/lod_bpu.sv
 rtl/lod_bpu_pkg.sv
 rtl/lod_bpu_ras.sv
 rtl/lod_bpu_nfp.sv
