@@ -5,3 +5,4 @@ rtl/lod_commit_checker.sv
 rtl/lod_runahead_checker.sv
 rtl/lod_fetch_checker.sv
 rtl/lod_bpu_checker.sv
+rtl/lod_fpu_checker.sv

@@ -15,6 +15,15 @@ rtl/lod_gdec.sv
 rtl/lod_ndec.sv
 rtl/lod_issue.sv
 rtl/lod_int.sv
+rtl/lod_fpu_lzc.sv
+rtl/lod_fpu_csa_tree.sv
+rtl/lod_fpu_unpack.sv
+rtl/lod_fpu_round.sv
+rtl/lod_fpu_misc.sv
+rtl/lod_fpu_to_int.sv
+rtl/lod_fpu_special.sv
+rtl/lod_fpu_pipe.sv
+rtl/lod_fpu_divsqrt.sv
 rtl/lod_fpu.sv
 rtl/lod_lsu.sv
 rtl/lod_mmu_walk.sv
