@@ -6,3 +6,5 @@ rtl/lod_runahead_checker.sv
 rtl/lod_fetch_checker.sv
 rtl/lod_bpu_checker.sv
 rtl/lod_fpu_checker.sv
+rtl/lod_gdec_checker.sv
+rtl/lod_ndec_checker.sv

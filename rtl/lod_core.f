@@ -11,7 +11,11 @@ rtl/lod_bpu_nfp.sv
 rtl/lod_bpu_arrays.sv
 rtl/lod_bpu_update.sv
 rtl/lod_bpu.sv
+rtl/lod_gdec_expand.sv
+rtl/lod_gdec_decode.sv
+rtl/lod_gdec_align.sv
 rtl/lod_gdec.sv
+rtl/lod_ndec_uop.sv
 rtl/lod_ndec.sv
 rtl/lod_issue.sv
 rtl/lod_int.sv

@@ -1,0 +1,526 @@
+Native code contract
+====================
+
+Translation firmware writes native routines as a sequence of bundles. A bundle
+is one 32-bit header followed by up to seven 32-bit micro-ops, some of which
+carry one 32-bit extension word. The whole bundle is at most 32 bytes, starts
+on a 4-byte boundary and issues in one cycle, with one micro-op in each slot it
+names. This document fixes the encoding, the rules the hardware relies on, the
+decoded micro-op that each encoding produces, and the in-memory tables that the
+fetch unit reads for the translation lookup. Words are little-endian and the
+header is at the lowest address.
+
+Bundle layout
+-------------
+
+The header names the used slots with a seven-bit mask. The micro-ops follow
+the header in ascending slot order, so the first micro-op goes to the lowest
+set bit of the mask, the second to the next one, and so on. A micro-op with its
+``X`` bit set is followed directly by its extension word, which is never a
+micro-op itself.
+
+==========  =======  ===========================================================
+Field       Bits     Meaning
+==========  =======  ===========================================================
+``LEN``     3:0      bundle length in 32-bit words, header included (1 to 8)
+``SLOTS``   10:4     used slots, bit ``4 + s`` for slot ``s`` of the table below
+``C``       11       commit attribute present
+``GPC``     17:12    integer register holding the guest PC of the next guest
+                     instruction (valid with ``C``)
+``GCOUNT``  25:18    guest instructions completed since the previous commit
+                     point (valid with ``C``)
+``RSV``     31:26    reserved, must be zero
+==========  =======  ===========================================================
+
+====  ========  ====================  =========================================
+Slot  Name      Unit                  Micro-op classes
+====  ========  ====================  =========================================
+0     ``LS0``   load/store pipe 0     loads and stores, older in memory order
+1     ``LS1``   load/store pipe 1     loads and stores
+2     ``ALU0``  ALU 0                 ALU, branches, exit, firmware operations
+3     ``ALU1``  ALU 1                 ALU, branches, exit
+4     ``MD``    multiply/divide       RV64M
+5     ``FP0``   FP pipe 0             F and D
+6     ``FP1``   FP pipe 1             F and D
+====  ========  ====================  =========================================
+
+The number of words implied by the mask and the ``X`` bits, one for the
+header, one for each micro-op and one for each extension word, must equal
+``LEN``. A header with ``SLOTS = 0`` and ``LEN = 1`` is an empty bundle. It is
+the padding the firmware uses to move the next bundle to a block boundary, and
+with ``C`` set it is a commit point that does nothing else.
+
+For example, a bundle with a load in ``LS0``, an add with a 32-bit immediate in
+``ALU0`` and a multiply in ``MD`` is five words long: header
+(``LEN = 5``, ``SLOTS = 0b0010101``), load, add, the add's immediate, multiply.
+
+Micro-op word
+^^^^^^^^^^^^^
+
+Every micro-op word has the same field positions. The class comes from the
+slot, and ``OPC`` is read with the table of that class.
+
+=========  =======  ===========================================================
+Field      Bits     Meaning
+=========  =======  ===========================================================
+``X``      0        an extension word follows
+``M``      1        class modifier: ``I`` for ALU and firmware operations,
+                    ``P`` for loads and stores, ``R4`` for FP, zero for MD
+``OPC``    7:2      operation
+``RD``     13:8     destination register
+``RS1``    19:14    first source register
+``RS2``    25:20    second source register
+``F``      31:26    function bits, third source register or immediate bits
+=========  =======  ===========================================================
+
+Registers are numbered 0 to 63 in each file. Integer register 0 reads as zero
+and ignores writes. Registers 1 to 31 of each file hold the guest registers at
+every commit point, and 32 to 63 are scratch (see "Commit attribute").
+
+Immediates
+^^^^^^^^^^
+
+The decoded micro-op has one 32-bit immediate, ``imm``, which comes from one of
+three places.
+
+===================  ==========================================================
+Form                 ``imm``
+===================  ==========================================================
+``X = 1``            the extension word
+short I (``X = 0``)  bits 31:20 of the micro-op, sign-extended
+short S (``X = 0``)  bits 31:26 and 13:8 of the micro-op (``{F, RD}``),
+                     sign-extended
+none                 zero
+===================  ==========================================================
+
+ALU and firmware operations take the short I form when ``I = 1`` and
+``X = 0``. Loads always take the short I form and stores the short S form
+when ``X = 0``, so a zero offset needs no extension word. ``I`` and ``X`` are
+never both set. Branch targets and jump targets are byte offsets from the
+bundle's own address, so a routine can be moved as a whole.
+
+Micro-op classes
+----------------
+
+The tables below give every legal ``OPC`` value and the ``uop_t`` that both
+decoders produce for it. Every ``OPC`` value not listed is an unknown opcode.
+The following holds for every class:
+
+* ``valid`` is set for each slot in ``SLOTS`` and ``seq`` is 0.
+* ``rd``, ``rs1``, ``rs2`` and ``rs3`` are copied from the word where their
+  type is not ``RT_NONE``, and are zero otherwise.
+* An integer destination of register 0 is given ``rd_type = RT_NONE`` and
+  ``rd = 0``. An integer source of register 0 keeps ``RT_INT`` and reads zero.
+* ``mem`` and ``fp`` are zero unless the class table sets them.
+
+ALU
+^^^
+
+ALU micro-ops are placed in ``ALU0`` or ``ALU1``, with ``unit = UNIT_ALU``,
+``op = OPC[4:0]`` (an ``alu_op_e`` value) and ``word = OPC[5]``.
+
+==============  ============  =====  =====  =====  ==========  ===============
+Operation       ``OPC``       rs1    rs2    rd     Immediate   ``use_imm``
+==============  ============  =====  =====  =====  ==========  ===============
+ADD             0x00          INT    INT    INT    optional    when I or X
+SUB             0x01          INT    INT    INT    none        0
+SLL, SLT, SLTU  0x02 to 0x04  INT    INT    INT    optional    when I or X
+XOR, SRL, SRA   0x05 to 0x07  INT    INT    INT    optional    when I or X
+OR, AND         0x08, 0x09    INT    INT    INT    optional    when I or X
+LUI             0x0A          NONE   NONE   INT    required    1
+AUIPC           0x0B          NONE   NONE   INT    required    1
+PASS_A (move)   0x0C          INT    NONE   INT    none        0
+BEQ to BGEU     0x10 to 0x15  INT    INT    NONE   X required  0
+JAL             0x16          NONE   NONE   INT    X required  1
+JALR            0x17          INT    NONE   INT    optional    1
+EXIT            0x18          INT    NONE   NONE   optional    1
+ADDW, SUBW      0x20, 0x21    INT    INT    INT    as ADD/SUB  as ADD/SUB
+SLLW            0x22          INT    INT    INT    optional    when I or X
+SRLW, SRAW      0x26, 0x27    INT    INT    INT    optional    when I or X
+==============  ============  =====  =====  =====  ==========  ===============
+
+In the immediate form ``rs2`` is not read (``rs2_type = RT_NONE``). Shift
+amounts are ``imm[5:0]``, or ``imm[4:0]`` for the W forms. LUI writes the
+sign-extended ``imm`` and AUIPC adds it to the bundle address, so a 32-bit
+constant takes one micro-op and its extension word. ``RD`` must be zero for the
+branches and EXIT. An immediate marked "required" must come from ``I`` or
+``X``, "X required" only from ``X``, and "none" from neither. Any other
+combination is an unknown opcode.
+
+Control transfers
+^^^^^^^^^^^^^^^^^
+
+A bundle holds at most one control transfer, in ``ALU0`` or ``ALU1``. It acts
+after the whole bundle, which executes as a unit, and its link value is the
+address of the next bundle (``pc_next``).
+
+=============================  ================================  ============
+Micro-op                       Target                            ``pred.kind``
+=============================  ================================  ============
+BEQ to BGEU                    bundle address + ``imm``          CT_BRANCH
+JAL                            bundle address + ``imm``          CT_CALL if
+                                                                 ``RD`` is 1
+                                                                 or 5, else
+                                                                 CT_JAL
+JALR                           ``(rs1 + imm) & ~1``              see below
+EXIT                           guest address ``rs1 + imm``       CT_EXIT
+=============================  ================================  ============
+
+JALR is ``CT_CALL`` when ``RD`` is 1 or 5, ``CT_RETURN`` when ``RD`` is 0 and
+``RS1`` is 1 or 5, and ``CT_JALR`` otherwise, as for the guest instructions.
+Native targets must be 4-byte aligned.
+
+EXIT leaves native mode. Its target is a guest virtual address, which is
+looked up in the translation lookup cache like any guest redirect, so an exit
+to a translated address can land in another native routine directly. A bundle
+with an EXIT must carry the commit attribute, and its ``GPC`` register must
+hold the exit target.
+
+Multiply and divide
+^^^^^^^^^^^^^^^^^^^
+
+MD micro-ops are placed in ``MD``, with ``unit = UNIT_MD``,
+``op = OPC[2:0]`` (an ``md_op_e`` value), ``word = OPC[5]``, integer ``rs1``,
+``rs2`` and ``rd``, and ``use_imm = 0``. ``M`` and ``X`` must be zero.
+
+=================================================  ==========================
+Operation                                          ``OPC``
+=================================================  ==========================
+MUL, MULH, MULHSU, MULHU, DIV, DIVU, REM, REMU     0x00 to 0x07
+MULW                                               0x20
+DIVW, DIVUW, REMW, REMUW                           0x24 to 0x27
+=================================================  ==========================
+
+Loads and stores
+^^^^^^^^^^^^^^^^
+
+Loads and stores are placed in ``LS0`` or ``LS1`` with ``unit = UNIT_LSU``.
+``OPC`` is a set of attribute bits.
+
+==========  ==================================================================
+``OPC``     Meaning
+==========  ==================================================================
+1:0         ``mem.size`` (``mem_size_e``)
+2           ``mem.is_unsigned`` (loads of B, H and W only)
+3           data register is an FP register (sizes W and D only, never
+            unsigned)
+4           ``mem.native_class``
+5           store (``op = MEM_STORE``), else load (``op = MEM_LOAD``)
+==========  ==================================================================
+
+========================  ======  ==========  ======  ========================
+Micro-op                  rs1     rs2         rd      ``imm``
+========================  ======  ==========  ======  ========================
+load                      INT     NONE        INT/FP  short I or extension
+store                     INT     INT/FP      NONE    short S or extension
+protected load (``P``)    INT     NONE        INT/FP  ``sext(ext[31:16])``
+checking store (``P``)    INT     INT/FP      NONE    ``sext(ext[31:16])``
+========================  ======  ==========  ======  ========================
+
+The address is ``rs1 + imm`` and ``use_imm`` is 1. ``aq`` and ``rl`` are zero.
+With ``P = 1`` the extension word is required and holds a 16-bit offset and the
+alias attribute.
+
+=====================  =======================================================
+Attribute              Decoded fields
+=====================  =======================================================
+protected load         ``mem.protect = 1``, ``mem.alias_index = ext[3:0]``,
+                       ``ext[15:4]`` ignored
+checking store         ``mem.check = 1``, ``mem.check_mask = ext[15:0]``
+=====================  =======================================================
+
+A guest-class access is translated and checked exactly as the same access in
+guest mode, with the guest privilege for data (``csr_cfg.data_priv``). A
+native-class access uses its address as a physical address, bypasses the
+translation cache protection and is allowed only in native mode. Unsigned
+D-size loads, unsigned stores, unsigned FP accesses and B or H FP accesses are
+unknown opcodes.
+
+FP
+^^
+
+FP micro-ops are placed in ``FP0`` or ``FP1`` with ``unit = UNIT_FPU``. With
+``R4 = 0``, ``op = OPC[4:0]`` (an ``fp_op_e`` value), ``fp.fmt = OPC[5]``, and
+the function bits give the remaining attributes.
+
+=========  ===================================================================
+``F``      Decoded field
+=========  ===================================================================
+2:0        ``fp.rm``
+3          ``fp.src_fmt``
+4          ``fp.int_unsigned``
+5          ``fp.int_long``
+=========  ===================================================================
+
+With ``R4 = 1`` the micro-op is a fused multiply-add: ``OPC[1:0]`` selects
+MADD, MSUB, NMSUB or NMADD (``op = 3 + OPC[1:0]``), ``OPC[2]`` is ``fp.fmt``,
+``OPC[5:3]`` is ``fp.rm``, ``F`` is ``RS3``, and ``fp.src_fmt = fp.fmt``.
+``X`` must be zero in both forms.
+
+=====================  ======  ======  ======  ======  =======================
+``fp_op_e``            rs1     rs2     rs3     rd      Guest instructions
+=====================  ======  ======  ======  ======  =======================
+ADD, SUB, MUL, DIV     FP      FP      NONE    FP      FADD, FSUB, FMUL, FDIV
+MADD to NMADD (R4)     FP      FP      FP      FP      FMADD to FNMADD
+SQRT                   FP      NONE    NONE    FP      FSQRT
+SGNJ, SGNJN, SGNJX     FP      FP      NONE    FP      FSGNJ, FSGNJN, FSGNJX
+MIN, MAX               FP      FP      NONE    FP      FMIN, FMAX
+CVT_FF                 FP      NONE    NONE    FP      FCVT.S.D, FCVT.D.S
+CVT_IF                 FP      NONE    NONE    INT     FCVT.{W,WU,L,LU}.{S,D}
+CVT_FI                 INT     NONE    NONE    FP      FCVT.{S,D}.{W,WU,L,LU}
+MV_XF                  FP      NONE    NONE    INT     FMV.X.W, FMV.X.D
+MV_FX                  INT     NONE    NONE    FP      FMV.W.X, FMV.D.X
+EQ, LT, LE             FP      FP      NONE    INT     FEQ, FLT, FLE
+CLASS                  FP      NONE    NONE    INT     FCLASS
+=====================  ======  ======  ======  ======  =======================
+
+``fp.fmt`` is the format of the FP result, or of the FP source for CVT_IF,
+MV_XF, the comparisons and CLASS. ``fp.src_fmt`` is the source format of
+CVT_FF, and equals ``fp.fmt`` for every other operation. ``fp.int_long`` and
+``fp.int_unsigned`` describe the integer side of CVT_IF and CVT_FI and are
+zero otherwise. ``fp.rm`` is decoded as written. The operations that round
+(ADD, SUB, MUL, DIV, SQRT, the fused forms, CVT_IF, CVT_FI, and CVT_FF to
+single format) check it: 5 and 6 are illegal, and 7 selects ``frm``, which is
+illegal when it holds 5, 6 or 7 at decode. Other operations ignore it.
+
+Firmware operations
+^^^^^^^^^^^^^^^^^^^
+
+Firmware operations are placed in ``ALU0`` with ``unit = UNIT_SYS`` and are
+legal only in firmware context (``csr_cfg.firmware``). A bundle holding one has
+no other micro-op, is serializing (``bundle.serialize = 1``) and is performed
+at W by ``lod_commit``. ``X`` must be zero.
+
+==========  ===================  =====  ======  =============================
+``OPC``     ``sys_op_e``         rs1    rd      Operands
+==========  ===================  =====  ======  =============================
+0x38        SYS_CSRRW            INT    INT     CSR address in ``imm[11:0]``
+0x39        SYS_CSRRS            INT    INT     as above
+0x3A        SYS_CSRRC            INT    INT     as above
+0x3B        SYS_UINT_RETURN      NONE   NONE    none
+0x3C        SYS_TLC_INVAL        INT    NONE    guest address; r0: all
+0x3D        SYS_TLB_FLUSH        INT    NONE    page address; r0: all
+0x3E        SYS_ICACHE_INVAL     INT    NONE    line address; r0: all
+0x3F        SYS_DCACHE_CLEAN     INT    NONE    line address; r0: all
+==========  ===================  =====  ======  =============================
+
+The CSR address is bits 31:20 of the micro-op, zero-extended into ``imm``,
+and the other operations take ``imm = 0``. ``I`` is used by the CSR
+operations only. With ``I = 1`` a CSR operation takes ``RS1`` as a 6-bit zero-extended
+immediate, decoded as ``use_imm = 1``, ``rs1`` equal to the field and
+``rs1_type = RT_NONE``, as the guest immediate forms are. The TLC, TLB, I-cache
+and D-cache operations read ``rs1``, and register 0 as ``RS1`` selects the
+whole structure. The D-cache clean completes only when the write response of
+its writeback has returned, so the firmware can invalidate a TLC entry right
+after cleaning the hash bucket line it changed.
+
+Guest system instructions (ECALL, EBREAK, MRET, SRET, WFI, fences, SFENCE.VMA,
+LR, SC and the AMOs) have no native encoding. The firmware ends a region with
+an exit before them.
+
+Same-bundle rules
+-----------------
+
+All micro-ops of a bundle issue together, and each reads its operands at its
+own stage of the skewed pipeline. So a micro-op sees the result of another
+micro-op of the same bundle only where that result is complete first.
+
+======================  ======================================================
+Result of               Seen in the same bundle by
+======================  ======================================================
+load                    ALU, MD and FP operands, store data
+ALU operation           store data
+anything else           nothing: the value from before the bundle is read
+======================  ======================================================
+
+For example, ``LS0: ld r40, 0(r10)`` with ``ALU0: add r41, r40, r11`` adds the
+loaded value, but ``ALU0: addi r10, r10, 8`` with ``LS0: ld r40, 0(r10)`` loads
+from the old ``r10``. Address operands never see a result of their own bundle.
+
+In memory order ``LS0`` is older than ``LS1``. A load in ``LS1`` that overlaps a
+store in ``LS0`` makes the bundle illegal. The load/store unit finds this at run
+time, because the addresses are not known before. A load in ``LS0`` and a store
+in ``LS1`` to the same bytes are legal, and the load reads the old data.
+
+A bundle at a lookup entry point or at the target of any native control
+transfer must end inside its first 32-byte fetch block. Other bundles may
+straddle two blocks. The hardware does not check this rule: a bundle that
+breaks it still executes correctly but costs a fetch cycle, and the lookup-hit
+and loop budgets of the core assume it.
+
+Commit attribute
+----------------
+
+A bundle with ``C = 1`` is a commit point. When it reaches W, the checkpoint
+takes the guest registers (integer and FP registers 1 to 31, ``fcsr``) with that
+bundle's own writes included, the guest PC from integer register ``GPC``, and
+the address of the next bundle, and ``minstret`` advances by ``GCOUNT``. Stores
+and alias entries of the region become permanent. Registers 32 to 63 are not
+checkpointed, so a translation keeps no value live in them across a commit
+point. In firmware context every bundle is a commit point and ``C`` is not
+needed.
+
+The decoders copy the attribute into ``bundle.commit``:
+``commit.valid = C``, ``commit.guest_pc_reg = GPC`` and
+``commit.guest_count = GCOUNT``. ``bundle.guest_count`` is zero for native
+bundles.
+
+Illegal bundles
+---------------
+
+An illegal bundle executes nothing and causes a rollback to the last commit
+point (in firmware context, the firmware exception vector). The native decoder
+delivers it with ``fault.cause = EVT_ILLEGAL_BUNDLE``, ``fault.tval`` equal to
+the bundle address, no valid slot and ``commit.valid = 0``, and stops decoding
+until the pipeline is flushed.
+
+=============================================  ===============================
+Condition                                      Found by
+=============================================  ===============================
+``LEN`` is 0 or over 8 (over 32 bytes)         native decoder
+``RSV`` not zero                               native decoder
+micro-ops and extension words do not fill      native decoder
+exactly ``LEN`` words (too few, or past the
+header's length)
+unknown opcode, or an immediate form the       native decoder
+tables do not allow, or ``P = 1`` without
+``X``
+one register written by two micro-ops          native decoder
+(integer register 0 excepted)
+more than one control transfer                 native decoder
+firmware operation in ``ALU1``, with another   native decoder
+micro-op, or outside firmware context
+EXIT without the commit attribute              native decoder
+``fp.rm`` of 5 or 6, or 7 while ``frm`` is     native decoder
+5 to 7, on an operation that rounds
+bundle address not 4-byte aligned              native decoder
+load in ``LS1`` overlapping a store in         load/store unit, at run time
+``LS0``
+=============================================  ===============================
+
+A slot cannot be named twice, because the mask names each slot once and a
+micro-op count that differs from the mask fails the length rule. Guest system
+instructions have no encoding, so they are unknown opcodes.
+
+A fetch fault on any byte of a bundle is delivered in the same way with the
+fetch fault's cause, and ``tval`` is the address of the first faulting byte the
+bundle needs.
+
+Decoded bundle
+--------------
+
+==================  ==========================================================
+``bundle_t`` field  Native value
+==================  ==========================================================
+``native``          1
+``pc``              bundle address
+``pc_second``       bundle address
+``pc_next``         bundle address + 4 × ``LEN``
+``guest_count``     0
+``serialize``       1 for a firmware operation
+``has_ctrl``        1 for a bundle with a branch, JAL, JALR or EXIT
+``pred``            prediction of the fetch block whose predicted-taken
+                    control transfer ends at this bundle (``taken = 1``);
+                    otherwise that block's ``meta`` with ``taken = 0``;
+                    ``kind`` from the table above, ``CT_NONE`` without a
+                    control transfer
+``commit``          from the header
+``fault``           fetch fault or illegal bundle
+``fault_seq``       0
+``inst_first``      header word
+``inst_second``     first micro-op word, or zero
+==================  ==========================================================
+
+Translation lookup tables
+-------------------------
+
+The fetch unit looks up the translation of a guest redirect target in its
+translation lookup cache (TLC). On a miss it reads one 64-byte bucket of the
+hash table in memory and installs the entry that matches, or a negative entry
+if none does. The firmware places the table and the translated-page bitmap
+inside the translation cache range, writes them with native-class stores, and
+cleans each changed line from the D-cache before it invalidates the TLC entry.
+
+Hash
+^^^^
+
+With ``H = min(hash_size_log2, 16)`` and ``VA`` the guest virtual address of
+the entry point:
+
+.. code-block:: text
+
+   fold   = VA[16:1] ^ VA[32:17] ^ {9'b0, VA[39:33]}
+   bucket = hash_base + (fold & (2**H - 1)) * 64
+
+For example, with ``H = 10`` and ``hash_base = 0x8010_0000``, the entry point
+``0x8000_1A3E`` folds to ``0x4D1F`` and its bucket is at ``0x8010_47C0``.
+
+Bucket
+^^^^^^
+
+A bucket holds four entries of 16 bytes at offsets 0, 16, 32 and 48. An entry
+is two 64-bit words.
+
+======  =======  =============================================================
+Word    Bits     Field
+======  =======  =============================================================
+0       0        ``V``: entry valid
+0       2:1      ``PRIV``: guest privilege (``priv_e``: 0 U, 1 S, 3 M)
+0       41:3     guest virtual address bits 39:1
+0       63:42    reserved, zero
+1       35:0     native address bits 39:4
+1       63:36    guest physical page number of the entry point (PA[39:12])
+======  =======  =============================================================
+
+An entry matches when ``V`` is set, its address bits equal bits 39:1 of the
+target and ``PRIV`` equals the current privilege. A hit is used only when the
+ITLB translation of the target has the same physical page, so a remapped page
+never runs a stale translation. Native entry points are 16-byte aligned,
+because the entry keeps bits 39:4 of their address. Entries that match the same
+target are not allowed, and the first match in offset order is taken if they
+occur.
+
+Translated-page bitmap
+^^^^^^^^^^^^^^^^^^^^^^
+
+The bitmap has one bit for each 4 KB guest physical page. The bit for page
+number ``ppn`` (``PA[39:12]``) is bit ``ppn & 7`` of the byte at
+``bitmap_base + (ppn >> 3)``, and it is set while any translation from that
+page is installed. The bit is read when a DTLB entry is filled, so the firmware
+sets it, cleans the line and flushes the L1 TLBs before it installs the first
+lookup entry for a page.
+
+Guest instructions
+------------------
+
+The guest decoder produces the same micro-ops for RV64GC instructions, so the
+execution units see one format. Compressed instructions decode as their 32-bit
+expansion. The fields not given by the tables above are set as follows.
+
+======================  ======================================================
+Instruction             Micro-op
+======================  ======================================================
+OP, OP-32               ALU or MD class, register form, ``word`` for OP-32
+OP-IMM, OP-IMM-32       ALU class, ``use_imm = 1``, ``imm`` is the I
+                        immediate, or the shift amount for shifts
+LUI, AUIPC              ALU_LUI, ALU_AUIPC, ``imm`` is the U immediate
+                        (already shifted)
+branches, JAL, JALR     as the native micro-ops, ``imm`` is the B, J or I
+                        immediate; targets are relative to the instruction
+loads, stores           LSU class, guest class, ``imm`` is the I or S
+                        immediate; FLW, FLD, FSW and FSD use the FP file
+LR, SC, AMOs            ``mem_op_e`` of the instruction, size W or D, ``aq``
+                        and ``rl`` from bits 26 and 25, ``imm = 0``,
+                        ``use_imm = 1``; LR reads no ``rs2``
+OP-FP, FMA              FP class; ``fp.fmt`` from bits 26:25, ``fp.rm`` from
+                        bits 14:12 for every OP-FP and FMA instruction;
+                        CVT_FF takes ``src_fmt`` from bit 20; CVT_IF and CVT_FI
+                        take ``int_long`` from bit 21 and ``int_unsigned`` from
+                        bit 20
+CSRRW, CSRRS, CSRRC     UNIT_SYS, ``imm`` is the zero-extended CSR address;
+                        the immediate forms set ``use_imm = 1`` and give the
+                        immediate in ``rs1`` with ``rs1_type = RT_NONE``
+ECALL, EBREAK, MRET,    UNIT_SYS with the ``sys_op_e`` of the instruction and
+SRET, WFI, FENCE,       no register operand; SFENCE.VMA reads ``rs1`` and
+FENCE.I, SFENCE.VMA     ``rs2``; FENCE keeps bits 31:20 in ``imm``
+======================  ======================================================
