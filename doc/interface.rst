@@ -11,31 +11,51 @@ native code contract.
 Ports
 -----
 
-=====================  =====  ==========================================================
-Port                   Dir    Meaning
-=====================  =====  ==========================================================
-``clk``                in     core clock, 400 MHz
-``rst_n``              in     active-low reset, asserted asynchronously, deasserted
-                              synchronously to ``clk`` by the integrator
-``boot_address[39:0]`` in     first fetch address after reset, sampled while reset ends
-``hart_id[63:0]``      in     value of ``mhartid``, constant while out of reset
-``time_value[63:0]``   in     the SoC's ``mtime``, read by ``time`` and compared with
-                              the timer compare registers
-``m_external_irq``     in     machine external interrupt, level-sensitive
-``s_external_irq``     in     supervisor external interrupt, level-sensitive
-``m_software_irq``     in     machine software interrupt, level-sensitive
-``axi_aw*``            out    AXI4 write address: ``awvalid``, ``awready`` (in),
-                              ``awid[3:0]``, ``awaddr[39:0]``, ``awlen[7:0]``,
-                              ``awsize[2:0]``, ``awburst[1:0]``, ``awlock``,
-                              ``awcache[3:0]``, ``awprot[2:0]``
-``axi_w*``             out    AXI4 write data: ``wvalid``, ``wready`` (in),
-                              ``wdata[127:0]``, ``wstrb[15:0]``, ``wlast``
-``axi_b*``             in     AXI4 write response: ``bvalid``, ``bready`` (out),
-                              ``bid[3:0]``, ``bresp[1:0]``
-``axi_ar*``            out    AXI4 read address, the same fields as AW
-``axi_r*``             in     AXI4 read data: ``rvalid``, ``rready`` (out),
-                              ``rid[3:0]``, ``rdata[127:0]``, ``rresp[1:0]``, ``rlast``
-=====================  =====  ==========================================================
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``clk``
+     - in
+     - core clock, 400 MHz
+   * - ``rst_n``
+     - in
+     - active-low reset, asserted asynchronously, deasserted synchronously to ``clk`` by the integrator
+   * - ``boot_address[39:0]``
+     - in
+     - first fetch address after reset, sampled while reset ends
+   * - ``hart_id[63:0]``
+     - in
+     - value of ``mhartid``, constant while out of reset
+   * - ``time_value[63:0]``
+     - in
+     - the SoC's ``mtime``, read by ``time`` and compared with the timer compare registers
+   * - ``m_external_irq``
+     - in
+     - machine external interrupt, level-sensitive
+   * - ``s_external_irq``
+     - in
+     - supervisor external interrupt, level-sensitive
+   * - ``m_software_irq``
+     - in
+     - machine software interrupt, level-sensitive
+   * - ``axi_aw*``
+     - out
+     - AXI4 write address: ``awvalid``, ``awready`` (in), ``awid[3:0]``, ``awaddr[39:0]``, ``awlen[7:0]``, ``awsize[2:0]``, ``awburst[1:0]``, ``awlock``, ``awcache[3:0]``, ``awprot[2:0]``
+   * - ``axi_w*``
+     - out
+     - AXI4 write data: ``wvalid``, ``wready`` (in), ``wdata[127:0]``, ``wstrb[15:0]``, ``wlast``
+   * - ``axi_b*``
+     - in
+     - AXI4 write response: ``bvalid``, ``bready`` (out), ``bid[3:0]``, ``bresp[1:0]``
+   * - ``axi_ar*``
+     - out
+     - AXI4 read address, the same fields as AW
+   * - ``axi_r*``
+     - in
+     - AXI4 read data: ``rvalid``, ``rready`` (out), ``rid[3:0]``, ``rdata[127:0]``, ``rresp[1:0]``, ``rlast``
 
 There is no debug or trace port. The interrupt inputs and ``time_value`` must be
 synchronous to ``clk``; the integrator synchronizes them if they are not.
@@ -80,19 +100,49 @@ Bus interface
 The core is one AXI4 master with 128-bit data and 4-bit IDs. Each requester
 owns fixed IDs, so responses are routed by ID and requesters never share one.
 
-=========================  ========  =====  ======================  =============
-Requester                  Channel   IDs    Transfer                Outstanding
-=========================  ========  =====  ======================  =============
-instruction refill         AR        0, 1   64-byte line            2
-data refill (one per MSHR) AR        2-9    64-byte line            8
-page walker                AR        10, 11 64-byte line            2
-lookup refill              AR        12     64-byte hash bucket     1
-device load                AR        13     one beat                1
-D-cache writeback          AW, W     0      64-byte line            several, in
-                                                                    order
-device store               AW, W     1      one beat                several, in
-                                                                    order
-=========================  ========  =====  ======================  =============
+.. list-table::
+   :header-rows: 1
+
+   * - Requester
+     - Channel
+     - IDs
+     - Transfer
+     - Outstanding
+   * - instruction refill
+     - AR
+     - 0, 1
+     - 64-byte line
+     - 2
+   * - data refill (one per MSHR)
+     - AR
+     - 2-9
+     - 64-byte line
+     - 8
+   * - page walker
+     - AR
+     - 10, 11
+     - 64-byte line
+     - 2
+   * - lookup refill
+     - AR
+     - 12
+     - 64-byte hash bucket
+     - 1
+   * - device load
+     - AR
+     - 13
+     - one beat
+     - 1
+   * - D-cache writeback
+     - AW, W
+     - 0
+     - 64-byte line
+     - several, in order
+   * - device store
+     - AW, W
+     - 1
+     - one beat
+     - several, in order
 
 A line transfer is an INCR burst of four 16-byte beats (``len = 3``,
 ``size = 4``) at a 64-byte-aligned address. A device access is a single beat
@@ -114,22 +164,25 @@ Error responses
 
 ``SLVERR`` and ``DECERR`` are handled by the requester:
 
-================================  ===============================================
-Response with an error on         Outcome
-================================  ===============================================
-instruction refill                instruction access fault on the instruction that
-                                  needed the line; the line is not allocated
-data refill for a load            load access fault on that load, precise; the line
-                                  is not allocated. In runahead the load returns
-                                  invalid
-data refill for a committed store the store is dropped, ``dbtstatus.BUSERR`` is set
-                                  and interrupt 16 is raised (imprecise)
-page-walker read                  access fault of the access that needed the walk
-lookup refill                     the bucket is ignored; no entry is installed
-device load                       load access fault, precise
-writeback or device store         ``dbtstatus.BUSERR`` is set and interrupt 16 is
-                                  raised (imprecise)
-================================  ===============================================
+.. list-table::
+   :header-rows: 1
+
+   * - Response with an error on
+     - Outcome
+   * - instruction refill
+     - instruction access fault on the instruction that needed the line; the line is not allocated
+   * - data refill for a load
+     - load access fault on that load, precise; the line is not allocated. In runahead the load returns invalid
+   * - data refill for a committed store
+     - the store is dropped, ``dbtstatus.BUSERR`` is set and interrupt 16 is raised (imprecise)
+   * - page-walker read
+     - access fault of the access that needed the walk
+   * - lookup refill
+     - the bucket is ignored; no entry is installed
+   * - device load
+     - load access fault, precise
+   * - writeback or device store
+     - ``dbtstatus.BUSERR`` is set and interrupt 16 is raised (imprecise)
 
 An error on a store is imprecise because the store has already retired when
 its write or its write-allocate refill returns.
@@ -164,57 +217,194 @@ The core implements the machine, supervisor and user CSRs that an RV64GC hart
 running a Linux-class operating system needs, with the fields and rules of the
 RISC-V privileged architecture (version 1.12) and the Sstc extension.
 
-=======  ================  ========  ============================================
-Number   Name              Reset     Notes
-=======  ================  ========  ============================================
-0x001    ``fflags``        0         illegal while ``mstatus.FS`` is 0
-0x002    ``frm``           0
-0x003    ``fcsr``          0
-0xC00    ``cycle``         0         ``mcounteren``/``scounteren`` rules
-0xC01    ``time``          --        reads ``time_value``
-0xC02    ``instret``       0         counts retired guest instructions
-0x100    ``sstatus``       --        view of ``mstatus``
-0x104    ``sie``           --        view of ``mie`` through ``mideleg``
-0x105    ``stvec``         0         direct and vectored
-0x106    ``scounteren``    0
-0x10A    ``senvcfg``       0
-0x140    ``sscratch``      0
-0x141    ``sepc``          0
-0x142    ``scause``        0
-0x143    ``stval``         0
-0x144    ``sip``           --        view of ``mip`` through ``mideleg``
-0x14D    ``stimecmp``      all ones  Sstc
-0x180    ``satp``          0         Bare and Sv39; other modes leave it unchanged
-0x300    ``mstatus``       see text  ``UXL = SXL = 2``
-0x301    ``misa``          RV64 IMAFDC S U, read-only
-0x302    ``medeleg``       0
-0x303    ``mideleg``       0
-0x304    ``mie``           0         bit 16 enables the bus-error interrupt
-0x305    ``mtvec``         0         direct and vectored
-0x306    ``mcounteren``    0
-0x30A    ``menvcfg``       0         ``STCE`` implemented
-0x320    ``mcountinhibit`` 0         CY and IR implemented
-0x340    ``mscratch``      0
-0x341    ``mepc``          0
-0x342    ``mcause``        0
-0x343    ``mtval``         0
-0x344    ``mip``           0
-0x3A0    ``pmpcfg0``       0         reads zero, writes ignored
-0x3A2    ``pmpcfg2``       0         reads zero, writes ignored
-0x3B0..  ``pmpaddr0-15``   0         read zero, writes ignored
-0xB00    ``mcycle``        0
-0xB02    ``minstret``      0
-0xB03..  ``mhpmcounter3-31`` 0       read zero, writes ignored
-0x323..  ``mhpmevent3-31`` 0         read zero, writes ignored
-0xF11    ``mvendorid``     0
-0xF12    ``marchid``       0
-0xF13    ``mimpid``        0
-0xF14    ``mhartid``       --        ``hart_id`` port
-0xF15    ``mconfigptr``    0
-=======  ================  ========  ============================================
+.. list-table::
+   :header-rows: 1
 
-``mstatus`` resets with every field 0 except ``UXL``, ``SXL`` and ``MPP``
-(M-mode). Any other CSR number, a CSR above the current privilege, a write to a
+   * - Number
+     - Name
+     - Reset
+     - Notes
+   * - 0x001
+     - ``fflags``
+     - 0
+     - illegal while ``mstatus.FS`` is 0
+   * - 0x002
+     - ``frm``
+     - 0
+     - 
+   * - 0x003
+     - ``fcsr``
+     - 0
+     - 
+   * - 0xC00
+     - ``cycle``
+     - 0
+     - ``mcounteren``/``scounteren`` rules
+   * - 0xC01
+     - ``time``
+     - --
+     - reads ``time_value``
+   * - 0xC02
+     - ``instret``
+     - 0
+     - counts retired guest instructions
+   * - 0x100
+     - ``sstatus``
+     - --
+     - view of ``mstatus``
+   * - 0x104
+     - ``sie``
+     - --
+     - view of ``mie`` through ``mideleg``
+   * - 0x105
+     - ``stvec``
+     - 0
+     - direct and vectored
+   * - 0x106
+     - ``scounteren``
+     - 0
+     - 
+   * - 0x10A
+     - ``senvcfg``
+     - 0
+     - 
+   * - 0x140
+     - ``sscratch``
+     - 0
+     - 
+   * - 0x141
+     - ``sepc``
+     - 0
+     - 
+   * - 0x142
+     - ``scause``
+     - 0
+     - 
+   * - 0x143
+     - ``stval``
+     - 0
+     - 
+   * - 0x144
+     - ``sip``
+     - --
+     - view of ``mip`` through ``mideleg``
+   * - 0x14D
+     - ``stimecmp``
+     - all ones
+     - Sstc
+   * - 0x180
+     - ``satp``
+     - 0
+     - Bare and Sv39; other modes leave it unchanged
+   * - 0x300
+     - ``mstatus``
+     - see text
+     - ``UXL = SXL = 2``
+   * - 0x301
+     - ``misa``
+     - RV64 IMAFDC S U, read-only
+     - 
+   * - 0x302
+     - ``medeleg``
+     - 0
+     - 
+   * - 0x303
+     - ``mideleg``
+     - 0
+     - 
+   * - 0x304
+     - ``mie``
+     - 0
+     - bit 16 enables the bus-error interrupt
+   * - 0x305
+     - ``mtvec``
+     - 0
+     - direct and vectored
+   * - 0x306
+     - ``mcounteren``
+     - 0
+     - 
+   * - 0x30A
+     - ``menvcfg``
+     - 0
+     - ``STCE`` implemented
+   * - 0x320
+     - ``mcountinhibit``
+     - 0
+     - CY and IR implemented
+   * - 0x340
+     - ``mscratch``
+     - 0
+     - 
+   * - 0x341
+     - ``mepc``
+     - 0
+     - 
+   * - 0x342
+     - ``mcause``
+     - 0
+     - 
+   * - 0x343
+     - ``mtval``
+     - 0
+     - 
+   * - 0x344
+     - ``mip``
+     - 0
+     - 
+   * - 0x3A0
+     - ``pmpcfg0``
+     - 0
+     - reads zero, writes ignored
+   * - 0x3A2
+     - ``pmpcfg2``
+     - 0
+     - reads zero, writes ignored
+   * - 0x3B0..
+     - ``pmpaddr0-15``
+     - 0
+     - read zero, writes ignored
+   * - 0xB00
+     - ``mcycle``
+     - 0
+     - 
+   * - 0xB02
+     - ``minstret``
+     - 0
+     - 
+   * - 0xB03..
+     - ``mhpmcounter3-31`` 0
+     - 
+     - read zero, writes ignored
+   * - 0x323..
+     - ``mhpmevent3-31``
+     - 0
+     - read zero, writes ignored
+   * - 0xF11
+     - ``mvendorid``
+     - 0
+     - 
+   * - 0xF12
+     - ``marchid``
+     - 0
+     - 
+   * - 0xF13
+     - ``mimpid``
+     - 0
+     - 
+   * - 0xF14
+     - ``mhartid``
+     - --
+     - ``hart_id`` port
+   * - 0xF15
+     - ``mconfigptr``
+     - 0
+     - 
+
+``mstatus`` resets to ``0x0000_000A_0000_1800`` (``UXL = SXL = 2``,
+``MPP`` = M, every other field 0). ``misa`` reads ``0x8000_0000_0014_112D``.
+``medeleg`` has the writable mask ``0xB3FF`` and ``mideleg`` bits 1, 5 and 9.
+``hpmcounter3`` to ``hpmcounter31`` read zero under the counter-enable rules. Any other CSR number, a CSR above the current privilege, a write to a
 read-only CSR, ``satp`` or SFENCE.VMA in S-mode with ``TVM`` set, and a counter
 read that the counter-enable registers forbid raise an illegal-instruction
 exception with ``mtval`` holding the instruction.
@@ -225,29 +415,69 @@ DBT CSRs
 The DBT CSRs lie in the custom machine read/write space. Guest M-mode may read
 and write them until it sets ``dbtctrl.LOCK``; after that only firmware context
 can access them, and any guest access raises an illegal-instruction exception.
-The lock is cleared only by reset.
+The lock is cleared only by reset. Two registers stay with M-mode after the
+lock: ``dbtstatus``, so the operating system can clear a bus error, and
+``mtimecmp``.
 
-=======  ================  ======  ===================================================
-Number   Name              Reset   Contents
-=======  ================  ======  ===================================================
-0x7C0    ``dbtctrl``       0x1     bit 0 guest decode, 1 native execution, 2 runahead,
-                                   3 profiling, 4 translation lookup, 63 lock
-0x7C1    ``dbthot``        0       hot-target threshold (bits 15:0)
-0x7C2    ``dbtflip``       0       resolutions between flip reports of one branch
-                                   (bits 15:0)
-0x7C3    ``dbtmisstimer``  0       runahead miss timer in cycles (bits 15:0)
-0x7C4    ``dbttcbase``     0       translation cache base, physical, 4 KB aligned
-0x7C5    ``dbttcmask``     0       translation cache size mask: the range is
-                                   ``[base, base | ~mask]``; 0 disables it
-0x7C6    ``dbthashbase``   0       hash table base, physical, 64-byte aligned
-0x7C7    ``dbthashsize``   0       log2 of the number of buckets (bits 4:0)
-0x7C8    ``dbtbitmap``     0       translated-page bitmap base, physical
-0x7C9    ``dbtuintvec``    0       micro-interrupt vector, native address
-0x7CA    ``dbtfwvec``      0       firmware exception vector, native address
-0x7CB    ``dbtstatus``     0       bit 0 ``BUSERR``: an error response on a store;
-                                   software clears it by writing 0
-0x7D0    ``mtimecmp``      all ones  machine timer compare
-=======  ================  ======  ===================================================
+.. list-table::
+   :header-rows: 1
+
+   * - Number
+     - Name
+     - Reset
+     - Contents
+   * - 0x7C0
+     - ``dbtctrl``
+     - 0x1
+     - bit 0 guest decode, 1 native execution, 2 runahead, 3 profiling, 4 translation lookup, 63 lock
+   * - 0x7C1
+     - ``dbthot``
+     - 0
+     - hot-target threshold (bits 15:0)
+   * - 0x7C2
+     - ``dbtflip``
+     - 0
+     - resolutions between flip reports of one branch (bits 15:0)
+   * - 0x7C3
+     - ``dbtmisstimer``
+     - 0
+     - runahead miss timer in cycles (bits 15:0)
+   * - 0x7C4
+     - ``dbttcbase``
+     - 0
+     - translation cache base, physical, 4 KB aligned
+   * - 0x7C5
+     - ``dbttcmask``
+     - 0
+     - translation cache size mask: the range is ``[base, base | ~mask]``; 0 disables it
+   * - 0x7C6
+     - ``dbthashbase``
+     - 0
+     - hash table base, physical, 64-byte aligned
+   * - 0x7C7
+     - ``dbthashsize``
+     - 0
+     - log2 of the number of buckets (bits 4:0)
+   * - 0x7C8
+     - ``dbtbitmap``
+     - 0
+     - translated-page bitmap base, physical
+   * - 0x7C9
+     - ``dbtuintvec``
+     - 0
+     - micro-interrupt vector, native address
+   * - 0x7CA
+     - ``dbtfwvec``
+     - 0
+     - firmware exception vector, native address
+   * - 0x7CB
+     - ``dbtstatus``
+     - 0
+     - bit 0 ``BUSERR``: an error response on a store; software clears it by writing 0, and a new error in the same cycle wins
+   * - 0x7D0
+     - ``mtimecmp``
+     - all ones
+     - machine timer compare
 
 Firmware CSRs
 ^^^^^^^^^^^^^
@@ -255,21 +485,42 @@ Firmware CSRs
 The firmware CSRs hold the micro-interrupt and firmware-exception state. They
 follow the same access rule as the DBT CSRs.
 
-=======  ==================  =======================================================
-Number   Name                Contents
-=======  ==================  =======================================================
-0x7E0    ``fwresumepc``      PC at which a micro-interrupt return resumes
-0x7E1    ``fwresumemode``    bit 0 native, bits 2:1 privilege of the resumed code
-0x7E2    ``fwuintcause``     micro-interrupt cause: 1 hot target, 2 prediction
-                             flip, 3 code modification
-0x7E3    ``fwuintaddr``      address reported with the micro-interrupt
-0x7E4    ``fwexccause``      cause of an exception in firmware context
-0x7E5    ``fwexcpc``         native PC of that exception
-0x7E6    ``fwexctval``       faulting address or instruction of that exception
-0x7E7    ``fwexcpriv``       privilege at that exception
-0x7E8    ``fwckptpc``        guest PC of the last commit
-0x7E9    ``fwckptnative``    native address of the bundle after the last commit
-=======  ==================  =======================================================
+.. list-table::
+   :header-rows: 1
+
+   * - Number
+     - Name
+     - Contents
+   * - 0x7E0
+     - ``fwresumepc``
+     - PC at which a micro-interrupt return resumes
+   * - 0x7E1
+     - ``fwresumemode``
+     - bit 0 native, bits 2:1 privilege of the resumed code
+   * - 0x7E2
+     - ``fwuintcause``
+     - micro-interrupt cause: 1 hot target, 2 prediction flip, 3 code modification
+   * - 0x7E3
+     - ``fwuintaddr``
+     - address reported with the micro-interrupt
+   * - 0x7E4
+     - ``fwexccause``
+     - cause of an exception in firmware context
+   * - 0x7E5
+     - ``fwexcpc``
+     - native PC of that exception
+   * - 0x7E6
+     - ``fwexctval``
+     - faulting address or instruction of that exception
+   * - 0x7E7
+     - ``fwexcpriv``
+     - privilege at that exception
+   * - 0x7E8
+     - ``fwckptpc``
+     - guest PC of the last commit
+   * - 0x7E9
+     - ``fwckptnative``
+     - native address of the bundle after the last commit
 
 Memory ordering
 ---------------
@@ -279,45 +530,50 @@ stores to main memory are performed in program order as seen by this hart, and
 no store becomes visible before it commits. The table gives the outcome
 wherever two requests meet on one address or resource.
 
-=============================================  =====================================================
-Requests that meet                             Outcome
-=============================================  =====================================================
-store, then a load of the same bytes, any      the load returns the store's data: from the store
-distance                                       buffer when one older store covers every byte (up to
-                                               two cycles late while the store's data is on its way),
-                                               otherwise after the overlapping stores have drained.
-                                               In native mode a load that cannot forward from a gated
-                                               store rolls the region back.
-store then load in one native bundle,          illegal bundle (rollback) whenever they overlap;
-overlapping                                    the guest decoder never pairs a store with a later load
-load then store in one bundle                  the load returns the value from before the store
-two loads in one bundle                        independent; LS0 is older
-two stores in one bundle                       LS0 is older and drains first
-store drain against a refill of its line       the drain waits until the line is allocated
-refill against a writeback of the same line    the refill is sent only after the writeback's write
-                                               response has returned
-refill of a line already being refilled        merged into the refill in flight (loads, stores and
-(data or walker)                               page walks alike); a line is never fetched twice
-store to a page table, then a walk             a walk reads through the D-cache and sees every store
-                                               that has drained; SFENCE.VMA drains the store buffer
-                                               first, so every walk after it sees every earlier store.
-                                               A walk before the SFENCE.VMA may see the old or the new
-                                               entry, as RISC-V permits
-walk in flight across SFENCE.VMA               its result is dropped and the walk restarts
-lookup refill in flight across a lookup        the refill is dropped when it returns
-invalidate (or L1 TLB flush, SFENCE.VMA,
-micro-interrupt entry)
-device loads and stores                        in program order with each other; a device load is sent
-                                               only when it is the oldest operation and older stores
-                                               have drained, and is performed exactly once
-FENCE                                          completes when every older store has drained
-FENCE.I                                        drains the store buffer, writes back every dirty line,
-                                               waits for the write responses, then invalidates the
-                                               I-cache; later fetches see every earlier store
-atomic or LR/SC                                performed in the D-cache after the store buffer has
-                                               drained; one reservation, lost on a trap, an SC, or an
-                                               eviction of its line; an atomic to device memory raises
-                                               a store access fault
-misaligned load, store or atomic               raises the misaligned exception of its kind; there is
-                                               no hardware misaligned access
-=============================================  =====================================================
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - store, then a load of the same bytes, any
+     - the load returns the store's data: from the store
+   * - distance
+     - buffer when one older store covers every byte (up to two cycles late while the store's data is on its way), otherwise after the overlapping stores have drained. In native mode a load that cannot forward from a gated store rolls the region back.
+   * - store then load in one native bundle,
+     - illegal bundle (rollback) whenever they overlap;
+   * - overlapping
+     - the guest decoder never pairs a store with a later load
+   * - load then store in one bundle
+     - the load returns the value from before the store
+   * - two loads in one bundle
+     - independent; LS0 is older
+   * - two stores in one bundle
+     - LS0 is older and drains first
+   * - store drain against a refill of its line
+     - the drain waits until the line is allocated
+   * - refill against a writeback of the same line
+     - the refill is sent only after the writeback's write response has returned
+   * - refill of a line already being refilled
+     - merged into the refill in flight (loads, stores and
+   * - (data or walker)
+     - page walks alike); a line is never fetched twice
+   * - store to a page table, then a walk
+     - a walk reads through the D-cache and sees every store that has drained; SFENCE.VMA drains the store buffer first, so every walk after it sees every earlier store. A walk before the SFENCE.VMA may see the old or the new entry, as RISC-V permits
+   * - walk in flight across SFENCE.VMA
+     - its result is dropped and the walk restarts
+   * - lookup refill in flight across a lookup
+     - the refill is dropped when it returns
+   * - invalidate (or L1 TLB flush, SFENCE.VMA,
+     - 
+   * - micro-interrupt entry)
+     - 
+   * - device loads and stores
+     - in program order with each other; a device load is sent only when it is the oldest operation and older stores have drained, and is performed exactly once
+   * - FENCE
+     - completes when every older store has drained
+   * - FENCE.I
+     - drains the store buffer, writes back every dirty line, waits for the write responses, then invalidates the I-cache; later fetches see every earlier store
+   * - atomic or LR/SC
+     - performed in the D-cache after the store buffer has drained; one reservation, lost on a trap, an SC, or an eviction of its line; an atomic to device memory raises a store access fault
+   * - misaligned load, store or atomic
+     - raises the misaligned exception of its kind; there is no hardware misaligned access

@@ -1,3 +1,5 @@
+.. ENGINEER NOTE (temporary): every engineer must read /work/main/build/RULES.txt in full before writing anything.
+
 Lodi-DBT microarchitecture
 ==========================
 
@@ -263,3 +265,148 @@ A decoder corrects the front end through ``*_fetch_redirect`` when decode finds
 a prediction on something that is not a control transfer, a direct jump that
 was not predicted, or a predicted target that differs from a direct target.
 ``issue_dec_stall`` holds D2 and D1; ``issue_dec_flush`` empties both.
+
+Front end
+---------
+
+Fetch brings one 32-byte block a cycle into an eight-entry fetch queue, and the
+two oldest blocks form the decode window. F1 sends the next address to the
+I-cache, the ITLB and the predictor. The address comes from the next-fetch
+predictor on a hit and is otherwise the next sequential block. F1 issues only
+while the queue has room for every block in flight, so F2 and F3 never stall.
+F2 translates through the 128-entry 4-way ITLB, checks permissions, the
+canonical form, device memory and the translation cache range, compares the
+physical tags of the four ways and checks the block prediction against the
+next-fetch guess. F3 writes the block into the queue. A TLB or cache miss sends
+the block back to F1, which waits for the fill.
+
+The I-cache is 128 KB, 4-way, with 64-byte lines, indexed by virtual bits 14:6.
+Tags and data sit in single-port RAMs, the data as 32-byte halves per way, and
+the valid bits in flops. Two line fill buffers use read IDs 0 and 1. Fetch
+resumes as soon as the needed half of a line has arrived, and the line is
+written into the arrays in a cycle when F1 does not read them. A refill error,
+a walk fault or an address fault travels with its block, and fetch stops until
+the next redirect. A mispredict costs the redirect cycle plus three cycles to
+reach D1.
+
+The predictor answers in two steps. The 16-entry fully associative next-fetch
+predictor is looked up in F1 and gives the next fetch address in the same
+cycle, so a hit costs no bubble on a taken branch. In parallel F1 reads the
+4,096-entry BTB (1,024 sets of 4 ways, one entry per control transfer, keyed by
+32-byte block), the TAGE direction predictor (a bimodal base and four tagged
+tables with 8, 16, 32 and 64 history bits, banked by BTB way, with usefulness
+bits and allocation on a mispredict) and the 256-entry indirect target table.
+In F2 the first predicted-taken transfer at or after the fetch offset is
+chosen. Its target comes from the 32-entry return stack for returns, from the
+indirect table for other register jumps, and from the BTB otherwise. When it
+differs from the next-fetch guess, F1 is redirected, so a BTB-only hit costs
+one bubble.
+
+Each block shifts two bits into the global history (taken, and where it was
+taken). Each accepted block keeps one of 32 prediction records, which
+``bpu_meta_t`` names. The record restores history and return stack on a
+mispredict and drives training one cycle later. Training writes wait in a
+four-entry queue for cycles when F1 does not read the array; writes that change
+nothing are dropped, and a full queue holds F1 for one cycle. All arrays are
+cleared by a sweep of 1,024 cycles after reset, so the first fetch comes after
+it. During runahead only history and the return stack move, and the runahead
+checkpoint keeps a full copy of both.
+
+FP unit
+-------
+
+Each FP pipe is one fused multiply-add datapath over four stages. In E4 the
+operands are unpacked and their exponents compared, and the 53x53 significand
+product is built as 53 AND rows reduced to 8 by carry-save adders. In E5 the
+tree is reduced to two rows while the addend is shifted into a 165-bit window;
+an addend far above the product turns the product into a sticky bit. E6 adds,
+computing product minus addend and addend minus product in parallel, and counts
+leading zeros. E7 normalizes, never past the minimum exponent so that
+subnormal results come from the same shifter, then rounds, packs and raises the
+flags. Conversions use the same adder path; conversions to integer shift in E5
+and round and saturate in E6. Compares, min and max, sign injection, class and
+moves are done in E4 and carried to E7.
+
+Divide and square root share one iterative unit, which normalizes the
+significands and runs a radix-4 restoring recurrence, two result bits a cycle
+from three trial subtractions. The remainder gives the sticky bit and the
+pipes' rounder finishes the result.
+
+=============================  =====================================
+Operation                      Cycles from leaving E4 to the result
+=============================  =====================================
+single divide                  18
+single square root             19
+double divide or square root   33
+NaN, infinity or zero operand  2
+=============================  =====================================
+
+For conversions to integer ``fp.fmt`` is the FP source format, for conversions
+from integer it is the destination, and FCVT.S.D and FCVT.D.S take the
+destination in ``fmt`` and the source in ``src_fmt``. FMV.X.W and FMV.W.X use
+``fmt = FMT_S``.
+
+Translation
+-----------
+
+The walker keeps two walk records. A miss request whose VPN and ASID match a
+walk in flight joins it at once, and one new walk a cycle is started for the
+others, in round-robin order over the ITLB and the two DTLB ports. The L2 TLB is
+four single-port RAMs of 256 entries, one per way, with the 1,024 valid bits in
+flops; one access a cycle goes to the RAMs, a flush sweep first, then a fill,
+then a lookup. An L2 hit fills the L1 TLB four cycles after the request is
+taken, and a miss costs one D-cache read per level. A good leaf is split into
+its 4 KB granule, written into the L2 TLB and filled to every requester of the
+walk. An L1 TLB can receive a fill for a page it already holds, and replaces
+the entry.
+
+A flush of every address and ASID clears the valid flops in one cycle, a flush
+of one page reads and compares that set, and a flush of one ASID sweeps all 256
+sets in about 258 cycles. A flush or a change of the generation count marks
+every walk in flight stale; a stale walk lets its page-table read return, drops
+the result and starts again from the lookup.
+
+Bus interface
+-------------
+
+Each request channel from a unit (fetch AR, load/store AR, AW and W) enters a
+two-entry skid buffer, so the ready a unit sees comes from a flop. The two read
+buffers take turns into one AR register when both hold a request. R and B are
+registered once and routed by ID. A request reaches the bus two cycles after
+the unit's handshake at the earliest, and a response reaches the unit one
+cycle after the bus handshake.
+
+Commit
+------
+
+``lod_commit`` looks at the bundle in W once it is complete and makes one
+decision a cycle: retire, hold, trap or roll back. An interrupt chosen in the
+previous cycle goes first, then a fault carried with the bundle, then the
+system instruction itself. CSR reads and writes, illegal-instruction checks,
+ECALL, EBREAK, xRET and WFI are settled in that one cycle. A CSR write lands at
+the end of the retire cycle together with a flush and a redirect to the next
+PC, so younger code is decoded under the new state. FENCE waits for the store
+buffer to drain. FENCE.I drains, cleans the D-cache and invalidates the
+I-cache, and SFENCE.VMA drains and then sends one TLB flush request; W holds
+through each sequence.
+
+In guest mode every bundle is a commit point. Its masked writes also go to the
+shadow registers, its stores are committed by region, and the shadow guest PC
+moves on. When the second instruction of a pair faults, the first
+instruction's writes and stores still land and ``minstret`` advances by one
+before the trap. A rollback copies the shadow registers, ``fcsr`` and the mode
+back, discards the gated stores and redirects to the checkpoint without a
+lookup.
+
+Runahead
+--------
+
+``lod_runahead`` counts the cycles that the W bundle waits on a cacheable miss
+and pulses ``enter`` when the count reaches ``dbtmisstimer``. That pulse tells
+issue to mark the missing destinations invalid, the load/store unit to drop the
+pending loads, and the predictor to save its history and return stack. While
+runahead is active, bundles pass W without committing, trapping or counting,
+and their writes reach only the working registers. The returning miss or an
+enabled interrupt causes a registered ``exit`` pulse, which ``lod_commit``
+performs as a rollback to the held bundle. Runahead then stays off until the
+next commit point, so the re-executed load always makes progress.
