@@ -1,5 +1,3 @@
-.. ENGINEER NOTE (temporary): every engineer must read /work/main/build/RULES.txt in full before writing anything.
-
 Lodi-DBT microarchitecture
 ==========================
 
