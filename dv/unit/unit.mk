@@ -1,0 +1,64 @@
+# Unit testbenches: FPU, native decoder and the native reference model.
+# Each run writes build/results/NAME.result (PASS or FAIL) and NAME.log.
+
+ifndef sim_run
+include tools/tools.mk
+endif
+
+BUILD ?= build
+UNIT_BUILD := $(BUILD)/unit
+UNIT_RESULTS := $(BUILD)/results
+
+# Each unit's files and checker, taken in order from the design's own lists
+UNIT_DESIGN_FILES := $(shell cat rtl/lod_core.f rtl/lod_checkers.f 2>/dev/null)
+FPU_RTL_FILES ?= $(filter rtl/lod_pkg.sv rtl/lod_fpu%,$(UNIT_DESIGN_FILES))
+NDEC_RTL_FILES ?= $(filter rtl/lod_pkg.sv rtl/lod_ndec%,$(UNIT_DESIGN_FILES))
+NATIVE_MODEL_LIST := dv/model/lod_model.f
+
+UNIT_FPU_SEEDS ?= 1 2 3
+UNIT_FPU_RANDOM ?= 15000
+UNIT_NDEC_SEEDS ?= 1 2 3 4
+UNIT_NDEC_STREAMS ?= 1000
+
+UNIT_FPU_RUNS := $(addprefix unit-fpu-s,$(UNIT_FPU_SEEDS))
+UNIT_NDEC_RUNS := $(addprefix unit-ndec-s,$(UNIT_NDEC_SEEDS))
+UNIT_MODEL_RUNS := unit-model
+
+# PASS needs a zero exit status and TEST PASSED as the last line of the log
+unit_verdict = status=$$?; \
+	if [ $$status -eq 0 ] && [ "$$(grep -v '^$$' $(UNIT_RESULTS)/$(1).log | tail -n 1)" = "TEST PASSED" ]; then \
+	  echo PASS > $(UNIT_RESULTS)/$(1).result; \
+	else \
+	  echo FAIL > $(UNIT_RESULTS)/$(1).result; echo "$(1): FAIL (see $(UNIT_RESULTS)/$(1).log)"; exit 1; \
+	fi
+
+.PHONY: test-unit test-unit-fpu test-unit-ndec test-unit-model
+.PHONY: $(UNIT_FPU_RUNS) $(UNIT_NDEC_RUNS) $(UNIT_MODEL_RUNS)
+
+test-unit: test-unit-fpu test-unit-ndec test-unit-model
+test-unit-fpu: $(UNIT_FPU_RUNS)
+test-unit-ndec: $(UNIT_NDEC_RUNS)
+test-unit-model: $(UNIT_MODEL_RUNS)
+
+test: test-unit
+
+# FPU: vectors from the SoftFloat reference, directed corners with the first seed
+$(UNIT_FPU_RUNS): unit-fpu-s%:
+	@mkdir -p $(UNIT_RESULTS) $(UNIT_BUILD)/fpu
+	@{ python3 dv/unit/fpu/fpu_vectors.py --seed $* --random $(UNIT_FPU_RANDOM) $(if $(filter 1,$*),--directed) \
+	    --output $(UNIT_BUILD)/fpu/seed$*.vec && \
+	  $(call sim_run,$(FPU_RTL_FILES) dv/unit/fpu/lod_fpu_tb.sv +vectors=$(UNIT_BUILD)/fpu/seed$*.vec,lod_fpu_tb,$*); \
+	} > $(UNIT_RESULTS)/$@.log 2>&1; $(call unit_verdict,$@)
+
+# Native decoder against the reference decoder
+$(UNIT_NDEC_RUNS): unit-ndec-s%:
+	@mkdir -p $(UNIT_RESULTS)
+	@{ $(call sim_run,$(NDEC_RTL_FILES) dv/model/lod_native_pkg.sv dv/unit/ndec/lod_ndec_tb.sv \
+	    +streams=$(UNIT_NDEC_STREAMS),lod_ndec_tb,$*); \
+	} > $(UNIT_RESULTS)/$@.log 2>&1; $(call unit_verdict,$@)
+
+# Reference model self-tests
+unit-model:
+	@mkdir -p $(UNIT_RESULTS)
+	@{ $(call sim_run,-f $(NATIVE_MODEL_LIST) dv/unit/model/lod_model_tb.sv,lod_model_tb,1); \
+	} > $(UNIT_RESULTS)/$@.log 2>&1; $(call unit_verdict,$@)
