@@ -26,6 +26,7 @@ elab:
 	$(call elab_check,lod_core,$(CORE_FILES))
 
 -include dv/tests.mk
+-include dv/unit/unit.mk
 
 test: test-top
 
