@@ -8,3 +8,5 @@ rtl/lod_bpu_checker.sv
 rtl/lod_fpu_checker.sv
 rtl/lod_gdec_checker.sv
 rtl/lod_ndec_checker.sv
+rtl/lod_issue_checker.sv
+rtl/lod_int_checker.sv

@@ -1,5 +1,6 @@
 rtl/lod_pkg.sv
 rtl/lod_commit_pkg.sv
+rtl/lod_issue_pkg.sv
 rtl/lod_ram_sp.sv
 rtl/lod_fetch_itlb.sv
 rtl/lod_fetch_icache.sv
@@ -17,7 +18,14 @@ rtl/lod_gdec_align.sv
 rtl/lod_gdec.sv
 rtl/lod_ndec_uop.sv
 rtl/lod_ndec.sv
+rtl/lod_issue_regfile.sv
+rtl/lod_issue_scoreboard.sv
+rtl/lod_issue_ctrl.sv
+rtl/lod_issue_wb.sv
 rtl/lod_issue.sv
+rtl/lod_int_alu.sv
+rtl/lod_int_mul.sv
+rtl/lod_int_div.sv
 rtl/lod_int.sv
 rtl/lod_fpu_lzc.sv
 rtl/lod_fpu_csa_tree.sv

@@ -1,0 +1,206 @@
+// Assertions on the issue stage control, scoreboard and write-back order
+module lod_issue_checker
+  import lod_pkg::*;
+  import lod_issue_pkg::*;
+(
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The properties read only some fields of each struct
+  input  logic                                                         clk,
+  input  logic                                                         rst_n,
+  input  pipe_ctrl_t                                                   pipe,
+  input  bundle_t   [NUM_STAGES-1:0]                                   stage_bundle,
+  input  operand_t  [NUM_STAGES-1:0][NUM_SLOTS-1:0][NUM_OPERANDS-1:0]  operand_now,
+  input  result_array_t                                                stage_result,
+  input  logic                                                         w_complete,
+  input  reg_write_t [NUM_SLOTS-1:0]                                   register_write_w,
+  input  commit_ctrl_t                                                 commit_issue_ctrl,
+  input  ls_resp_t  [1:0]                                              lsu_issue_e3,
+  input  ls_return_t                                                   lsu_issue_return,
+  input  int_result_t                                                  int_issue_div,
+  input  fp_result_t                                                   fpu_issue_divsqrt,
+  input  logic                                                         issue_dec_stall
+  /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned TAG_W = 16;
+
+  logic in_reset;
+  assign in_reset = ~rst_n;
+
+  logic [NUM_STAGES-1:0] leave;
+  always_comb begin
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      leave[s] = pipe.valid[s] & ~pipe.hold[s] & ~pipe.kill[s];
+    end
+  end
+
+  // Hold is a thermometer from IS upwards
+  for (genvar s = 0; s < NUM_STAGES - 1; s++) begin : g_thermometer
+    a_hold_thermometer: assert property (@(posedge clk) disable iff (in_reset)
+      pipe.hold[s+1] |-> pipe.hold[s]);
+  end
+
+  // Issue order tags follow the bundles, and W must retire them in order
+  logic [NUM_STAGES-1:0][TAG_W-1:0] tag;
+  logic [NUM_STAGES-1:0][TAG_W-1:0] tag_q;
+  logic [TAG_W-1:0]                 next_tag_q;
+  logic [TAG_W-1:0]                 last_retired_q;
+  logic                             retired_any_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_q <= '0;
+      next_tag_q <= '0;
+      last_retired_q <= '0;
+      retired_any_q <= 1'b0;
+    end else begin
+      for (int s = 1; s < NUM_STAGES; s++) begin
+        if (!pipe.hold[s]) begin
+          tag_q[s] <= tag[s-1];
+        end
+      end
+      if (leave[ST_IS]) begin
+        next_tag_q <= next_tag_q + 1'b1;
+      end
+      if (leave[ST_W]) begin
+        last_retired_q <= tag_q[ST_W];
+        retired_any_q <= 1'b1;
+      end
+    end
+  end
+
+  // The IS tag is combinational so a held IS bundle keeps its number
+  always_comb begin
+    tag = tag_q;
+    tag[ST_IS] = next_tag_q;
+  end
+
+  a_w_in_order: assert property (@(posedge clk) disable iff (in_reset)
+    (leave[ST_W] && retired_any_q) |-> (tag_q[ST_W] - last_retired_q) < TAG_W'(NUM_STAGES * 4) &&
+                                      tag_q[ST_W] != last_retired_q);
+
+  // W leaves only when complete, and writes only when it leaves
+  a_w_complete: assert property (@(posedge clk) disable iff (in_reset)
+    leave[ST_W] |-> w_complete);
+
+  logic any_write;
+  always_comb begin
+    any_write = 1'b0;
+    for (int k = 0; k < NUM_SLOTS; k++) begin
+      any_write = any_write | register_write_w[k].valid;
+    end
+  end
+
+  a_write_at_retire: assert property (@(posedge clk) disable iff (in_reset)
+    any_write |-> (pipe.valid[ST_W] && w_complete && !commit_issue_ctrl.w_hold));
+
+  // A waiting operand's select points at a live bundle, at or after its own
+  // stage, whose slot writes the operand's register
+  logic [NUM_STAGES-1:0] select_fault;
+  logic [NUM_STAGES-1:0] read_fault;
+  always_comb begin
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      select_fault[s] = 1'b0;
+      read_fault[s] = 1'b0;
+      for (int k = 0; k < NUM_SLOTS; k++) begin
+        for (int j = 0; j < NUM_OPERANDS; j++) begin
+          /* verilator lint_off UNUSEDSIGNAL */
+          // Only the flags and selects are checked
+          operand_t opnd;
+          /* verilator lint_on UNUSEDSIGNAL */
+          uop_t     consumer;
+          opnd = operand_now[s][k][j];
+          consumer = stage_bundle[s].slot[k];
+          if (pipe.valid[s] && s <= int'(read_stage(k, j)) && operand_used(consumer, k, j) && !opnd.present) begin
+            if (!$onehot(opnd.src_stage) || !$onehot(opnd.src_slot)) begin
+              select_fault[s] = 1'b1;
+            end
+            for (int t = 0; t < NUM_STAGES; t++) begin
+              for (int m = 0; m < NUM_SLOTS; m++) begin
+                if (opnd.src_stage[t] && opnd.src_slot[m] &&
+                    (t < s || !pipe.valid[t] || !writes_register(stage_bundle[t].slot[m]) ||
+                     stage_bundle[t].slot[m].rd != operand_register(consumer, j) ||
+                     stage_bundle[t].slot[m].rd_type != operand_type(consumer, j))) begin
+                  select_fault[s] = 1'b1;
+                end
+              end
+            end
+          end
+          if (leave[s] && s == int'(read_stage(k, j)) && operand_used(consumer, k, j) && !opnd.present) begin
+            read_fault[s] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_select_live: assert property (@(posedge clk) disable iff (in_reset)
+    select_fault == '0);
+
+  a_read_present: assert property (@(posedge clk) disable iff (in_reset)
+    read_fault == '0);
+
+  // Every pending result has an owner
+  logic [NUM_LS-1:0] load_pending;
+  logic              divide_pending;
+  logic              divsqrt_pending;
+  always_comb begin
+    load_pending = '0;
+    divide_pending = 1'b0;
+    divsqrt_pending = 1'b0;
+    for (int s = int'(ST_E3); s < NUM_STAGES; s++) begin
+      for (int p = 0; p < NUM_LS; p++) begin
+        load_pending[p] = load_pending[p] | (pipe.valid[s] & stage_result[s][p].pending);
+      end
+      if (s >= int'(ST_E5)) begin
+        divide_pending = divide_pending | (pipe.valid[s] & stage_result[s][SLOT_MD].pending);
+        divsqrt_pending = divsqrt_pending | (pipe.valid[s] &
+                                             (stage_result[s][SLOT_FP0].pending |
+                                              stage_result[s][SLOT_FP1].pending));
+      end
+    end
+  end
+
+  a_return_owned: assert property (@(posedge clk) disable iff (in_reset)
+    lsu_issue_return.valid |-> load_pending[lsu_issue_return.pipe]);
+
+  a_divide_owned: assert property (@(posedge clk) disable iff (in_reset)
+    (int_issue_div.valid && !pipe.kill[ST_W]) |-> divide_pending);
+
+  a_divsqrt_owned: assert property (@(posedge clk) disable iff (in_reset)
+    (fpu_issue_divsqrt.valid && !pipe.kill[ST_W]) |-> divsqrt_pending);
+
+  // One FP divide or square root per bundle, since the unit holds one
+  a_one_divsqrt: assert property (@(posedge clk) disable iff (in_reset)
+    pipe.valid[ST_E4] |-> !(is_fp_divsqrt(stage_bundle[ST_E4].slot[SLOT_FP0]) &&
+                            is_fp_divsqrt(stage_bundle[ST_E4].slot[SLOT_FP1])));
+
+  // A memory micro-op gets its E3 outcome before it moves on
+  for (genvar p = 0; p < NUM_LS; p++) begin : g_outcome
+    a_e3_outcome: assert property (@(posedge clk) disable iff (in_reset)
+      (leave[ST_E3] && stage_bundle[ST_E3].slot[p].valid) |->
+      (stage_result[ST_E3][p].seen || lsu_issue_e3[p].valid || operand_now[ST_E3][p][OPND_A].invalid));
+  end
+
+  // The decoder is held exactly while IS holds a bundle
+  a_dec_stall: assert property (@(posedge clk) disable iff (in_reset)
+    issue_dec_stall == (pipe.valid[ST_IS] && pipe.hold[ST_IS]));
+
+endmodule
+
+bind lod_issue lod_issue_checker u_issue_checker (
+  .clk               (clk),
+  .rst_n             (rst_n),
+  .pipe              (pipe),
+  .stage_bundle      (stage_bundle),
+  .operand_now       (operand_now),
+  .stage_result      (stage_result),
+  .w_complete        (w_complete),
+  .register_write_w  (register_write_w),
+  .commit_issue_ctrl (commit_issue_ctrl),
+  .lsu_issue_e3      (lsu_issue_e3),
+  .lsu_issue_return  (lsu_issue_return),
+  .int_issue_div     (int_issue_div),
+  .fpu_issue_divsqrt (fpu_issue_divsqrt),
+  .issue_dec_stall   (issue_dec_stall)
+);
