@@ -310,6 +310,85 @@ cleared by a sweep of 1,024 cycles after reset, so the first fetch comes after
 it. During runahead only history and the return stack move, and the runahead
 checkpoint keeps a full copy of both.
 
+Decoders
+--------
+
+``lod_gdec`` treats the fetch window as one stream of 16-bit parcels: the valid
+bytes of the head block, then those of the next guest block. An instruction
+that straddles two blocks, or the first instruction at a predicted target,
+therefore comes out like any other. D1 finds up to two instruction boundaries,
+expands compressed instructions, attaches each instruction's PC, fall-through
+PC, fetch fault and prediction, and writes them into a four-entry instruction
+buffer. D1 takes two instructions whenever the buffer will have room after D2
+has taken at least one, so it never waits on the pairing decision. D2 decodes
+the two oldest entries, pairs them under the bundle rules and registers the
+bundle; that register is the IS stage. A JAL that was not predicted taken, or
+was predicted with the wrong target, registers a decode redirect beside its
+bundle, and so does a taken mark on something that is not a control transfer.
+Either redirect clears everything younger. A fetch fault or an illegal
+instruction stops the decoder until the pipeline is flushed.
+
+``lod_ndec`` reads the header at the head of the window in D1 and checks that
+every word of the bundle is present; a bundle may continue into the next block
+only when that block is contiguous. D1 also sorts the words into micro-ops and
+extension words. D2 sends the n-th micro-op to the n-th slot named in the
+header, decodes all seven slots in parallel and applies the illegal-bundle
+rules, one bundle a cycle. When a decoder has used up the head block, it pops
+it at once if the next block is in its own mode. Otherwise it keeps the block
+at the head until its own pipeline is empty and no redirect is pending, so the
+other decoder starts only after the first has delivered everything and bundles
+stay in program order.
+
+Issue and bypass
+----------------
+
+In IS every source operand looks for its producer. We look first inside the
+bundle, where only the same-bundle paths count (a load feeding ALU, MD, FP or
+store-data operands, and an ALU feeding store data), then for the youngest
+older bundle in E1 to W with a slot that writes the register in the same file.
+With no producer the register-file value is final and the operand is present
+from IS on. Otherwise the operand gets a one-hot stage select and a one-hot
+slot select. Readiness is a ready bit per slot in each stage's result register
+rather than a latency count. The bit is set where the result arrives: a load
+hit in E3, an ALU result in E4, a multiply in E6, an FP result in E7, and a
+missed load, divide or square root whenever its return or pulse comes.
+
+Results stay in per-stage, per-slot registers from E3 to W, which gives 42
+bypass sources. At its read stage an operand that is not yet present picks its
+source through the one-hot select, and once captured it lives in the
+consumer's own flops. Before the read stage an operand only watches W, the
+last place its producer can be before the register file is written. A select
+bit moves from stage t to t+1 whenever t is not held, so it follows its
+producer. Because ``hold`` is a thermometer, the distance between producer and
+consumer can only grow. In the case of design-review row 1, ``add t2,t0,t1``
+captures ``t1`` in its first E4 cycle while the select of ``t0`` follows the
+missed load into W.
+
+=====  ============================================================
+Stage  Stalls when
+=====  ============================================================
+IS     a serializing bundle waits for the pipeline to empty
+E1     a base operand is missing
+E2     the load/store unit stalls
+E3     the load/store unit stalls
+E4     an operand is missing, or a divide or square root finds its
+       unit busy
+E5     store data is missing
+W      the bundle is incomplete, or commit holds it
+=====  ============================================================
+
+``hold[s]`` is the OR of the stalls from ``s`` up to W. The load/store stalls
+and commit's ``w_hold`` never depend on ``issue_pipe.hold`` in the same cycle,
+which keeps the stage control free of combinational loops.
+
+The divider is radix-4 restoring division on magnitudes. Two set-up cycles
+take the magnitudes and three times the divisor; then each cycle compares the
+shifted remainder with d, 2d and 3d in parallel, 32 iterations for 64-bit
+operands and 16 for the W forms. The result pulse comes 35 cycles after the
+bundle leaves E4 (19 for the W forms). Divide by zero gives all ones and the
+dividend, as RISC-V defines. The multiplier spreads a 64x64 product over E4 to
+E6.
+
 FP unit
 -------
 
