@@ -153,8 +153,8 @@ module lod_fpu_pipe
   assign mul_e4 = (op_e4 == FP_MUL);
   assign fma_e4 = add_sub_e4 | mul_e4 | (op_e4 == FP_MADD) | (op_e4 == FP_MSUB)
                   | (op_e4 == FP_NMSUB) | (op_e4 == FP_NMADD);
-  assign to_int_e4 = (op_e4 == FP_CVT_FI);
-  assign from_int_e4 = (op_e4 == FP_CVT_IF);
+  assign to_int_e4 = (op_e4 == FP_CVT_IF);
+  assign from_int_e4 = (op_e4 == FP_CVT_FI);
   assign fp_to_fp_e4 = (op_e4 == FP_CVT_FF);
   assign divsqrt_e4 = (op_e4 == FP_DIV) | (op_e4 == FP_SQRT);
   assign a_fmt_e4 = fp_to_fp_e4 ? issue_pipe_req_e4.uop.fp.src_fmt : fmt_e4;
