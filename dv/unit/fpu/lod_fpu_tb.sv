@@ -300,8 +300,8 @@ module lod_fpu_tb;
     end
   endfunction
 
-  // Outputs of this cycle
-  task automatic check_outputs();
+  // Pipe results of this cycle
+  task automatic check_pipes();
     for (int slot = 0; slot < NUM_FP; slot++) begin
       int index;
       index = stage[ST_E7].valid ? stage[ST_E7].vector[slot] : -1;
@@ -314,7 +314,10 @@ module lod_fpu_tb;
         report_error($sformatf("fpu_issue_e7[%0d].valid unknown", slot));
       end
     end
+  endtask
 
+  // Divide and square root result of this cycle
+  task automatic check_divsqrt();
     if (fpu_issue_divsqrt.valid === 1'bx || fpu_issue_divsqrt_busy === 1'bx) begin
       report_error("divide/square-root valid or busy unknown");
     end else if (fpu_issue_divsqrt.valid) begin
@@ -333,11 +336,28 @@ module lod_fpu_tb;
     end
   endtask
 
-  // Stage control of this cycle from the pipeline model and random stalls
-  task automatic drive_control(output bit [NUM_STAGES-1:0] hold, output bit [NUM_STAGES-1:0] kill);
+  // Stage valid and kill of this cycle from the pipeline model
+  task automatic drive_stages(output bit [NUM_STAGES-1:0] kill);
+    kill = '0;
+
+    // Kills: a mispredict with its branch in E5, or a flush of every stage from commit
+    if (chance(kill_permille)) begin
+      if (stage[ST_E5].valid && $urandom_range(1)) kill = NUM_STAGES'(9'b000011111);
+      else kill = '1;
+    end
+
+    issue_pipe.kill = kill;
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      issue_pipe.valid[s] = stage[s].valid;
+      issue_pipe.region[s] = REGION_W'(s);
+    end
+    if (|kill) kill_count++;
+  endtask
+
+  // Holds of this cycle from the pipeline model and random stalls
+  task automatic drive_hold(output bit [NUM_STAGES-1:0] hold);
     bit [NUM_STAGES-1:0] stall;
     stall = '0;
-    kill = '0;
 
     // W waits for its divide or square root, and now and then for commit
     if (stage[ST_W].valid && stage[ST_W].divsqrt_slot >= 0 && !stage[ST_W].divsqrt_done) stall[ST_W] = 1'b1;
@@ -358,20 +378,8 @@ module lod_fpu_tb;
     hold[NUM_STAGES-1] = stall[NUM_STAGES-1];
     for (int s = NUM_STAGES - 2; s >= 0; s--) hold[s] = stall[s] | hold[s+1];
 
-    // Kills: a mispredict with its branch in E5, or a flush of every stage from commit
-    if (chance(kill_permille)) begin
-      if (stage[ST_E5].valid && $urandom_range(1)) kill = NUM_STAGES'(9'b000011111);
-      else kill = '1;
-    end
-
     issue_pipe.hold = hold;
-    issue_pipe.kill = kill;
-    for (int s = 0; s < NUM_STAGES; s++) begin
-      issue_pipe.valid[s] = stage[s].valid;
-      issue_pipe.region[s] = REGION_W'(s);
-    end
     if (|hold) hold_count++;
-    if (|kill) kill_count++;
   endtask
 
   // Advance the model at the clock edge with the rules of the stage control
@@ -429,7 +437,11 @@ module lod_fpu_tb;
     divsqrt_aborted.delete();
   endtask
 
-  // Main loop: outputs checked and inputs driven in the middle of each cycle
+  // Main loop: inputs driven in the middle of each cycle, outputs checked once
+  // they have settled. The results depend on this cycle's stage control (valid
+  // in E7, a kill of the divide's bundle), so we drive valid and kill before
+  // sampling, and the holds after the divide result so that W can leave in the
+  // cycle its result arrives.
   initial begin
     string path;
     int unsigned seed;
@@ -484,7 +496,13 @@ module lod_fpu_tb;
         continue;
       end
 
-      check_outputs();
+      drive_stages(kill);
+      #1;
+      check_divsqrt();
+      drive_hold(hold);
+      drive_e4();
+      #1;
+      check_pipes();
 
       if (!have_work() && pipeline_empty()) break;
 
@@ -498,8 +516,6 @@ module lod_fpu_tb;
         end
       end
 
-      drive_control(hold, kill);
-      drive_e4();
       if (trace) begin
         $display("[%0t] valid %b hold %b kill %b e4 %b/%b e7 %b:%h %b:%h e7 vectors %0d %0d divsqrt %b busy %b",
                  $time, issue_pipe.valid, hold, kill, issue_fpu_e4[0].valid, issue_fpu_e4[1].valid,
