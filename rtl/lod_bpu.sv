@@ -6,7 +6,8 @@
 // or after the fetch offset; fetch compares it with what the next-fetch
 // predictor said and redirects F1 when they differ. History and the return
 // stack move when fetch accepts a block, and a mispredict repairs both from the
-// block's record.
+// block's record. For a decode correction we drop the stale next-fetch entry
+// at once, then read its BTB set and clear the matching way while F1 waits.
 module lod_bpu
   import lod_pkg::*;
   import lod_bpu_pkg::*;
@@ -72,6 +73,32 @@ module lod_bpu
   logic                                          write_valid;
   bpu_write_t                                    write_request;
   logic                                          write_done;
+  logic                                          queue_write_valid;
+  bpu_write_t                                    queue_write_request;
+  logic                                          queue_write_done;
+
+  // Decode corrections: BTB probe, then the invalidating write
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The probe needs the BTB index and tag only
+  bpu_hash_t                  probe_hash;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                       probe_valid;
+  logic                       probe_valid_q;
+  logic [BTB_TAG_W-1:0]       probe_tag_q;
+  logic [FETCH_OFFSET_W-1:0]  probe_last_q;
+  logic [BTB_INDEX_W-1:0]     probe_index_q;
+  logic [BTB_WAYS-1:0]        probe_match;
+  logic                       probe_found;
+  logic [WAY_W-1:0]           probe_way;
+  logic                       invalidate_valid_q;
+  logic [WAY_W-1:0]           invalidate_way_q;
+  logic [BTB_INDEX_W-1:0]     invalidate_index_q;
+  logic                       correct_busy;
+  bpu_write_t                 invalidate_request;
+
+  assign probe_hash = bpu_hash(fetch_bpu.dec_correct_pc, fetch_bpu.dec_correct_native, '0);
+  assign probe_valid = fetch_bpu.dec_correct_valid && sweep_done;
+  assign correct_busy = fetch_bpu.dec_correct_valid || probe_valid_q || invalidate_valid_q;
 
   lod_bpu_arrays u_arrays (
     .clk           (clk),
@@ -82,6 +109,8 @@ module lod_bpu
     .bimodal_f2    (bimodal_f2),
     .tage_f2       (tage_f2),
     .ind_f2        (ind_f2),
+    .probe_valid   (probe_valid),
+    .probe_index   (probe_hash.btb_index),
     .write_valid   (write_valid),
     .write_request (write_request),
     .write_done    (write_done),
@@ -119,8 +148,63 @@ module lod_bpu
     .train_nfp_f2     (nfp_f2_q),
     .train_taken_f2   (taken_f2),
     .train_last_f2    (taken_last_f2),
-    .train_target_f2  (taken_target_f2)
+    .train_target_f2  (taken_target_f2),
+    .clear_valid      (fetch_bpu.dec_correct_valid),
+    .clear_pc         (fetch_bpu.dec_correct_pc),
+    .clear_native     (fetch_bpu.dec_correct_native)
   );
+
+  // The probe data comes back while F2 is empty, because F1 read nothing
+  always_comb begin
+    probe_found = 1'b0;
+    probe_way = '0;
+    for (int way = BTB_WAYS - 1; way >= 0; way--) begin
+      probe_match[way] = btb_f2[way].valid && btb_f2[way].tag == probe_tag_q
+                         && btb_f2[way].last == probe_last_q;
+      if (probe_match[way]) begin
+        probe_found = 1'b1;
+        probe_way = WAY_W'(way);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_valid_q <= 1'b0;
+      invalidate_valid_q <= 1'b0;
+    end else begin
+      probe_valid_q <= probe_valid;
+      if (probe_valid_q && probe_found) begin
+        invalidate_valid_q <= 1'b1;
+      end else if (write_done) begin
+        invalidate_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (probe_valid) begin
+      probe_tag_q <= probe_hash.btb_tag;
+      probe_last_q <= fetch_bpu.dec_correct_pc[FETCH_OFFSET_W-1:0];
+      probe_index_q <= probe_hash.btb_index;
+    end
+    if (probe_valid_q && probe_found) begin
+      invalidate_way_q <= probe_way;
+      invalidate_index_q <= probe_index_q;
+    end
+  end
+
+  // The invalidating write goes ahead of queued training writes
+  always_comb begin
+    invalidate_request = '0;
+    invalidate_request.btb_valid = 1'b1;
+    invalidate_request.btb_way = invalidate_way_q;
+    invalidate_request.btb_index = invalidate_index_q;
+  end
+
+  assign write_valid = invalidate_valid_q || queue_write_valid;
+  assign write_request = invalidate_valid_q ? invalidate_request : queue_write_request;
+  assign queue_write_done = write_done && !invalidate_valid_q;
 
   // F1 to F2
   logic                          drop_f2_q;
@@ -272,11 +356,13 @@ module lod_bpu
   assign return_address_f2 = block_base_f2 + XLEN'({1'b0, taken_last_f2} + 1'b1);
 
   // Block prediction to fetch. Valid clear asks F1 to leave the arrays alone
-  // for this cycle: during the reset sweep, and when the write queue is full,
-  // so training cannot starve behind a fetch stream that never pauses.
+  // for this cycle: during the reset sweep, when the write queue is full, so
+  // training cannot starve behind a fetch stream that never pauses, and from
+  // a decode correction until its BTB write is done, so the refetch after it
+  // can never see the stale entry again.
   always_comb begin
     bpu_fetch_pred = '0;
-    bpu_fetch_pred.valid = sweep_done && !write_queue_full;
+    bpu_fetch_pred.valid = sweep_done && !write_queue_full && !correct_busy;
     bpu_fetch_pred.taken = taken_f2;
     bpu_fetch_pred.finish = taken_f2 ? {1'b0, taken_last_f2} + 1'b1
                                      : (FETCH_OFFSET_W + 1)'(FETCH_BYTES);
@@ -375,9 +461,9 @@ module lod_bpu
     .repair_ras_address (repair_ras_address),
     .write_queue_count  (write_queue_count),
     .write_queue_full   (write_queue_full),
-    .write_valid        (write_valid),
-    .write_request      (write_request),
-    .write_done         (write_done)
+    .write_valid        (queue_write_valid),
+    .write_request      (queue_write_request),
+    .write_done         (queue_write_done)
   );
 
 endmodule

@@ -23,6 +23,10 @@ module lod_bpu_arrays
   output tage_entry_t [TAGE_TABLES-1:0][BTB_WAYS-1:0]     tage_f2,
   output ind_entry_t                                      ind_f2,
 
+  // BTB set read for a decode correction, in a cycle without an F1 read
+  input  logic                                            probe_valid,
+  input  logic [BTB_INDEX_W-1:0]                          probe_index,
+
   // Queued writes
   input  logic                                            write_valid,
   input  bpu_write_t                                      write_request,
@@ -39,7 +43,7 @@ module lod_bpu_arrays
   logic                 write_fire;
 
   assign sweep_done = !sweep_active_q;
-  assign write_fire = write_valid && !read_valid_f1 && !sweep_active_q;
+  assign write_fire = write_valid && !read_valid_f1 && !probe_valid && !sweep_active_q;
   assign write_done = write_fire;
 
   // Reset sweep
@@ -78,6 +82,9 @@ module lod_bpu_arrays
         write_data = '0;
       end else if (read_valid_f1) begin
         enable = 1'b1;
+      end else if (probe_valid) begin
+        enable = 1'b1;
+        address = probe_index;
       end else if (write_this) begin
         enable = 1'b1;
         write = 1'b1;

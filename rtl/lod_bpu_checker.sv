@@ -17,7 +17,11 @@ module lod_bpu_checker
   input  logic                          sweep_done,
   input  logic [NFP_ENTRIES-1:0]        nfp_hit,
   input  logic [WRITE_QUEUE_PTR_W:0]    write_queue_count,
-  input  uint_req_t                     bpu_commit_uint
+  input  uint_req_t                     bpu_commit_uint,
+  input  logic                          probe_valid,
+  input  logic                          probe_valid_q,
+  input  logic                          invalidate_valid,
+  input  logic                          correct_busy
 );
 
   // Single-port arrays: a write never takes a cycle that F1 reads in
@@ -40,6 +44,17 @@ module lod_bpu_checker
   nfp_shape: assert property (@(posedge clk) disable iff (!rst_n)
     bpu_fetch_nfp.hit |-> bpu_fetch_nfp.taken
                           && bpu_fetch_nfp.finish > {1'b0, fetch_bpu.f1_pc[FETCH_OFFSET_W-1:0]});
+
+  // Decode corrections: F1 stays off the arrays from the correction until
+  // the stale BTB way is cleared, and that write is never held up
+  correct_no_read: assert property (@(posedge clk) disable iff (!rst_n)
+    correct_busy |-> !read_valid_f1);
+  correct_probe_free: assert property (@(posedge clk) disable iff (!rst_n)
+    probe_valid |-> !read_valid_f1 && !write_done);
+  correct_probe_f2_empty: assert property (@(posedge clk) disable iff (!rst_n)
+    probe_valid_q |-> !valid_f2);
+  correct_write_at_once: assert property (@(posedge clk) disable iff (!rst_n)
+    invalidate_valid && !probe_valid |-> write_done);
 
   // Update queue
   write_queue_bound: assert property (@(posedge clk) disable iff (!rst_n)
@@ -65,5 +80,9 @@ bind lod_bpu lod_bpu_checker u_bpu_checker (
   .sweep_done        (sweep_done),
   .nfp_hit           (nfp_hit),
   .write_queue_count (write_queue_count),
-  .bpu_commit_uint   (bpu_commit_uint)
+  .bpu_commit_uint   (bpu_commit_uint),
+  .probe_valid       (probe_valid),
+  .probe_valid_q     (probe_valid_q),
+  .invalidate_valid  (invalidate_valid_q),
+  .correct_busy      (correct_busy)
 );

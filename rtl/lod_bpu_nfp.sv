@@ -28,7 +28,12 @@ module lod_bpu_nfp
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic                        train_taken_f2,
   input  logic [FETCH_OFFSET_W-1:0]   train_last_f2,
-  input  logic [XLEN-1:0]             train_target_f2
+  input  logic [XLEN-1:0]             train_target_f2,
+
+  // Removal of a stale entry, named by its block and last byte
+  input  logic                        clear_valid,
+  input  logic [XLEN-1:0]             clear_pc,
+  input  logic                        clear_native
 );
 
   localparam int unsigned NFP_TAG_W = BLOCK_ADDR_W + 1;
@@ -46,6 +51,8 @@ module lod_bpu_nfp
   logic [NFP_TAG_W-1:0]          lookup_tag;
   logic [NFP_TAG_W-1:0]          train_tag;
   logic [NFP_ENTRIES-1:0]        train_match;
+  logic [NFP_TAG_W-1:0]          clear_tag;
+  logic [NFP_ENTRIES-1:0]        clear_match;
   logic                          train_write;
   logic                          train_clear;
   logic [NFP_INDEX_W-1:0]        write_index;
@@ -112,6 +119,16 @@ module lod_bpu_nfp
     end
   end
 
+  // Stale entry removal
+  assign clear_tag = nfp_tag(clear_pc, clear_native);
+
+  always_comb begin
+    for (int i = 0; i < NFP_ENTRIES; i++) begin
+      clear_match[i] = clear_valid && entry_q[i].valid && entry_q[i].tag == clear_tag
+                       && entry_q[i].last == clear_pc[FETCH_OFFSET_W-1:0];
+    end
+  end
+
   assign write_entry = '{
       valid: 1'b1,
       tag: train_tag,
@@ -125,7 +142,7 @@ module lod_bpu_nfp
       victim_q <= '0;
     end else begin
       for (int i = 0; i < NFP_ENTRIES; i++) begin
-        if (train_clear && train_match[i]) begin
+        if ((train_clear && train_match[i]) || clear_match[i]) begin
           entry_q[i].valid <= 1'b0;
         end
       end

@@ -57,10 +57,7 @@ module lod_fetch
 
   // Redirects from issue and the decoders
   logic         redirect_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The cause and the lookup hint matter to the lookup cache only
   redirect_t    redirect;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign redirect_valid = issue_fetch_redirect.valid || gdec_fetch_redirect.valid
                           || ndec_fetch_redirect.valid;
@@ -75,6 +72,7 @@ module lod_fetch
   logic                       wait_id_f1_q;
   logic                       wait_half_f1_q;
   logic                       fire_f1;
+  logic                       correct_valid_q;
   logic                       credit_f1;
   logic [QUEUE_COUNT_W-1:0]   queue_count;
   logic [XLEN-1:0]            sequential_f1;
@@ -97,9 +95,21 @@ module lod_fetch
                                     + QUEUE_COUNT_W'(valid_f3_q)) < QUEUE_COUNT_W'(QUEUE_DEPTH);
 
   // F1 leaves the arrays alone in a redirect cycle, whose read would be thrown
-  // away, and when the predictor needs its write port
-  assign fire_f1 = state_f1_q == F1_RUN && credit_f1 && bpu_fetch_pred.valid && !redirect_valid;
-  assign sequential_f1 = {pc_f1_q[XLEN-1:FETCH_OFFSET_W] + 1'b1, FETCH_OFFSET_W'(0)};
+  // away, and when the predictor needs its write port. It also waits while a
+  // decode correction is on its way to the predictor, which then holds F1
+  // until the stale entry is gone.
+  assign fire_f1 = state_f1_q == F1_RUN && credit_f1 && bpu_fetch_pred.valid && !redirect_valid
+                   && !correct_valid_q;
+
+  // Next block address with the upper half carry-selected, to keep the
+  // increment off a 59-bit carry chain in front of pc_f1_q
+  logic                       low_full_f1;
+
+  assign low_full_f1 = &pc_f1_q[XLEN/2-1:FETCH_OFFSET_W];
+  assign sequential_f1[FETCH_OFFSET_W-1:0] = '0;
+  assign sequential_f1[XLEN/2-1:FETCH_OFFSET_W] = pc_f1_q[XLEN/2-1:FETCH_OFFSET_W] + 1'b1;
+  assign sequential_f1[XLEN-1:XLEN/2] = low_full_f1 ? pc_f1_q[XLEN-1:XLEN/2] + 1'b1
+                                                    : pc_f1_q[XLEN-1:XLEN/2];
   assign next_f1 = (bpu_fetch_nfp.hit && bpu_fetch_nfp.taken) ? bpu_fetch_nfp.target
                                                               : sequential_f1;
 
@@ -406,6 +416,91 @@ module lod_fetch
     .count      (queue_count)
   );
 
+  // Decode corrections. A decoder redirect without a lookup names a stale
+  // taken mark, and the predictor gets the address of its last byte two cycles
+  // later. When the redirect goes to the start of the head block, the mark
+  // split the instruction there, and the marked block is still at the head of
+  // the queue or just behind it. Otherwise the mark sat on the instruction
+  // that ends just before the redirect address. We register the redirect
+  // before the decrement, which would not fit behind the redirect mux.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the address, finish and mark of the block are needed
+  fetch_block_t               split_block;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                       correct_valid;
+  logic                       split_head;
+  logic                       split_found;
+  logic                       correct_native_q;
+  logic                       correct_split_q;
+  logic [XLEN-1:0]            correct_redirect_pc_q;
+  logic [XLEN-1:0]            correct_split_pc_q;
+  logic                       dec_correct_valid_q;
+  logic                       dec_correct_native_q;
+
+  assign correct_valid = redirect.valid && !issue_fetch_redirect.valid
+                         && redirect.cause == RD_DECODE && redirect.no_lookup;
+  assign split_block = fetch_dec_window[0].pred.taken ? fetch_dec_window[0] : fetch_dec_window[1];
+  assign split_head = fetch_dec_window[0].valid
+                      && fetch_dec_window[0].native == redirect.native
+                      && fetch_dec_window[0].pc[XLEN-1:FETCH_OFFSET_W]
+                         == redirect.pc[XLEN-1:FETCH_OFFSET_W]
+                      && fetch_dec_window[0].start == redirect.pc[FETCH_OFFSET_W-1:0];
+  assign split_found = split_head && split_block.valid && split_block.pred.taken;
+
+  // The decrement is done in 16-bit chunks, each with its own borrow-free
+  // result, and the chunks are picked from flops, so no carry chain runs
+  // through all 64 bits in one cycle
+  localparam int unsigned CHUNK_W = 16;
+  localparam int unsigned CHUNKS = XLEN / CHUNK_W;
+
+  logic [XLEN-1:0]                       correct_source;
+  logic                                  dec_correct_decrement_q;
+  logic [CHUNKS-1:0][CHUNK_W-1:0]        dec_correct_less_q;
+  logic [CHUNKS-1:0][CHUNK_W-1:0]        dec_correct_same_q;
+  logic [CHUNKS-1:0]                     dec_correct_zero_q;
+  logic [XLEN-1:0]                       dec_correct_pc;
+
+  assign correct_source = correct_split_q ? correct_split_pc_q : correct_redirect_pc_q;
+
+  always_comb begin
+    logic borrow;
+    borrow = dec_correct_decrement_q;
+    for (int chunk = 0; chunk < CHUNKS; chunk++) begin
+      dec_correct_pc[chunk*CHUNK_W+:CHUNK_W] = borrow ? dec_correct_less_q[chunk]
+                                                      : dec_correct_same_q[chunk];
+      borrow = borrow && dec_correct_zero_q[chunk];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      correct_valid_q <= 1'b0;
+      dec_correct_valid_q <= 1'b0;
+    end else begin
+      correct_valid_q <= correct_valid;
+      dec_correct_valid_q <= correct_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (correct_valid) begin
+      correct_native_q <= redirect.native;
+      correct_split_q <= split_found;
+      correct_redirect_pc_q <= redirect.pc;
+      correct_split_pc_q <= {split_block.pc[XLEN-1:FETCH_OFFSET_W],
+                             split_block.finish[FETCH_OFFSET_W-1:0] - 1'b1};
+    end
+    if (correct_valid_q) begin
+      dec_correct_native_q <= correct_native_q;
+      dec_correct_decrement_q <= !correct_split_q;
+      for (int chunk = 0; chunk < CHUNKS; chunk++) begin
+        dec_correct_less_q[chunk] <= correct_source[chunk*CHUNK_W+:CHUNK_W] - 1'b1;
+        dec_correct_same_q[chunk] <= correct_source[chunk*CHUNK_W+:CHUNK_W];
+        dec_correct_zero_q[chunk] <= correct_source[chunk*CHUNK_W+:CHUNK_W] == '0;
+      end
+    end
+  end
+
   // Predictor handshake
   assign fetch_bpu = '{
       f1_valid: fire_f1,
@@ -413,7 +508,10 @@ module lod_fetch
       f1_native: native_f1_q,
       f1_stall: state_f1_q == F1_RUN && !credit_f1,
       f2_accept: accept_f2,
-      f2_kill: valid_f2_q && !accept_f2
+      f2_kill: valid_f2_q && !accept_f2,
+      dec_correct_valid: dec_correct_valid_q,
+      dec_correct_native: dec_correct_native_q,
+      dec_correct_pc: dec_correct_pc
   };
 
   // Cache maintenance from commit; lookup cache invalidates only answer

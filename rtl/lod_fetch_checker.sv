@@ -35,7 +35,12 @@ module lod_fetch_checker
   input  logic                        install_id,
 
   // Commit handshake
-  input  logic                        fetch_commit_done
+  input  logic                        fetch_commit_done,
+
+  // Predictor handshake and the redirect fetch took
+  input  fetch_bpu_t                  fetch_bpu,
+  input  redirect_t                   redirect,
+  input  logic                        issue_redirect
 );
 
   localparam logic [2:0] BUFFER_FREE = 3'd0;
@@ -105,6 +110,16 @@ module lod_fetch_checker
     install_valid |-> buffer_state[install_id] == BUFFER_FULL && buffer_error[install_id] == '0
                       && !buffer_stale[install_id]);
 
+  // A decode correction reaches the predictor two cycles after its decoder
+  // redirect, and F1 reads nothing in between
+  correct_after_redirect: assert property (@(posedge clk) disable iff (!rst_n)
+    redirect.valid && !issue_redirect && redirect.cause == RD_DECODE && redirect.no_lookup
+    |=> !fetch_bpu.f1_valid ##1 fetch_bpu.dec_correct_valid);
+  correct_pulse: assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_bpu.dec_correct_valid |=> !fetch_bpu.dec_correct_valid);
+  correct_f1_idle: assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_bpu.dec_correct_valid |-> !fetch_bpu.f1_valid);
+
   // Maintenance answers with a single-cycle pulse
   commit_done_pulse: assert property (@(posedge clk) disable iff (!rst_n)
     fetch_commit_done |=> !fetch_commit_done);
@@ -135,5 +150,8 @@ bind lod_fetch lod_fetch_checker #(
   .buffer_error         (buffer_error),
   .install_valid        (buffer_install_valid),
   .install_id           (buffer_install_id),
-  .fetch_commit_done    (fetch_commit_done)
+  .fetch_commit_done    (fetch_commit_done),
+  .fetch_bpu            (fetch_bpu),
+  .redirect             (redirect),
+  .issue_redirect       (issue_fetch_redirect.valid)
 );

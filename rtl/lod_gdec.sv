@@ -93,6 +93,8 @@ module lod_gdec
   logic                           d2_halt_q;
   logic                           redirect_now_d2;
   logic [XLEN-1:0]                redirect_pc_d2;
+  logic                           redirect_correct_d2;
+  logic                           jal_fix_d2;
   bundle_t                        bundle_d2;
   bundle_t                        bundle_q;
   logic                           bundle_valid_q;
@@ -218,18 +220,25 @@ module lod_gdec
   assign go_d2 = have_d2[0] && !issue_dec_stall && !issue_dec_flush && !d2_halt_q;
   assign bad0_d2 = have_d2[0] && !entry_d2[0].refetch && !normal_d2[0];
 
-  // Decode-time redirects
+  // Decode-time redirects. A taken mark that splits an instruction or sits on
+  // one that is not a control transfer is a stale predictor entry: we send that
+  // correction without a lookup, which tells fetch to have the entry removed.
   always_comb begin
     redirect_now_d2 = 1'b0;
     redirect_pc_d2 = entry_d2[last_d2].pc_next;
+    redirect_correct_d2 = 1'b0;
+    jal_fix_d2 = 1'b0;
     if (entry_d2[0].refetch) begin
       redirect_now_d2 = 1'b1;
       redirect_pc_d2 = entry_d2[0].pc;
+      redirect_correct_d2 = 1'b1;
     end else if (normal_d2[last_d2] && jal_d2[last_d2] && !jal_hit_d2[last_d2]) begin
       redirect_now_d2 = 1'b1;
       redirect_pc_d2 = jal_target_d2[last_d2];
+      jal_fix_d2 = 1'b1;
     end else if (normal_d2[last_d2] && entry_d2[last_d2].marked && !ctrl_d2[last_d2]) begin
       redirect_now_d2 = 1'b1;
+      redirect_correct_d2 = 1'b1;
     end
     redirect_now_d2 = redirect_now_d2 && go_d2;
   end
@@ -256,6 +265,12 @@ module lod_gdec
       bundle_d2.has_ctrl = ctrl_d2[last_d2];
       bundle_d2.pred.taken = ctrl_d2[last_d2] && entry_d2[last_d2].marked;
       bundle_d2.pred.target = entry_d2[last_d2].pred.target;
+      // A jump we redirected counts as predicted, so E4 does not redirect
+      // again and its update trains the BTB as for any taken JAL
+      if (jal_fix_d2) begin
+        bundle_d2.pred.taken = 1'b1;
+        bundle_d2.pred.target = jal_target_d2[last_d2];
+      end
       bundle_d2.pred.meta = entry_d2[last_d2].pred.meta;
       bundle_d2.pred.kind = ctrl_d2[last_d2] ? kind_d2[last_d2] : CT_NONE;
       bundle_d2.slot[slot_d2[0]] = uop_d2[0];
@@ -346,7 +361,7 @@ module lod_gdec
       redirect_q.valid <= redirect_now_d2;
       redirect_q.cause <= RD_DECODE;
       redirect_q.native <= 1'b0;
-      redirect_q.no_lookup <= 1'b0;
+      redirect_q.no_lookup <= redirect_correct_d2;
       redirect_q.pc <= redirect_pc_d2;
     end
   end

@@ -92,6 +92,19 @@ module lod_gdec_checker
     !(gdec_fetch_redirect.valid && gdec_fetch_consume.valid))
     else $error("guest decoder consumed in its redirect cycle");
 
+  // A jump redirected at decode goes to issue as predicted to its target, and
+  // a correction of a stale mark never carries a taken prediction
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gdec_fetch_redirect.valid && !gdec_fetch_redirect.no_lookup |->
+      gdec_issue_bundle.valid && gdec_issue_bundle.pred.taken &&
+      (gdec_issue_bundle.pred.target == gdec_fetch_redirect.pc))
+    else $error("guest jump redirect without a matching prediction");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gdec_fetch_redirect.valid && gdec_fetch_redirect.no_lookup |->
+      !(gdec_issue_bundle.valid && gdec_issue_bundle.pred.taken))
+    else $error("guest decode correction with a taken prediction");
+
   // Delivered bundles
   assert property (@(posedge clk) disable iff (!rst_n)
     gdec_issue_bundle.valid |-> (ctrl_count <= 3'd1) && (gdec_issue_bundle.has_ctrl == (ctrl_count == 3'd1)))

@@ -129,6 +129,8 @@ module lod_ndec
   logic                                  d2_halt_q;
   logic                                  redirect_now_d2;
   logic [XLEN-1:0]                       redirect_pc_d2;
+  logic                                  redirect_correct_d2;
+  logic                                  jal_fix_d2;
   bundle_t                               bundle_d2;
   bundle_t                               bundle_q;
   logic                                  bundle_valid_q;
@@ -428,19 +430,26 @@ module lod_ndec
   assign jal_target_d2 = ctrl_in_alu1_d2 ? alu_target_d2[1] : alu_target_d2[0];
   assign jal_hit_d2 = bundle_d1_q.marked && (ctrl_in_alu1_d2 ? alu_hit_d2[1] : alu_hit_d2[0]);
 
+  // A stale taken mark is corrected without a lookup, so fetch has the
+  // predictor entry removed
   always_comb begin
     logic is_jal;
     is_jal = (slots_d2[SLOT_ALU0] && jal_d2[SLOT_ALU0]) || (slots_d2[SLOT_ALU1] && jal_d2[SLOT_ALU1]);
     redirect_now_d2 = 1'b0;
     redirect_pc_d2 = bundle_d1_q.pc_next;
+    redirect_correct_d2 = 1'b0;
+    jal_fix_d2 = 1'b0;
     if (bundle_d1_q.refetch) begin
       redirect_now_d2 = 1'b1;
       redirect_pc_d2 = bundle_d1_q.pc;
+      redirect_correct_d2 = 1'b1;
     end else if (!bad_d2 && is_jal && !jal_hit_d2) begin
       redirect_now_d2 = 1'b1;
       redirect_pc_d2 = jal_target_d2;
+      jal_fix_d2 = 1'b1;
     end else if (!bad_d2 && bundle_d1_q.marked && !has_ctrl_d2) begin
       redirect_now_d2 = 1'b1;
+      redirect_correct_d2 = 1'b1;
     end
     redirect_now_d2 = redirect_now_d2 && go_d2;
   end
@@ -470,6 +479,11 @@ module lod_ndec
       bundle_d2.serialize = slots_d2[SLOT_ALU0] && system_d2[SLOT_ALU0];
       bundle_d2.has_ctrl = has_ctrl_d2;
       bundle_d2.pred.taken = has_ctrl_d2 && bundle_d1_q.marked;
+      // A jump we redirected counts as predicted, so E4 does not redirect again
+      if (jal_fix_d2) begin
+        bundle_d2.pred.taken = 1'b1;
+        bundle_d2.pred.target = jal_target_d2;
+      end
       bundle_d2.pred.kind = !has_ctrl_d2 ? CT_NONE :
                             (ctrl_in_alu1_d2 ? kind_d2[SLOT_ALU1] : kind_d2[SLOT_ALU0]);
       for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -500,7 +514,7 @@ module lod_ndec
       redirect_q.valid <= redirect_now_d2;
       redirect_q.cause <= RD_DECODE;
       redirect_q.native <= 1'b1;
-      redirect_q.no_lookup <= 1'b0;
+      redirect_q.no_lookup <= redirect_correct_d2;
       redirect_q.pc <= redirect_pc_d2;
     end
   end

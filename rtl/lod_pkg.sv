@@ -240,8 +240,8 @@ package lod_pkg;
     FP_MIN     = 6'd12,
     FP_MAX     = 6'd13,
     FP_CVT_FF  = 6'd14,
-    FP_CVT_IF  = 6'd15,
-    FP_CVT_FI  = 6'd16,
+    FP_CVT_IF  = 6'd15,  // FP to integer (FCVT.W.S and kin)
+    FP_CVT_FI  = 6'd16,  // integer to FP (FCVT.S.W and kin)
     FP_MV_XF   = 6'd17,
     FP_MV_FX   = 6'd18,
     FP_EQ      = 6'd19,
@@ -409,7 +409,8 @@ package lod_pkg;
     logic [FETCH_OFFSET_W-1:0]    start;
   } fetch_consume_t;
 
-  // F1 request and F2 status from fetch to the predictor
+  // F1 request, F2 status and decode corrections from fetch to the predictor.
+  // dec_correct_pc is the address of the last byte of a stale taken mark.
   typedef struct packed {
     logic             f1_valid;
     logic [XLEN-1:0]  f1_pc;
@@ -417,6 +418,9 @@ package lod_pkg;
     logic             f1_stall;
     logic             f2_accept;
     logic             f2_kill;
+    logic             dec_correct_valid;
+    logic             dec_correct_native;
+    logic [XLEN-1:0]  dec_correct_pc;
   } fetch_bpu_t;
 
   typedef struct packed {
@@ -679,9 +683,12 @@ package lod_pkg;
     logic [XLEN-1:0]       address;
   } commit_lsu_t;
 
+  // store_bus_error: a committed store was lost to an error on its
+  // write-allocate refill; reported like a writeback error
   typedef struct packed {
     logic                  drain_done;
     logic                  clean_done;
+    logic                  store_bus_error;
   } lsu_commit_t;
 
   typedef struct packed {
