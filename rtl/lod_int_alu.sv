@@ -57,6 +57,10 @@ module lod_int_alu
       ALU_JALR:   value = req.pc_next;
       default:    value = '0;
     endcase
+    // System micro-ops carry their sys_op_e code and pass the rs1 value or uimm to W
+    if (req.uop.unit == UNIT_SYS) begin
+      value = req.a;
+    end
     result = req.uop.word ? sign_word(value[31:0]) : value;
   end
 
