@@ -401,8 +401,8 @@ RISC-V privileged architecture (version 1.12) and the Sstc extension.
      - 0
      - 
 
-``mstatus`` resets to ``0x0000_000A_0000_1800`` (``UXL = SXL = 2``,
-``MPP`` = M, every other field 0). ``misa`` reads ``0x8000_0000_0014_112D``.
+``mstatus`` resets to ``0x0000_000A_0000_0000`` (``UXL = SXL = 2``, every
+other field 0, so ``MPP`` reads U until the first trap). ``misa`` reads ``0x8000_0000_0014_112D``.
 ``medeleg`` has the writable mask ``0xB3FF`` and ``mideleg`` bits 1, 5 and 9.
 ``hpmcounter3`` to ``hpmcounter31`` read zero under the counter-enable rules. Any other CSR number, a CSR above the current privilege, a write to a
 read-only CSR, ``satp`` or SFENCE.VMA in S-mode with ``TVM`` set, and a counter

@@ -445,7 +445,6 @@ module lod_commit_csr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mstatus_q <= '0;
-      mstatus_q.mpp <= PRIV_M;
     end else if (mstatus_en) begin
       mstatus_q <= mstatus_d;
     end
