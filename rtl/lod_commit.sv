@@ -59,7 +59,7 @@ module lod_commit
       irq_m_external_q <= m_external_irq;
       irq_s_external_q <= s_external_irq;
       irq_m_software_q <= m_software_irq;
-      bus_error_q <= biu_commit_bus_error;
+      bus_error_q <= biu_commit_bus_error | lsu_commit_status.store_bus_error;
     end
   end
 
