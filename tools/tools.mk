@@ -12,3 +12,4 @@ sim_run_random = $(SIMULATOR) sim $(1) --top $(2) --seed $(3) --two-state=random
 # driven net. $(call elab_check,TOP,FILELIST)
 SYNTHESIS_TOOL ?= gatesyn
 elab_check = $(SYNTHESIS_TOOL) lint --top $(1) --rules chip --no-latches -f $(2)
+include tools/synth.mk

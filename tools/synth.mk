@@ -1,0 +1,72 @@
+# Synthesis and timing at the slow corner of ASAP7
+
+SYNTHESIS_TOOL ?= gatesyn
+SYN_THREADS ?= $(shell nproc)
+SYN_BUILD ?= $(BUILD)/syn
+
+# Platform
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+SYN_LIB_DIR ?= $(PLATFORM_DIR)/lib/NLDM
+SYN_VT ?= RVT
+SYN_CORNER ?= SS
+SYN_STD_LIBS = \
+  $(SYN_LIB_DIR)/asap7sc7p5t_AO_$(SYN_VT)_$(SYN_CORNER)_nldm_211120.lib.gz \
+  $(SYN_LIB_DIR)/asap7sc7p5t_INVBUF_$(SYN_VT)_$(SYN_CORNER)_nldm_220122.lib.gz \
+  $(SYN_LIB_DIR)/asap7sc7p5t_OA_$(SYN_VT)_$(SYN_CORNER)_nldm_211120.lib.gz \
+  $(SYN_LIB_DIR)/asap7sc7p5t_SEQ_$(SYN_VT)_$(SYN_CORNER)_nldm_220123.lib \
+  $(SYN_LIB_DIR)/asap7sc7p5t_SIMPLE_$(SYN_VT)_$(SYN_CORNER)_nldm_211120.lib.gz
+SYN_MACROS = fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_256x32
+SYN_MACRO_LIBS = $(foreach macro,$(SYN_MACROS),$(SYN_LIB_DIR)/$(macro).lib)
+SYN_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# Design
+SYN_DEFINES = LOD_RAM_MACROS
+SYN_CORE_SOURCES = $(filter-out rtl/lod_ram_macro.sv,$(shell grep -v '^\s*\(\#\|//\|$$\)' $(CORE_FILES))) \
+  rtl/lod_ram_macro.sv
+SYN_UNITS = fetch bpu gdec ndec issue int fpu lsu mmu commit runahead biu
+
+# The core keeps its units as modules, each built in place with the timing
+# of the whole, because repeated modules of a large flat design were built
+# apart from their surroundings and timed far off.
+SYN_CORE_KEEP = $(addprefix lod_,$(SYN_UNITS))
+
+# A unit alone: the shared package, the RAM wrapper and its own files
+syn_unit_sources = rtl/lod_pkg.sv \
+  $(wildcard rtl/lod_$(1)_pkg.sv) \
+  rtl/lod_ram_sp.sv rtl/lod_ram_macro.sv \
+  $(filter-out %_pkg.sv %_checker.sv,$(wildcard rtl/lod_$(1)_*.sv)) \
+  rtl/lod_$(1).sv
+
+# $(call syn_run,TOP,OUTDIR,SDC,SOURCES[,KEEP])
+syn_run = mkdir -p $(2) && rm -f $(2)/summary.txt && $(SYNTHESIS_TOOL) $(ROOT)/tools/synth.tcl \
+  top $(1) out $(2) sdc $(3) threads $(SYN_THREADS) keep "$(5)" \
+  libs "$(SYN_STD_LIBS) $(SYN_MACRO_LIBS)" dont_use "$(SYN_DONT_USE)" \
+  defines "$(SYN_DEFINES)" files "$(4)" > $(2)/synth.log 2>&1 \
+  || { echo "synthesis of $(1) failed, see $(2)/synth.log"; false; }
+
+.PHONY: synth synth-units $(addprefix synth-,$(SYN_UNITS))
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(call syn_run,lod_core,$(SYN_BUILD)/core,$(ROOT)/syn/lod_core.sdc,$(SYN_CORE_SOURCES),$(SYN_CORE_KEEP))
+	@cat $(SYN_BUILD)/core/summary.txt
+
+$(addprefix synth-,$(SYN_UNITS)): synth-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(call syn_run,lod_$*,$(SYN_BUILD)/$*,$(ROOT)/syn/lod_unit.sdc,$(call syn_unit_sources,$*))
+	@cat $(SYN_BUILD)/$*/summary.txt
+
+# Every unit, also past one that fails, then one line each
+synth-units:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@status=0; \
+	$(foreach unit,$(SYN_UNITS),echo "synthesis of lod_$(unit)"; \
+	  $(call syn_run,lod_$(unit),$(SYN_BUILD)/$(unit),$(ROOT)/syn/lod_unit.sdc,$(call syn_unit_sources,$(unit))) || status=1; ) \
+	for unit in $(SYN_UNITS); do \
+	  if test -f $(SYN_BUILD)/$$unit/summary.txt; then \
+	    grep -v '^path' $(SYN_BUILD)/$$unit/summary.txt | tr '\n' ' '; echo; \
+	  else \
+	    echo "lod_$$unit failed, see $(SYN_BUILD)/$$unit/synth.log"; \
+	  fi; \
+	done; \
+	exit $$status
