@@ -120,6 +120,9 @@ module lod_ndec
   logic                                  illegal_d2;
   logic                                  has_ctrl_d2;
   logic                                  ctrl_in_alu1_d2;
+  logic [NUM_SLOTS-1:0][MAX_WORDS-1:1]   steer_d2;
+  logic [MAX_WORDS-1:2][XLEN-1:0]        word_target_d2;
+  logic [MAX_WORDS-1:2]                  word_hit_d2;
   logic [NUM_ALU-1:0][XLEN-1:0]          alu_target_d2;
   logic [NUM_ALU-1:0]                    alu_hit_d2;
   logic [XLEN-1:0]                       jal_target_d2;
@@ -361,7 +364,8 @@ module lod_ndec
       slot_word_d2[s] = '0;
       slot_ext_d2[s] = '0;
       for (int k = 1; k < MAX_WORDS; k++) begin
-        if (bundle_d1_q.is_uop[k] && (bundle_d1_q.rank[k] == slot_rank)) begin
+        steer_d2[s][k] = bundle_d1_q.is_uop[k] && (bundle_d1_q.rank[k] == slot_rank);
+        if (steer_d2[s][k]) begin
           slot_word_d2[s] = slot_word_d2[s] | bundle_d1_q.words[k];
           if (k + 1 < MAX_WORDS) begin
             slot_ext_d2[s] = slot_ext_d2[s] | bundle_d1_q.words[(k+1)%MAX_WORDS];
@@ -418,13 +422,36 @@ module lod_ndec
   // Control transfer and decode-time redirects
   assign ctrl_in_alu1_d2 = slots_d2[SLOT_ALU1] && ctrl_d2[SLOT_ALU1];
   assign has_ctrl_d2 = (slots_d2[SLOT_ALU0] && ctrl_d2[SLOT_ALU0]) || ctrl_in_alu1_d2;
-  // A direct branch always takes its offset from the extension word, so both
-  // targets are added beside the slot decode and picked afterwards
-  for (genvar a = 0; a < NUM_ALU; a++) begin : g_target
+  // A direct branch always takes its offset from the extension word. We add
+  // the pc to every word that can be an extension, beside the slot steering,
+  // and steer the sums like the words, because adding after the steering
+  // missed the clock.
+  for (genvar k = 2; k < MAX_WORDS; k++) begin : g_word_target
     logic [XLEN-1:0] offset;
-    assign offset = {{(XLEN - 32) {slot_ext_d2[SLOT_ALU0+a][31]}}, slot_ext_d2[SLOT_ALU0+a]};
-    assign alu_target_d2[a] = bundle_d1_q.pc + offset;
-    assign alu_hit_d2[a] = sum_equals(bundle_d1_q.pc, offset, bundle_d1_q.pred.target);
+    assign offset = {{(XLEN - 32) {bundle_d1_q.words[k][31]}}, bundle_d1_q.words[k]};
+    assign word_target_d2[k] = bundle_d1_q.pc + offset;
+    assign word_hit_d2[k] = sum_equals(bundle_d1_q.pc, offset, bundle_d1_q.pred.target);
+  end
+
+  // An ALU slot without an extension word has a zero offset
+  always_comb begin
+    for (int a = 0; a < NUM_ALU; a++) begin
+      logic extended;
+      extended = 1'b0;
+      alu_target_d2[a] = '0;
+      alu_hit_d2[a] = 1'b0;
+      for (int k = 1; k + 1 < MAX_WORDS; k++) begin
+        if (steer_d2[int'(SLOT_ALU0)+a][k]) begin
+          extended = 1'b1;
+          alu_target_d2[a] = alu_target_d2[a] | word_target_d2[k+1];
+          alu_hit_d2[a] = alu_hit_d2[a] | word_hit_d2[k+1];
+        end
+      end
+      if (!extended) begin
+        alu_target_d2[a] = bundle_d1_q.pc;
+        alu_hit_d2[a] = bundle_d1_q.pc == bundle_d1_q.pred.target;
+      end
+    end
   end
 
   assign jal_target_d2 = ctrl_in_alu1_d2 ? alu_target_d2[1] : alu_target_d2[0];
