@@ -381,12 +381,14 @@ W      the bundle is incomplete, or commit holds it
 and commit's ``w_hold`` never depend on ``issue_pipe.hold`` in the same cycle,
 which keeps the stage control free of combinational loops.
 
-The divider is radix-4 restoring division on magnitudes. Two set-up cycles
-take the magnitudes and three times the divisor; then each cycle compares the
-shifted remainder with d, 2d and 3d in parallel, 32 iterations for 64-bit
-operands and 16 for the W forms. The result pulse comes 35 cycles after the
-bundle leaves E4 (19 for the W forms). Divide by zero gives all ones and the
-dividend, as RISC-V defines. The multiplier spreads a 64x64 product over E4 to
+The divider retires two quotient bits a cycle by radix-2 SRT division with the
+partial remainder kept in carry-save form, so each step picks its digit from a
+4-bit sum of the top bits and no carry chain runs through the loop. One set-up
+cycle takes the magnitudes and normalizes the divisor, and a fix-up cycle at the
+end adds the remainder, corrects a negative one, applies the signs and
+registers the result. The result pulse comes 35 cycles after the bundle leaves
+E4 (19 for the W forms). Divide by zero gives all ones and the dividend, as
+RISC-V defines. The multiplier spreads a 64x64 product over E4 to
 E6.
 
 FP unit
