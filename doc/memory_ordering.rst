@@ -1,0 +1,252 @@
+Memory ordering of the data side
+================================
+
+Stores leave the pipeline in E3 and E5 but reach the D-cache only after their
+region has committed, loads may find their data in four places (the store
+buffer, the runahead store cache, the D-cache and a refill in flight), and the
+walker, the MSHRs and the writeback buffer all move lines between the cache
+and the bus. The rules that keep these consistent were model-checked with two
+small Murphi models before the store buffer, forwarding and miss handling were
+written. Every fault they found is listed below with a stimulus and the
+expected outcome, as a test case.
+
+The models are in ``model/`` and run with ``make model`` (outside CI). Each
+switch named ``BUG_...`` at the top of a model re-creates one fault of an
+earlier plan. With every switch false the model is the design and must report
+no error; with one switch true it must report the fault listed below.
+
+The message model
+-----------------
+
+``lsu_messages.m`` works at the level of whole operations and bus messages.
+It holds a gated store buffer with region numbers, the commit point of each
+region, rollback, drain and forwarding, a one-entry alias table, the runahead
+store cache, MSHRs merged by line, one writeback buffer, walker reads, and the
+AR, R, AW/W and B channels of each MSHR and of the writeback buffer. A response
+that arrives when its requester is in a state that does not expect it is an
+error. Memory may answer a read before or after it takes an outstanding write,
+as an AXI slave may.
+
+=====================  ======================================================
+Size                   Value
+=====================  ======================================================
+store buffer           2 entries
+physical lines         2, both mapping to one cache frame
+bytes per line         2, each holding 0 or 1
+MSHRs                  2
+region numbers         3, wrapping
+operations per run     3 loads, stores or walker reads
+=====================  ======================================================
+
+=============  ===============================================================
+Property       What the model checks
+=============  ===============================================================
+data           A load returns the value of its own youngest older store, else
+               the value of the last drained stores, whether it forwards, hits
+               or waits for a refill. A walker read returns drained data only.
+               A refill never returns memory older than the drained value.
+ownership      One MSHR per line, and a line is never allocated while cached.
+order          Committed entries are never younger than gated ones, an entry
+               is committed only after the commit point of its own region, and
+               no runahead store reaches the store buffer or the drain.
+deadlock       From every state some rule can fire, and a run that has used
+               its operations ends quiescent with every committed store
+               drained.
+=============  ===============================================================
+
+The full model explores 26.2 million states in about 3.6 minutes on eight
+threads. It leaves out device memory, atomics, line cleans other than a clean
+of the cached frame, the alias check beyond one entry, and livelock (a cycle
+that makes no progress is not reported). Native mode, runahead and guest mode
+switch freely, but runahead is only entered on a guest load miss.
+
+The pipeline model
+------------------
+
+``lsu_pipeline.m`` is cycle by cycle. One rule is one clock: it takes the
+bundle that enters E2 (two slots, each a load, a store or nothing), whether
+the store data of E5 is late, and whether memory answers the oldest read. All
+decisions in a cycle read the state from its start, as registers would, and
+array and store buffer writes land at its end. The model has the E2 pick by
+virtual address and the array read, the E3 physical check of every older
+entry and the forwarding decision, the store address in E3 in slot order and
+the data in E5, the hold of every stage from the oldest holding one down, a
+single array port shared by the pipes and the fill engine, drains by
+read-modify-write over two cycles, refills with eviction and writeback, the
+probe of the other set for a synonym before a read goes to the bus, and loads
+that wait for data, a drain or a refill and retry their lookup.
+
+=====================  ======================================================
+Size                   Value
+=====================  ======================================================
+store buffer           3 entries
+sets                   2, one way each (one per virtual line)
+physical lines         2; a second start state maps both virtual lines to
+                       one physical line (synonyms)
+MSHRs                  2
+operations per run     5
+=====================  ======================================================
+
+It checks that every load returns the value in program order, one MSHR per
+line, that a line is never cached twice or allocated while cached, that the
+drain takes only committed entries with data, in order, and deadlock as
+above. It explores 2.0 million states in under a minute on eight threads.
+The model covers guest mode only: regions, rollback and runahead are in the
+message model. It keeps one copy of the arrays (refills and drains write both
+copies at once in the design), writebacks reach memory at once (their B
+ordering is in the message model), and it has no DTLB, device memory or
+atomics.
+
+Decisions
+---------
+
+The models needed these rules, which the design follows.
+
+* In guest mode every bundle is its own region, so a load that waits for an
+  older overlapping store always waits on a store whose commit point comes
+  first. With one region for several guest bundles the load and the store
+  would wait for each other.
+* A mode change is an exit with the commit attribute, so no gated store is
+  left behind in the old mode. A switch with gated stores left them gated
+  forever.
+* A load decides in its first E3 cycle and keeps that outcome while E3 is
+  held. The value it took is correct at that moment, and later drains do not
+  change what it should return.
+* An operation in E2 cannot leave in a cycle in which the fill engine writes
+  its set, and it reads the arrays again after any cycle in which the fill
+  engine used its port, because the RAM output then belongs to the engine.
+* A load that waits for forwarded data watches only the store buffer entry,
+  never the array port.
+* A miss that merges into an MSHR whose refill completes in the same cycle
+  retries its lookup instead of waiting on that MSHR.
+* A load forwards only when exactly one older store overlaps it and that
+  store covers all of its bytes. Any other overlap waits for the overlapping
+  stores to drain (guest mode), rolls back with ``EVT_NO_FORWARD`` (native
+  mode) or returns invalid (runahead).
+* A committed store whose write-allocate refill returns an error is dropped:
+  the drain goes on, ``store_bus_error`` raises the bus-error interrupt
+  (cause 16) like a writeback error, and younger loads read the old memory
+  value. Keeping the store blocked the store buffer for good.
+* A device load never forwards from the store buffer. If an older store
+  overlaps it, it waits until that store has gone out and had its write
+  response, then reads the device as the oldest operation in W.
+* Walker line misses use two MSHR entries of their own (read IDs 10 and 11)
+  in the same table as the data misses, so a line needed by both is read once.
+* A refill read of a line waits for the B response of a writeback of the same
+  line. Without it memory may answer the read first.
+* Misaligned accesses are not supported in hardware: a misaligned load raises
+  ``EXC_LOAD_MISALIGNED`` and a misaligned store, SC or AMO raises
+  ``EXC_STORE_MISALIGNED`` (LR counts as a load), with the address in tval,
+  before translation. The reference runs of Spike must be set to trap on
+  misaligned accesses too. An access therefore never crosses a doubleword,
+  and each store buffer entry is one doubleword with a byte mask.
+
+Counterexamples and test cases
+------------------------------
+
+Each row is a fault a model found, with a stimulus that reaches it at full
+size and what must happen. "Line X" and "line Y" share a set; "VA1" and "VA2"
+are virtual addresses of one physical line with different bits 13:12.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Fault
+     - Stimulus
+     - Expected
+   * - Refill before the writeback response (message model)
+     - Store to line X and let it drain; fill the set with four other lines so
+       X is evicted dirty; hold the B response of that writeback and load X.
+     - No AR for X until the B response; the load returns the stored value.
+   * - Walker and MSHR read one line (message model)
+     - A load misses on line X; while its refill is outstanding the walker
+       reads a PTE in line X.
+     - One AR for X; the walker response and the load both see the line.
+   * - Store refill error blocks the buffer (message model)
+     - Committed store to an uncached line whose refill returns SLVERR, then
+       further stores.
+     - The store is dropped, ``store_bus_error`` pulses once, later stores
+       drain, and a later load of the line returns the old memory value.
+   * - Commit of a younger region (message model)
+     - Native: a store in region C+1 reaches the store buffer before the commit
+       of region C reaches W; then an interrupt rolls C+1 back.
+     - Only region C's stores drain; memory never sees the store of C+1.
+   * - Runahead store in the store buffer (message model)
+     - A store executes in runahead.
+     - It writes the runahead store cache only; the store buffer is unchanged
+       and the store never reaches the bus.
+   * - Lost store seen by a younger load (message model)
+     - As the refill error row, with a load of the same bytes issued after the
+       store.
+     - The load returns the old memory value (decided outcome).
+   * - Held E2 misses a drain (pipeline model)
+     - Bundle 1: load A (misses) and store A; bundle 2: load A, held in E2
+       while bundle 1 waits in W; the store commits and drains during the hold.
+     - Bundle 2's load returns the store's value, not the old array data.
+   * - E3 checks only the pick (pipeline model)
+     - Store through VA1, then a load through VA2 of the same bytes.
+     - The load is pending until the store drains and returns its value (guest
+       mode); in native mode it raises ``EVT_NO_FORWARD``.
+   * - Line cached in two sets (pipeline model)
+     - Loads through VA1 and VA2, then a load through VA2 after the line was
+       filled through VA1.
+     - The line is in one set at a time: the second miss evicts the first copy
+       (with its writeback if dirty) before its refill allocates.
+   * - Forward before the data (pipeline model)
+     - Bundle: load A and store A; next bundle: load A, with the store data
+       late in E5.
+     - The load is ``LS_PENDING`` and returns the store data once captured.
+   * - E2 leaves with data from before a refill (pipeline model)
+     - Bundle of two loads to line A (miss), then a load to A that reaches E3
+       in the cycle the refill writes A.
+     - One AR for A; every load returns A's data.
+   * - Forwarding wait stalled by the array port (pipeline model)
+     - Load forwarding from a store whose data is late while the fill engine
+       drains stores every cycle.
+     - The load returns as soon as the data is captured; its entry is never
+       read after it drained.
+
+Cases found in simulation
+-------------------------
+
+A random testbench of the unit alone (loads, stores, atomics and device
+accesses over six lines of one set, synonyms through the DTLB, random kills,
+native regions with rollback, runahead episodes, bus backpressure and a final
+clean compared with a byte-level reference) found four more ordering faults
+in the first RTL, outside what the models contain. They are fixed and belong
+in the unit's tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Fault
+     - Stimulus
+     - Expected
+   * - Victim lost behind a device store
+     - A committed device store waits for its B response while a refill evicts
+       a dirty line.
+     - The line is written back once the device store completes; a later load
+       of it returns the stored data.
+   * - Device read lost to a busy read channel
+     - A device load reaches W while refills hold the read address channel
+       under backpressure.
+     - Exactly one read with ID 13 is sent and the load returns its data.
+   * - Retried lookup answered to another load
+     - A trap flush kills W while the oldest load's retried lookup is in the
+       fill engine; the next oldest load waits on another address.
+     - The stale result is dropped and the load gets its own data.
+   * - Runahead entry as the trigger line arrives
+     - Runahead is entered in the cycle the refill of the waiting load writes
+       the cache.
+     - ``trigger_returned`` is asserted in the next cycle and runahead exits.
+
+Not modelled
+------------
+
+The alias table comes with native mode and is not built yet: the ``mem_attr_t``
+fields ``protect``, ``alias_index``, ``check`` and ``check_mask`` are unused,
+and the message model holds only a single entry. Device accesses, atomics,
+LR/SC reservations, DTLB misses during runahead and the runahead store cache
+contents are not in either model and are left to directed tests.
