@@ -10,3 +10,4 @@ rtl/lod_gdec_checker.sv
 rtl/lod_ndec_checker.sv
 rtl/lod_issue_checker.sv
 rtl/lod_int_checker.sv
+rtl/lod_lsu_checker.sv

@@ -37,6 +37,15 @@ rtl/lod_fpu_special.sv
 rtl/lod_fpu_pipe.sv
 rtl/lod_fpu_divsqrt.sv
 rtl/lod_fpu.sv
+rtl/lod_lsu_pkg.sv
+rtl/lod_lsu_dtlb.sv
+rtl/lod_lsu_translate.sv
+rtl/lod_lsu_sb.sv
+rtl/lod_lsu_arrays.sv
+rtl/lod_lsu_miss.sv
+rtl/lod_lsu_fill.sv
+rtl/lod_lsu_rsc.sv
+rtl/lod_lsu_pending.sv
 rtl/lod_lsu.sv
 rtl/lod_mmu_walk.sv
 rtl/lod_mmu_l2tlb.sv

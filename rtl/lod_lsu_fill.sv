@@ -1,0 +1,773 @@
+// Fill engine: the one agent besides the pipes that uses the D-cache ports.
+// One job at a time, it performs refills with victim writeback, synonym probes
+// before a miss goes to the bus, walker reads, retried lookups and atomics of
+// pending loads, store drains by read-modify-write, and cleans. Reads use
+// copy 0 and writes go to both copies, so the copies stay identical. A drain or
+// walk that misses waits on its MSHR without holding the engine.
+module lod_lsu_fill
+  import lod_pkg::*;
+#(
+  localparam int unsigned LINE_W = PADDR_W - LINE_OFFSET_W,
+  localparam int unsigned SET_W = 8,
+  localparam int unsigned WAYS = 4,
+  localparam int unsigned TAG_W = PPN_W,
+  localparam int unsigned ROW_W = 128,
+  localparam int unsigned ENTRIES = NUM_MSHRS + 2,
+  localparam int unsigned INDEX_W = $clog2(ENTRIES),
+  localparam int unsigned DWORD_W = PADDR_W - 3
+) (
+  input  logic                               clk,
+  input  logic                               rst_n,
+
+  // Array ports
+  output logic [NUM_LS-1:0]                  port_enable,
+  output logic [NUM_LS-1:0]                  port_tag_write,
+  output logic [NUM_LS-1:0][WAYS-1:0]        port_data_write,
+  output logic [SET_W-1:0]                   port_set,
+  output logic [1:0]                         port_row,
+  output logic [WAYS-1:0][TAG_W-1:0]         tag_write_data,
+  output logic [ROW_W-1:0]                   data_write_data,
+  input  logic [WAYS-1:0][TAG_W-1:0]         tag_read_data,
+  input  logic [WAYS-1:0][ROW_W-1:0]         data_read_data,
+  output logic [SET_W-1:0]                   state_set,
+  input  logic [WAYS-1:0]                    state_valid,
+  input  logic [WAYS-1:0]                    state_dirty,
+  output logic                               state_write,
+  output logic [WAYS-1:0]                    state_write_way,
+  output logic                               state_write_valid,
+  output logic                               state_write_dirty,
+
+  // MSHRs
+  output logic                               alloc_valid,
+  output logic [LINE_W-1:0]                  alloc_line,
+  output logic [SET_W-1:0]                   alloc_set,
+  output logic                               alloc_walker,
+  output logic                               alloc_walk_id,
+  input  logic                               alloc_granted,
+  input  logic [INDEX_W-1:0]                 alloc_index,
+  input  logic [ENTRIES-1:0]                 entry_probe,
+  input  logic [ENTRIES-1:0]                 entry_filled,
+  input  logic [ENTRIES-1:0]                 entry_error,
+  input  logic [ENTRIES-1:0][LINE_W-1:0]     entry_line,
+  input  logic [ENTRIES-1:0][SET_W-1:0]      entry_set,
+  input  logic [ENTRIES-1:0][LINE_BYTES*8-1:0] entry_data,
+  output logic                               probe_done,
+  output logic [INDEX_W-1:0]                 probe_index,
+  output logic                               fill_done,
+  output logic [INDEX_W-1:0]                 fill_index,
+  output logic                               fill_error,
+  output logic [LINE_W-1:0]                  fill_line,
+
+  // Writeback buffer
+  output logic                               writeback_valid,
+  output logic [LINE_W-1:0]                  writeback_line,
+  output logic [LINE_BYTES*8-1:0]            writeback_data,
+  input  logic                               writeback_ready,
+  input  logic                               writeback_idle,
+
+  // Store drain
+  input  logic                               drain_ready,
+  input  logic [DWORD_W-1:0]                 drain_dword,
+  input  logic [SET_W-1:0]                   drain_set,
+  input  logic [7:0]                         drain_mask,
+  input  logic [XLEN-1:0]                    drain_data,
+  output logic                               drain_pop,
+  output logic                               drain_error,
+
+  // Retried lookup or atomic of the oldest pending load
+  input  logic                               lookup_valid,
+  input  logic                               lookup_atomic,
+  input  logic [PADDR_W-1:0]                 lookup_address,
+  input  logic [SET_W-1:0]                   lookup_set,
+  output logic                               lookup_done,
+  output logic [PADDR_W-1:0]                 lookup_done_address,
+  output logic                               lookup_hit,
+  output logic [XLEN-1:0]                    lookup_data,
+  output logic [INDEX_W-1:0]                 lookup_mshr,
+  output logic [XLEN-1:0]                    atomic_old,
+  input  logic                               atomic_write,
+  input  logic [7:0]                         atomic_mask,
+  input  logic [XLEN-1:0]                    atomic_data,
+
+  // Walker reads
+  input  ptw_req_t                           ptw_req,
+  output logic                               ptw_ready,
+  output ptw_resp_t                          ptw_resp,
+  output logic                               walk_to_memory,
+
+  // Cleans
+  input  logic                               clean_all,
+  input  logic                               clean_line,
+  input  logic [PADDR_W-1:0]                 clean_address,
+  input  logic                               clean_line_blocked,
+  output logic                               clean_done,
+
+  // Lines leaving the cache, for the reservation
+  output logic                               evict_valid,
+  output logic [LINE_W-1:0]                  evict_line,
+
+  output logic                               busy_write,
+  output logic [SET_W-1:0]                   busy_write_set
+);
+
+  typedef enum logic [2:0] {
+    ENG_IDLE,
+    ENG_READ,          // tags and one data row of set_q are read
+    ENG_DECIDE,        // read data present
+    ENG_EVICT,         // victim rows read for the writeback buffer
+    ENG_EVICT_LAST,
+    ENG_WRITE_LINE,    // refill rows written to both copies
+    ENG_ATOMIC_WRITE,  // atomic result written to both copies
+    ENG_CLEAN_WAIT     // clean waits for the last write response
+  } engine_state_e;
+
+  typedef enum logic [2:0] {
+    JOB_REFILL,
+    JOB_PROBE,
+    JOB_WALK,
+    JOB_LOOKUP,
+    JOB_DRAIN,
+    JOB_CLEAN_ALL,
+    JOB_CLEAN_LINE
+  } job_e;
+
+  engine_state_e          state_q;
+  job_e                   job_q;
+  logic [INDEX_W-1:0]     mshr_q;
+  logic [SET_W-1:0]       set_q;
+  logic [1:0]             row_q;
+  logic [1:0]             candidate_q;
+  logic [TAG_W-1:0]       tag_q;
+  logic [LINE_W-1:0]      line_q;
+  logic [WAYS-1:0]        victim_q;
+  logic [LINE_W-1:0]      victim_line_q;
+  logic                   victim_invalidate_q;
+  logic                   victim_dirty_q;
+  logic [WAYS-1:0][TAG_W-1:0] tags_q;
+  logic [LINE_BYTES*8-1:0] evict_data_q;
+  logic [1:0]             victim_rr_q;
+  logic                   walk_pending_q;
+  logic                   walk_wait_q;
+  logic [INDEX_W-1:0]     walk_mshr_q;
+  ptw_req_t               walk_q;
+  logic                   drain_wait_q;
+  logic [INDEX_W-1:0]     drain_mshr_q;
+  logic                   clean_all_q;
+  logic                   clean_line_q;
+  logic                   clean_all_seen_q;
+  logic                   clean_line_seen_q;
+  logic [PADDR_W-1:0]     clean_address_q;
+  logic [SET_W+2:0]       sweep_q;
+  logic [ROW_W-1:0]       atomic_row_q;
+  logic [1:0]             atomic_way_q;
+  logic                   atomic_q;
+  logic [PADDR_W-1:0]     lookup_address_q;
+
+  logic [1:0]             victim_way;
+
+  // Waiting jobs
+  logic                   refill_waiting;
+  logic [INDEX_W-1:0]     refill_pick;
+  logic                   probe_waiting;
+  logic [INDEX_W-1:0]     probe_pick;
+
+  always_comb begin
+    refill_waiting = 1'b0;
+    refill_pick = '0;
+    probe_waiting = 1'b0;
+    probe_pick = '0;
+    for (int e = ENTRIES - 1; e >= 0; e--) begin
+      if (entry_filled[e]) begin
+        refill_waiting = 1'b1;
+        refill_pick = INDEX_W'(e);
+      end
+      if (entry_probe[e]) begin
+        probe_waiting = 1'b1;
+        probe_pick = INDEX_W'(e);
+      end
+    end
+  end
+
+  // Entry fields by index; the table has no power-of-two size
+  logic                    refill_error;
+  logic [LINE_W-1:0]       refill_line;
+  logic [SET_W-1:0]        refill_set;
+  logic [LINE_W-1:0]       probe_line;
+  logic [SET_W-1:0]        probe_set;
+  logic [LINE_BYTES*8-1:0] fill_data;
+
+  always_comb begin
+    refill_error = 1'b0;
+    refill_line = '0;
+    refill_set = '0;
+    probe_line = '0;
+    probe_set = '0;
+    fill_data = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (refill_pick == INDEX_W'(e)) begin
+        refill_error = entry_error[e];
+        refill_line = entry_line[e];
+        refill_set = entry_set[e];
+      end
+      if (probe_pick == INDEX_W'(e)) begin
+        probe_line = entry_line[e];
+        probe_set = entry_set[e];
+      end
+      if (mshr_q == INDEX_W'(e)) begin
+        fill_data = entry_data[e];
+      end
+    end
+  end
+
+  // Read results
+  logic [WAYS-1:0]  way_match;
+  logic             read_hit;
+  logic [1:0]       hit_way;
+  logic [ROW_W-1:0] hit_row;
+
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      way_match[w] = state_valid[w] && tag_read_data[w] == tag_q;
+    end
+    read_hit = |way_match;
+    hit_way = '0;
+    for (int w = WAYS - 1; w >= 0; w--) begin
+      if (way_match[w]) begin
+        hit_way = 2'(w);
+      end
+    end
+    hit_row = data_read_data[hit_way];
+  end
+
+  // Victim of a refill: an invalid way, else round robin
+  logic [1:0] refill_way;
+  always_comb begin
+    refill_way = victim_rr_q;
+    for (int w = WAYS - 1; w >= 0; w--) begin
+      if (!state_valid[w]) begin
+        refill_way = 2'(w);
+      end
+    end
+  end
+
+  // Merge of a drained store into its row
+  logic [ROW_W-1:0] drain_row;
+  always_comb begin
+    drain_row = hit_row;
+    for (int b = 0; b < 8; b++) begin
+      if (drain_mask[b]) begin
+        drain_row[int'(drain_dword[0]) * 64 + b * 8 +: 8] = drain_data[b * 8 +: 8];
+      end
+    end
+  end
+
+  logic [ROW_W-1:0] atomic_row;
+  always_comb begin
+    atomic_row = atomic_row_q;
+    for (int b = 0; b < 8; b++) begin
+      if (atomic_mask[b]) begin
+        atomic_row[int'(lookup_address_q[3]) * 64 + b * 8 +: 8] = atomic_data[b * 8 +: 8];
+      end
+    end
+  end
+
+  // Next candidate set of a probe: the two bits above the page offset step
+  function automatic logic [SET_W-1:0] next_candidate(logic [SET_W-1:0] set);
+    return {set[SET_W-1:SET_W-2] + 2'd1, set[SET_W-3:0]};
+  endfunction
+
+  logic probe_more;
+  assign probe_more = state_q == ENG_DECIDE && !read_hit
+                      && ((job_q == JOB_PROBE && candidate_q != 2'd2)
+                          || ((job_q == JOB_WALK || job_q == JOB_CLEAN_LINE) && candidate_q != 2'd3));
+
+  // Port and state drive
+  always_comb begin
+    port_enable = '0;
+    port_tag_write = '0;
+    port_data_write = '0;
+    port_set = set_q;
+    port_row = row_q;
+    tag_write_data = tags_q;
+    data_write_data = fill_data[int'(row_q) * ROW_W +: ROW_W];
+    state_set = set_q;
+    state_write = 1'b0;
+    state_write_way = victim_q;
+    state_write_valid = 1'b1;
+    state_write_dirty = 1'b0;
+    busy_write = 1'b0;
+    case (state_q)
+      ENG_READ, ENG_EVICT: begin
+        port_enable[0] = 1'b1;
+      end
+      ENG_DECIDE: begin
+        if (probe_more) begin
+          port_enable[0] = 1'b1;
+          port_set = next_candidate(set_q);
+        end else if (job_q == JOB_DRAIN && read_hit) begin
+          port_enable = '1;
+          port_data_write[0][hit_way] = 1'b1;
+          port_data_write[1][hit_way] = 1'b1;
+          data_write_data = drain_row;
+          state_write = 1'b1;
+          state_write_way = WAYS'(1) << hit_way;
+          state_write_dirty = 1'b1;
+          busy_write = 1'b1;
+        end
+      end
+      ENG_EVICT_LAST: begin
+        if (victim_invalidate_q) begin
+          state_write = 1'b1;
+          state_write_valid = (job_q == JOB_CLEAN_ALL || job_q == JOB_CLEAN_LINE);
+          state_write_dirty = 1'b0;
+          busy_write = 1'b1;
+        end
+      end
+      ENG_WRITE_LINE: begin
+        port_enable = '1;
+        port_data_write[0] = victim_q;
+        port_data_write[1] = victim_q;
+        port_tag_write = (row_q == 2'd0) ? '1 : '0;
+        busy_write = 1'b1;
+        if (row_q == 2'd3) begin
+          state_write = 1'b1;
+          state_write_valid = 1'b1;
+          state_write_dirty = 1'b0;
+        end
+      end
+      ENG_ATOMIC_WRITE: begin
+        if (atomic_write) begin
+          port_enable = '1;
+          port_data_write[0][atomic_way_q] = 1'b1;
+          port_data_write[1][atomic_way_q] = 1'b1;
+          data_write_data = atomic_row;
+          state_write = 1'b1;
+          state_write_way = WAYS'(1) << atomic_way_q;
+          state_write_dirty = 1'b1;
+          busy_write = 1'b1;
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign busy_write_set = set_q;
+
+  // Job selection
+  logic idle_pick;
+  job_e idle_job;
+
+  always_comb begin
+    idle_pick = 1'b1;
+    idle_job = JOB_REFILL;
+    if (refill_waiting) begin
+      idle_job = JOB_REFILL;
+    end else if (probe_waiting) begin
+      idle_job = JOB_PROBE;
+    end else if (walk_pending_q && !walk_wait_q) begin
+      idle_job = JOB_WALK;
+    end else if (lookup_valid) begin
+      idle_job = JOB_LOOKUP;
+    end else if (drain_ready && !drain_wait_q) begin
+      idle_job = JOB_DRAIN;
+    end else if (clean_all_q && writeback_ready) begin
+      idle_job = JOB_CLEAN_ALL;
+    end else if (clean_line_q && !clean_line_blocked && writeback_ready) begin
+      idle_job = JOB_CLEAN_LINE;
+    end else begin
+      idle_pick = 1'b0;
+    end
+  end
+
+  // MSHR allocation from the engine
+  always_comb begin
+    alloc_valid = 1'b0;
+    alloc_line = line_q;
+    alloc_set = set_q;
+    alloc_walker = 1'b0;
+    alloc_walk_id = walk_q.walk_id;
+    if (state_q == ENG_DECIDE && !read_hit) begin
+      case (job_q)
+        JOB_DRAIN: begin
+          alloc_valid = 1'b1;
+        end
+        JOB_LOOKUP: begin
+          alloc_valid = 1'b1;
+        end
+        JOB_WALK: begin
+          if (candidate_q == 2'd3) begin
+            alloc_valid = 1'b1;
+            alloc_walker = 1'b1;
+            alloc_set = walk_q.paddr[LINE_OFFSET_W +: SET_W];
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign walk_to_memory = alloc_valid && alloc_walker && alloc_granted;
+
+  // Results
+  logic fill_error_now;
+  assign fill_error_now = state_q == ENG_IDLE && refill_waiting && refill_error;
+
+  always_comb begin
+    probe_done = 1'b0;
+    probe_index = mshr_q;
+    fill_done = 1'b0;
+    fill_index = mshr_q;
+    fill_error = 1'b0;
+    fill_line = line_q;
+    drain_pop = 1'b0;
+    drain_error = 1'b0;
+    lookup_done = 1'b0;
+    lookup_hit = 1'b0;
+    lookup_data = hit_row[int'(lookup_address_q[3]) * 64 +: 64];
+    lookup_done_address = lookup_address_q;
+    lookup_mshr = alloc_index;
+    atomic_old = atomic_row_q[int'(lookup_address_q[3]) * 64 +: 64];
+    ptw_resp = '0;
+    ptw_resp.walk_id = walk_q.walk_id;
+    ptw_resp.data = hit_row[int'(walk_q.paddr[3]) * 64 +: 64];
+    writeback_valid = 1'b0;
+    writeback_line = victim_line_q;
+    writeback_data = evict_data_q;
+    writeback_data[3 * ROW_W +: ROW_W] = data_read_data[victim_way];
+    evict_valid = 1'b0;
+    evict_line = victim_line_q;
+
+    if (fill_error_now) begin
+      fill_done = 1'b1;
+      fill_index = refill_pick;
+      fill_error = 1'b1;
+      fill_line = refill_line;
+    end
+    if (state_q == ENG_DECIDE) begin
+      case (job_q)
+        JOB_DRAIN: begin
+          drain_pop = read_hit;
+        end
+        JOB_LOOKUP: begin
+          lookup_done = (read_hit && !atomic_q) || (!read_hit && alloc_granted);
+          lookup_hit = read_hit;
+        end
+        JOB_WALK: begin
+          ptw_resp.valid = read_hit;
+        end
+        JOB_PROBE: begin
+          probe_done = !read_hit && candidate_q == 2'd2;
+        end
+        default: begin
+        end
+      endcase
+    end
+    if (state_q == ENG_ATOMIC_WRITE) begin
+      lookup_done = 1'b1;
+      lookup_hit = 1'b1;
+      lookup_data = atomic_old;
+    end
+    if (state_q == ENG_EVICT_LAST) begin
+      writeback_valid = victim_dirty_q;
+      probe_done = (job_q == JOB_PROBE);
+      evict_valid = victim_invalidate_q;
+    end
+    if (state_q == ENG_WRITE_LINE && row_q == 2'd0) begin
+      evict_valid = 1'b1;
+    end
+    if (state_q == ENG_WRITE_LINE && row_q == 2'd3) begin
+      fill_done = 1'b1;
+    end
+    if (drain_wait_q && fill_done && fill_index == drain_mshr_q && fill_error) begin
+      drain_pop = 1'b1;
+      drain_error = 1'b1;
+    end
+    if (walk_wait_q && fill_done && fill_index == walk_mshr_q && fill_error) begin
+      ptw_resp.valid = 1'b1;
+      ptw_resp.access_fault = 1'b1;
+    end
+  end
+
+  assign ptw_ready = !walk_pending_q;
+
+  // Sequencing
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ENG_IDLE;
+      job_q <= JOB_REFILL;
+      mshr_q <= '0;
+      set_q <= '0;
+      row_q <= '0;
+      candidate_q <= '0;
+      tag_q <= '0;
+      line_q <= '0;
+      walk_pending_q <= 1'b0;
+      walk_wait_q <= 1'b0;
+      walk_mshr_q <= '0;
+      drain_wait_q <= 1'b0;
+      drain_mshr_q <= '0;
+      clean_all_q <= 1'b0;
+      clean_line_q <= 1'b0;
+      clean_all_seen_q <= 1'b0;
+      clean_line_seen_q <= 1'b0;
+      sweep_q <= '0;
+      victim_rr_q <= '0;
+      victim_dirty_q <= 1'b0;
+      victim_invalidate_q <= 1'b0;
+      atomic_q <= 1'b0;
+    end else begin
+      if (ptw_req.valid && ptw_ready) begin
+        walk_pending_q <= 1'b1;
+      end
+      // A clean request may be held until its done pulse: start on its first cycle
+      clean_all_seen_q <= clean_all;
+      clean_line_seen_q <= clean_line;
+      if (clean_all && !clean_all_seen_q) begin
+        clean_all_q <= 1'b1;
+        sweep_q <= '0;
+      end
+      if (clean_line && !clean_line_seen_q) begin
+        clean_line_q <= 1'b1;
+      end
+      if (drain_wait_q && fill_done && fill_index == drain_mshr_q) begin
+        drain_wait_q <= 1'b0;
+      end
+      if (walk_wait_q && fill_done && fill_index == walk_mshr_q) begin
+        walk_wait_q <= 1'b0;
+        if (fill_error) begin
+          walk_pending_q <= 1'b0;
+        end
+      end
+
+      case (state_q)
+        ENG_IDLE: begin
+          candidate_q <= '0;
+          atomic_q <= 1'b0;
+          if (idle_pick && !fill_error_now) begin
+            job_q <= idle_job;
+            row_q <= '0;
+            state_q <= ENG_READ;
+            case (idle_job)
+              JOB_REFILL: begin
+                mshr_q <= refill_pick;
+                set_q <= refill_set;
+                line_q <= refill_line;
+                tag_q <= refill_line[LINE_W-1 -: TAG_W];
+              end
+              JOB_PROBE: begin
+                mshr_q <= probe_pick;
+                set_q <= next_candidate(probe_set);
+                line_q <= probe_line;
+                tag_q <= probe_line[LINE_W-1 -: TAG_W];
+              end
+              JOB_WALK: begin
+                set_q <= {2'd0, walk_q.paddr[LINE_OFFSET_W +: SET_W-2]};
+                row_q <= walk_q.paddr[5:4];
+                line_q <= walk_q.paddr[PADDR_W-1:LINE_OFFSET_W];
+                tag_q <= walk_q.paddr[PADDR_W-1:PAGE_OFFSET_W];
+              end
+              JOB_LOOKUP: begin
+                set_q <= lookup_set;
+                row_q <= lookup_address[5:4];
+                line_q <= lookup_address[PADDR_W-1:LINE_OFFSET_W];
+                tag_q <= lookup_address[PADDR_W-1:PAGE_OFFSET_W];
+                atomic_q <= lookup_atomic;
+                lookup_address_q <= lookup_address;
+              end
+              JOB_DRAIN: begin
+                set_q <= drain_set;
+                row_q <= drain_dword[2:1];
+                line_q <= drain_dword[DWORD_W-1:3];
+                tag_q <= drain_dword[DWORD_W-1 -: TAG_W];
+              end
+              JOB_CLEAN_ALL: begin
+                set_q <= sweep_q[SET_W+1:2];
+                candidate_q <= sweep_q[1:0];
+                if (sweep_q[SET_W+2]) begin
+                  state_q <= ENG_CLEAN_WAIT;
+                  clean_all_q <= 1'b0;
+                end
+              end
+              default: begin
+                set_q <= {2'd0, clean_address_q[LINE_OFFSET_W +: SET_W-2]};
+                line_q <= clean_address_q[PADDR_W-1:LINE_OFFSET_W];
+                tag_q <= clean_address_q[PADDR_W-1:PAGE_OFFSET_W];
+              end
+            endcase
+          end
+        end
+
+        ENG_READ: begin
+          state_q <= ENG_DECIDE;
+        end
+
+        ENG_DECIDE: begin
+          tags_q <= tag_read_data;
+          state_q <= ENG_IDLE;
+          if (probe_more) begin
+            candidate_q <= candidate_q + 2'd1;
+            set_q <= next_candidate(set_q);
+            state_q <= ENG_DECIDE;
+          end else begin
+            case (job_q)
+              JOB_REFILL: begin
+                victim_q <= WAYS'(1) << refill_way;
+                victim_line_q <= {tag_read_data[refill_way], set_q[SET_W-3:0]};
+                tags_q[refill_way] <= tag_q;
+                victim_invalidate_q <= 1'b0;
+                victim_dirty_q <= state_valid[refill_way] && state_dirty[refill_way];
+                row_q <= '0;
+                if (state_valid[refill_way] && state_dirty[refill_way]) begin
+                  state_q <= writeback_ready ? ENG_EVICT : ENG_READ;
+                end else begin
+                  state_q <= ENG_WRITE_LINE;
+                  victim_line_q <= {tag_read_data[refill_way], set_q[SET_W-3:0]};
+                end
+                if (!(state_valid[refill_way] && state_dirty[refill_way]) || writeback_ready) begin
+                  victim_rr_q <= victim_rr_q + 2'd1;
+                end
+              end
+              JOB_PROBE, JOB_CLEAN_LINE: begin
+                if (read_hit) begin
+                  victim_q <= way_match;
+                  victim_line_q <= line_q;
+                  victim_invalidate_q <= (job_q == JOB_PROBE) || state_dirty[hit_way];
+                  victim_dirty_q <= state_dirty[hit_way];
+                  row_q <= '0;
+                  if (state_dirty[hit_way] && !writeback_ready) begin
+                    state_q <= ENG_READ;
+                  end else if (state_dirty[hit_way] || job_q == JOB_PROBE) begin
+                    state_q <= ENG_EVICT;
+                  end else begin
+                    clean_line_q <= 1'b0;
+                    state_q <= ENG_CLEAN_WAIT;
+                  end
+                end else if (job_q == JOB_CLEAN_LINE) begin
+                  clean_line_q <= 1'b0;
+                  state_q <= ENG_CLEAN_WAIT;
+                end
+              end
+              JOB_WALK: begin
+                if (read_hit) begin
+                  walk_pending_q <= 1'b0;
+                end else if (alloc_granted) begin
+                  walk_wait_q <= 1'b1;
+                  walk_mshr_q <= alloc_index;
+                end
+              end
+              JOB_LOOKUP: begin
+                if (read_hit && atomic_q) begin
+                  atomic_row_q <= hit_row;
+                  atomic_way_q <= hit_way;
+                  state_q <= ENG_ATOMIC_WRITE;
+                end
+              end
+              JOB_DRAIN: begin
+                if (!read_hit && alloc_granted) begin
+                  drain_wait_q <= 1'b1;
+                  drain_mshr_q <= alloc_index;
+                end
+              end
+              default: begin
+                // clean sweep, one way per visit
+                if (state_valid[candidate_q] && state_dirty[candidate_q]) begin
+                  if (writeback_ready) begin
+                    victim_q <= WAYS'(1) << candidate_q;
+                    victim_line_q <= {tag_read_data[candidate_q], set_q[SET_W-3:0]};
+                    victim_invalidate_q <= 1'b1;
+                    victim_dirty_q <= 1'b1;
+                    row_q <= '0;
+                    state_q <= ENG_EVICT;
+                    sweep_q <= sweep_q + (SET_W+3)'(1);
+                  end
+                end else begin
+                  sweep_q <= sweep_q + (SET_W+3)'(1);
+                end
+              end
+            endcase
+          end
+        end
+
+        ENG_EVICT: begin
+          row_q <= row_q + 2'd1;
+          if (row_q == 2'd3) begin
+            state_q <= ENG_EVICT_LAST;
+          end
+        end
+
+        ENG_EVICT_LAST: begin
+          row_q <= '0;
+          state_q <= (job_q == JOB_REFILL) ? ENG_WRITE_LINE : ENG_IDLE;
+          if (job_q == JOB_CLEAN_LINE) begin
+            clean_line_q <= 1'b0;
+            state_q <= ENG_CLEAN_WAIT;
+          end
+        end
+
+        ENG_WRITE_LINE: begin
+          row_q <= row_q + 2'd1;
+          if (row_q == 2'd3) begin
+            state_q <= ENG_IDLE;
+          end
+        end
+
+        ENG_ATOMIC_WRITE: begin
+          state_q <= ENG_IDLE;
+        end
+
+        default: begin
+          if (writeback_idle) begin
+            state_q <= ENG_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Eviction rows: the read issued in one cycle returns in the next
+  logic       evict_capture_q;
+  logic [1:0] evict_row_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evict_capture_q <= 1'b0;
+      evict_row_q <= '0;
+    end else begin
+      evict_capture_q <= (state_q == ENG_EVICT);
+      evict_row_q <= row_q;
+    end
+  end
+
+  always_comb begin
+    victim_way = '0;
+    for (int w = WAYS - 1; w >= 0; w--) begin
+      if (victim_q[w]) begin
+        victim_way = 2'(w);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (evict_capture_q) begin
+      evict_data_q[int'(evict_row_q) * ROW_W +: ROW_W] <= data_read_data[victim_way];
+    end
+    if (ptw_req.valid && ptw_ready) begin
+      walk_q <= ptw_req;
+    end
+    if (clean_line && !clean_line_seen_q) begin
+      clean_address_q <= clean_address;
+    end
+  end
+
+  assign clean_done = (state_q == ENG_CLEAN_WAIT) && writeback_idle;
+
+  // Byte offsets below the dword and the walker's flags are not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_fields;
+  assign unused_fields = ^{lookup_address[3:0], walk_q.valid, walk_q.bitmap,
+                           clean_address_q[LINE_OFFSET_W-1:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

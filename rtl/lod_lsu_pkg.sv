@@ -1,0 +1,46 @@
+// Types shared by the load/store unit's own blocks
+package lod_lsu_pkg;
+  import lod_pkg::*;
+
+  localparam int unsigned LSU_WAYS = 4;
+  localparam int unsigned LSU_SET_W = 8;
+  localparam int unsigned LSU_TAG_W = PPN_W;
+  localparam int unsigned LSU_ROW_W = 128;
+  localparam int unsigned LSU_DWORD_W = PADDR_W - 3;
+  localparam int unsigned LSU_LINE_W = PADDR_W - LINE_OFFSET_W;
+  localparam int unsigned LSU_MSHR_ENTRIES = NUM_MSHRS + 2;
+  localparam int unsigned LSU_MSHR_INDEX_W = $clog2(LSU_MSHR_ENTRIES);
+  localparam int unsigned LSU_VINDEX_W = 11;
+
+  // What a load that did not finish in E3 waits for
+  typedef enum logic [2:0] {
+    PEND_NONE,
+    PEND_DATA,       // its forward source has no data yet
+    PEND_DRAIN,      // overlapping older stores must drain first
+    PEND_LOOKUP,     // lookup again through the fill engine
+    PEND_REFILL,     // an MSHR brings the line
+    PEND_DEVICE,     // device read at W
+    PEND_ATOMIC,     // atomic or LR/SC at W
+    PEND_READY
+  } pend_kind_e;
+
+  typedef struct packed {
+    pend_kind_e                    kind;
+    logic                          atomic;
+    mem_op_e                       op;
+    logic [SB_INDEX_W-1:0]         sb_index;
+    logic [SB_ENTRIES-1:0]         wait_mask;
+    logic [LSU_MSHR_INDEX_W-1:0]   mshr;
+    logic [PADDR_W-1:0]            paddr;
+    logic [XLEN-1:0]               vaddr;
+    logic [LSU_SET_W-1:0]          set;
+    mem_size_e                     size;
+    logic                          is_unsigned;
+    logic                          nan_box;
+    logic                          device;
+    logic [XLEN-1:0]               data;
+    logic                          data_invalid;
+    excp_t                         fault;
+  } pend_t;
+
+endpackage
