@@ -9,7 +9,10 @@ module lod_runahead
 (
   input  logic clk,
   input  logic rst_n,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the runahead enable, firmware flag and miss timer are read here
   input  csr_cfg_t csr_cfg,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  issue_runahead_t issue_runahead,
   input  lsu_runahead_t lsu_runahead,
   input  commit_runahead_t commit_runahead,
