@@ -212,10 +212,19 @@ module lod_gdec
     end
   end
 
+  // Both FP pipes share one divide and square-root unit
+  logic [1:0] fp_divsqrt_d2;
+
+  for (genvar i = 0; i < 2; i++) begin : g_divsqrt
+    assign fp_divsqrt_d2[i] = (uop_d2[i].unit == UNIT_FPU) &&
+                              ((fp_op_e'(uop_d2[i].op) == FP_DIV) || (fp_op_e'(uop_d2[i].op) == FP_SQRT));
+  end
+
   assign pair_d2 = normal_d2[0] && normal_d2[1] && !ctrl_d2[0] && !entry_d2[0].marked &&
                    !system_d2[0] && !system_d2[1] && !conflict_d2 &&
                    ((slot_d2[0] != slot_d2[1]) || pair_slot_d2[0]) &&
-                   !(store_d2[0] && load_d2[1]);
+                   !(store_d2[0] && load_d2[1]) &&
+                   !(fp_divsqrt_d2[0] && fp_divsqrt_d2[1]);
   assign last_d2 = pair_d2;
   assign go_d2 = have_d2[0] && !issue_dec_stall && !issue_dec_flush && !d2_halt_q;
   assign bad0_d2 = have_d2[0] && !entry_d2[0].refetch && !normal_d2[0];
