@@ -394,6 +394,8 @@ EXIT without the commit attribute              native decoder
 ``fp.rm`` of 5 or 6, or 7 while ``frm`` is     native decoder
 5 to 7, on an operation that rounds
 bundle address not 4-byte aligned              native decoder
+divide or square root in both ``FP0`` and      native decoder
+``FP1`` (they share one unit)
 load in ``LS1`` overlapping a store in         load/store unit, at run time
 ``LS0``
 =============================================  ===============================

@@ -413,9 +413,19 @@ module lod_ndec
                          (slots_d2 != NUM_SLOTS'(1 << SLOT_ALU0));
   assign exit_bad_d2 = ((slots_d2[SLOT_ALU0] && exit_d2[SLOT_ALU0]) ||
                         (slots_d2[SLOT_ALU1] && exit_d2[SLOT_ALU1])) && !header_d2[HDR_COMMIT];
+  // Both FP pipes share one divide and square-root unit
+  logic [NUM_FP-1:0] fp_divsqrt_d2;
+
+  for (genvar i = 0; i < NUM_FP; i++) begin : g_divsqrt
+    assign fp_divsqrt_d2[i] = slots_d2[int'(SLOT_FP0) + i] &&
+                              ((fp_op_e'(uop_d2[int'(SLOT_FP0) + i].op) == FP_DIV) ||
+                               (fp_op_e'(uop_d2[int'(SLOT_FP0) + i].op) == FP_SQRT));
+  end
+
   assign illegal_d2 = bundle_d1_q.malformed || bundle_d1_q.count_bad ||
                       (header_d2[31:HDR_RSV_LSB] != '0) || |(slots_d2 & ~legal_d2) ||
-                      double_write_d2 || ctrl_many_d2 || system_bad_d2 || exit_bad_d2;
+                      double_write_d2 || ctrl_many_d2 || system_bad_d2 || exit_bad_d2 ||
+                      (&fp_divsqrt_d2);
   assign bad_d2 = !bundle_d1_q.refetch && (bundle_d1_q.fault || illegal_d2);
   assign go_d2 = valid_d1_q && !issue_dec_stall && !issue_dec_flush && !d2_halt_q;
 

@@ -903,6 +903,14 @@ package lod_native_pkg;
       end
     end
 
+    // Divide or square root in both FP pipes, which share one unit
+    if (bundle.slot[SLOT_FP0].valid && bundle.slot[SLOT_FP1].valid &&
+        (bundle.slot[SLOT_FP0].op == OP_W'(FP_DIV) || bundle.slot[SLOT_FP0].op == OP_W'(FP_SQRT)) &&
+        (bundle.slot[SLOT_FP1].op == OP_W'(FP_DIV) || bundle.slot[SLOT_FP1].op == OP_W'(FP_SQRT))) begin
+      illegal_bundle(bundle, info, "divide or square root in both FP pipes");
+      return bundle;
+    end
+
     bundle.serialize = has_sys;
     return bundle;
   endfunction
