@@ -68,8 +68,9 @@ module lod_commit_checker
     commit_retire.is_interrupt |-> (commit_retire.cause inside {6'(IRQ_SSI), 6'(IRQ_MSI), 6'(IRQ_STI),
                                    6'(IRQ_MTI), 6'(IRQ_SEI), 6'(IRQ_MEI), 6'(IRQ_BUS_ERROR)}));
 
+  // A rollback retires nothing and may come with W empty
   a_retire_count: assert property (@(posedge clk) disable iff (!rst_n)
-    commit_retire.valid |-> (commit_retire.guest_count <= issue_commit_w.guest_count));
+    (commit_retire.valid && !commit_retire.rollback) |-> (commit_retire.guest_count <= issue_commit_w.guest_count));
 
   // Runahead
   a_no_retire_in_runahead: assert property (@(posedge clk) disable iff (!rst_n)
