@@ -27,6 +27,7 @@ elab:
 
 -include dv/tests.mk
 -include dv/unit/unit.mk
+include dv/mutants/mutants.mk
 
 test: test-top
 
