@@ -1,0 +1,320 @@
+// Top-level testbench: the core, the AXI memory model and the device
+/* verilator lint_off BLKSEQ */ // testbench processes update their own bookkeeping at once
+/* verilator lint_off PROCASSINIT */ // testbench variables start from their declared values
+/* verilator lint_off UNUSEDSIGNAL */ // models read only the fields they check
+/* verilator lint_off SYNCASYNCNET */ // the bench samples its own reset in clocked checks
+module lod_tb_top;
+  import lod_pkg::*;
+  import lod_tb_pkg::*;
+
+  logic         clk = 1'b0;
+  logic         rst_n;
+  logic [63:0]  time_value;
+  logic [63:0]  hart_id;
+  logic         m_external_irq;
+  logic         s_external_irq;
+  logic         m_software_irq;
+  logic         device_m_external_irq;
+  logic         device_s_external_irq;
+  logic         device_m_software_irq;
+  logic         exit_valid;
+  logic [63:0]  exit_code;
+
+  logic         axi_awvalid;
+  logic         axi_awready;
+  logic [3:0]   axi_awid;
+  logic [39:0]  axi_awaddr;
+  logic [7:0]   axi_awlen;
+  logic [2:0]   axi_awsize;
+  logic [1:0]   axi_awburst;
+  logic         axi_awlock;
+  logic [3:0]   axi_awcache;
+  logic [2:0]   axi_awprot;
+  logic         axi_wvalid;
+  logic         axi_wready;
+  logic [127:0] axi_wdata;
+  logic [15:0]  axi_wstrb;
+  logic         axi_wlast;
+  logic         axi_bvalid;
+  logic         axi_bready;
+  logic [3:0]   axi_bid;
+  logic [1:0]   axi_bresp;
+  logic         axi_arvalid;
+  logic         axi_arready;
+  logic [3:0]   axi_arid;
+  logic [39:0]  axi_araddr;
+  logic [7:0]   axi_arlen;
+  logic [2:0]   axi_arsize;
+  logic [1:0]   axi_arburst;
+  logic         axi_arlock;
+  logic [3:0]   axi_arcache;
+  logic [2:0]   axi_arprot;
+  logic         axi_rvalid;
+  logic         axi_rready;
+  logic [3:0]   axi_rid;
+  logic [127:0] axi_rdata;
+  logic [1:0]   axi_rresp;
+  logic         axi_rlast;
+
+  logic         dev_read_valid;
+  logic [11:0]  dev_read_offset;
+  logic [63:0]  dev_read_data;
+  logic         dev_write_valid;
+  logic [11:0]  dev_write_offset;
+  logic [63:0]  dev_write_data;
+  logic [7:0]   dev_write_strb;
+  int unsigned  data_reads_outstanding;
+
+  // Settings
+  longint       timeout_cycles = 2000000;
+  longint       hang_cycles = 20000;
+  int unsigned  time_divider = 10;
+  longint       reset_pulse_at = 0;
+  int unsigned  reset_pulse_cycles = 8;
+  bit           irq_after_reset = 0;
+  longint       cycle = 0;
+  longint       last_retire_cycle = 0;
+  int unsigned  time_prescale = 0;
+  int unsigned  post_reset_cycles = 0;
+  int unsigned  runahead_max = 0;
+  int unsigned  runahead_episode_max = 0;
+  int unsigned  runahead_episode_new = 0;
+  int unsigned  runahead_episode_new_max = 0;
+  int unsigned  overall_max = 0;
+  int unsigned  episodes = 0;
+  bit           runahead_was_active = 0;
+  bit           finished = 0;
+  logic         rst_n_previous = 1'b0;
+
+  // Clock and reset
+  always #5 clk = ~clk;
+
+  initial begin
+    hart_id = 64'd0;
+    void'($value$plusargs("timeout=%d", timeout_cycles));
+    void'($value$plusargs("hang_cycles=%d", hang_cycles));
+    void'($value$plusargs("time_divider=%d", time_divider));
+    void'($value$plusargs("reset_pulse_at=%d", reset_pulse_at));
+    void'($value$plusargs("reset_pulse_cycles=%d", reset_pulse_cycles));
+    void'($value$plusargs("irq_after_reset=%d", irq_after_reset));
+    void'($value$plusargs("hart_id=%h", hart_id));
+    if (time_divider == 0) begin
+      time_divider = 1;
+    end
+    // Start high so that the assertion at time 1 is an edge the flops see
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (10) @(posedge clk);
+    rst_n <= 1'b1;
+  end
+
+  // Mid-traffic reset of the core and the memory model together. The reset is
+  // asserted between clock edges, as an asynchronous reset may be.
+  always @(posedge clk) begin
+    if (reset_pulse_at != 0 && cycle == reset_pulse_at) begin
+      #2 rst_n = 1'b0;
+      $display("tb: reset pulse at cycle %0d", cycle);
+      repeat (reset_pulse_cycles) @(posedge clk);
+      rst_n <= 1'b1;
+    end
+  end
+
+  // Time base
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_value <= '0;
+      time_prescale <= 0;
+    end else if (time_prescale + 1 >= time_divider) begin
+      time_value <= time_value + 1;
+      time_prescale <= 0;
+    end else begin
+      time_prescale <= time_prescale + 1;
+    end
+  end
+
+  // An interrupt line raised in the first cycles after reset must be harmless,
+  // because every interrupt is disabled until software enables it.
+  assign m_external_irq = device_m_external_irq || (irq_after_reset && post_reset_cycles != 0);
+  assign s_external_irq = device_s_external_irq || (irq_after_reset && post_reset_cycles != 0);
+  assign m_software_irq = device_m_software_irq || (irq_after_reset && post_reset_cycles != 0);
+
+  lod_core u_core (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .boot_address   (TB_MEMORY_BASE),
+    .hart_id        (hart_id),
+    .time_value     (time_value),
+    .m_external_irq (m_external_irq),
+    .s_external_irq (s_external_irq),
+    .m_software_irq (m_software_irq),
+    .axi_awvalid    (axi_awvalid),
+    .axi_awready    (axi_awready),
+    .axi_awid       (axi_awid),
+    .axi_awaddr     (axi_awaddr),
+    .axi_awlen      (axi_awlen),
+    .axi_awsize     (axi_awsize),
+    .axi_awburst    (axi_awburst),
+    .axi_awlock     (axi_awlock),
+    .axi_awcache    (axi_awcache),
+    .axi_awprot     (axi_awprot),
+    .axi_wvalid     (axi_wvalid),
+    .axi_wready     (axi_wready),
+    .axi_wdata      (axi_wdata),
+    .axi_wstrb      (axi_wstrb),
+    .axi_wlast      (axi_wlast),
+    .axi_bvalid     (axi_bvalid),
+    .axi_bready     (axi_bready),
+    .axi_bid        (axi_bid),
+    .axi_bresp      (axi_bresp),
+    .axi_arvalid    (axi_arvalid),
+    .axi_arready    (axi_arready),
+    .axi_arid       (axi_arid),
+    .axi_araddr     (axi_araddr),
+    .axi_arlen      (axi_arlen),
+    .axi_arsize     (axi_arsize),
+    .axi_arburst    (axi_arburst),
+    .axi_arlock     (axi_arlock),
+    .axi_arcache    (axi_arcache),
+    .axi_arprot     (axi_arprot),
+    .axi_rvalid     (axi_rvalid),
+    .axi_rready     (axi_rready),
+    .axi_rid        (axi_rid),
+    .axi_rdata      (axi_rdata),
+    .axi_rresp      (axi_rresp),
+    .axi_rlast      (axi_rlast)
+  );
+
+  lod_tb_axi_mem u_memory (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .axi_awvalid            (axi_awvalid),
+    .axi_awready            (axi_awready),
+    .axi_awid               (axi_awid),
+    .axi_awaddr             (axi_awaddr),
+    .axi_awlen              (axi_awlen),
+    .axi_awsize             (axi_awsize),
+    .axi_awburst            (axi_awburst),
+    .axi_wvalid             (axi_wvalid),
+    .axi_wready             (axi_wready),
+    .axi_wdata              (axi_wdata),
+    .axi_wstrb              (axi_wstrb),
+    .axi_wlast              (axi_wlast),
+    .axi_bvalid             (axi_bvalid),
+    .axi_bready             (axi_bready),
+    .axi_bid                (axi_bid),
+    .axi_bresp              (axi_bresp),
+    .axi_arvalid            (axi_arvalid),
+    .axi_arready            (axi_arready),
+    .axi_arid               (axi_arid),
+    .axi_araddr             (axi_araddr),
+    .axi_arlen              (axi_arlen),
+    .axi_arsize             (axi_arsize),
+    .axi_arburst            (axi_arburst),
+    .axi_rvalid             (axi_rvalid),
+    .axi_rready             (axi_rready),
+    .axi_rid                (axi_rid),
+    .axi_rdata              (axi_rdata),
+    .axi_rresp              (axi_rresp),
+    .axi_rlast              (axi_rlast),
+    .dev_read_valid         (dev_read_valid),
+    .dev_read_offset        (dev_read_offset),
+    .dev_read_data          (dev_read_data),
+    .dev_write_valid        (dev_write_valid),
+    .dev_write_offset       (dev_write_offset),
+    .dev_write_data         (dev_write_data),
+    .dev_write_strb         (dev_write_strb),
+    .data_reads_outstanding (data_reads_outstanding)
+  );
+
+  lod_tb_device u_device (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .time_value       (time_value),
+    .dev_read_valid   (dev_read_valid),
+    .dev_read_offset  (dev_read_offset),
+    .dev_read_data    (dev_read_data),
+    .dev_write_valid  (dev_write_valid),
+    .dev_write_offset (dev_write_offset),
+    .dev_write_data   (dev_write_data),
+    .dev_write_strb   (dev_write_strb),
+    .m_software_irq   (device_m_software_irq),
+    .m_external_irq   (device_m_external_irq),
+    .s_external_irq   (device_s_external_irq),
+    .exit_valid       (exit_valid),
+    .exit_code        (exit_code)
+  );
+
+  // Locked and exclusive accesses are never used
+  a_no_lock: assert property (@(posedge clk) disable iff (!rst_n)
+    (axi_arvalid |-> !axi_arlock) and (axi_awvalid |-> !axi_awlock))
+    else $error("tb: AXI lock asserted");
+
+  // Progress, end of test and figures
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n && !rst_n_previous) begin
+      post_reset_cycles = 4;
+    end else if (post_reset_cycles != 0) begin
+      post_reset_cycles--;
+    end
+    rst_n_previous = rst_n;
+    if (!rst_n || u_core.commit_retire.valid) begin
+      last_retire_cycle = cycle;
+    end
+
+    if (rst_n && data_reads_outstanding > overall_max) begin
+      overall_max = data_reads_outstanding;
+    end
+    if (rst_n && u_core.runahead_ctrl.active) begin
+      if (!runahead_was_active) begin
+        episodes++;
+        runahead_episode_max = data_reads_outstanding;
+        runahead_episode_new = 0;
+      end
+      if (data_reads_outstanding > runahead_episode_max) begin
+        runahead_episode_max = data_reads_outstanding;
+      end
+      if (axi_arvalid && axi_arready && axi_arid >= 4'd2 && axi_arid <= 4'd9) begin
+        runahead_episode_new++;
+      end
+      if (runahead_episode_max > runahead_max) begin
+        runahead_max = runahead_episode_max;
+      end
+      if (runahead_episode_new > runahead_episode_new_max) begin
+        runahead_episode_new_max = runahead_episode_new;
+      end
+    end
+    runahead_was_active = rst_n && u_core.runahead_ctrl.active;
+
+    if (!finished) begin
+      if (exit_valid) begin
+        finished = 1;
+        finish_test(exit_code == 0, $sformatf("exit code %0d", exit_code));
+      end else if (cycle >= timeout_cycles) begin
+        finished = 1;
+        finish_test(0, $sformatf("timeout after %0d cycles", cycle));
+      end else if (cycle - last_retire_cycle >= hang_cycles) begin
+        finished = 1;
+        finish_test(0, $sformatf("no instruction retired for %0d cycles (last pc 0x%h)",
+                                 hang_cycles, u_core.commit_retire.pc));
+      end
+    end
+  end
+
+  task automatic finish_test(bit passed, string reason);
+    $display("tb: %s at cycle %0d", reason, cycle);
+    $display("runahead: episodes %0d, most refills outstanding in one episode %0d, most sent in one episode %0d, most outstanding overall %0d",
+             episodes, runahead_max, runahead_episode_new_max, overall_max);
+    $display("tb: %0d reads and %0d writes accepted", u_memory.reads_accepted,
+             u_memory.writes_accepted);
+    u_core.u_commit.u_commit_monitor.report();
+    if (passed) begin
+      $display("TEST PASSED");
+    end else begin
+      $error("tb: %s", reason);
+      $display("TEST FAILED");
+    end
+    $finish;
+  endtask
+
+endmodule

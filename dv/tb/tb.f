@@ -1,0 +1,5 @@
+dv/tb/lod_tb_pkg.sv
+dv/tb/lod_tb_device.sv
+dv/tb/lod_tb_axi_mem.sv
+dv/tb/lod_tb_commit_monitor.sv
+dv/tb/lod_tb_top.sv

@@ -1,0 +1,173 @@
+# Top-level tests: programs, reference runs, simulations and figures.
+# Included by the project Makefile; run from the repository root.
+
+ifndef sim_run
+include tools/tools.mk
+endif
+
+TOP_BUILD ?= build/top
+TOP_PROG := $(TOP_BUILD)/prog
+TOP_RUN := $(TOP_BUILD)/run
+TOP_CASES := dv/tests/cases
+TOP_SCRIPTS := dv/scripts
+# The design with its bound checkers, so that their assertions run too
+TOP_CORE_LIST ?= rtl/lod_core.f
+TOP_CHECKER_LIST ?= $(wildcard rtl/lod_checkers.f)
+PYTHON ?= python3
+
+RISCV_PREFIX ?= riscv64-unknown-elf-
+RISCV_CC := $(RISCV_PREFIX)gcc
+RISCV_NM := $(RISCV_PREFIX)nm
+RISCV_CFLAGS := -march=rv64gc -mabi=lp64d -O2 -mcmodel=medany -nostdlib -ffreestanding \
+  -fno-builtin -fno-tree-loop-distribute-patterns -Wall -I$(TOP_CASES)
+RISCV_LDFLAGS := -T $(TOP_CASES)/link.ld -Wl,--no-warn-rwx-segments -lgcc
+TOP_RUNTIME := $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $(TOP_CASES)/lib.h $(TOP_CASES)/link.ld
+TOP_SOURCES := $(wildcard rtl/*.sv rtl/*.f) $(wildcard dv/tb/*.sv dv/tb/*.f)
+
+# Test table: program, check, seed, start state and plusargs per test.
+# A check is spike (commit log against the reference), self (the program's
+# exit code) or a figure name for figures.py.
+TOP_SPIKE_TESTS := hello sort crc matmul compressed memcpy atomics fp traps vm fencei \
+  store_load miss_write miss_dep lockstep random_1 random_2 random_3 random_4 \
+  sort_slow_memory memcpy_interleave hello_random_start random_1_random_start
+TOP_SELF_TESTS := device interrupts axi_error reset_traffic dbt_csr
+TOP_FIGURE_TESTS := ipc branch_nfp branch_btb runahead_64 runahead_4k
+TOP_TESTS := $(TOP_SPIKE_TESTS) $(TOP_SELF_TESTS) $(TOP_FIGURE_TESTS)
+
+TOP_PROGRAM_sort_slow_memory := sort
+TOP_ARGS_sort_slow_memory := +l2_latency=40 +dram_latency=150 +ready_percent=30 +valid_percent=40
+TOP_PROGRAM_memcpy_interleave := memcpy
+TOP_ARGS_memcpy_interleave := +interleave=1 +ready_percent=50
+TOP_PROGRAM_hello_random_start := hello
+TOP_START_hello_random_start := random
+TOP_SEED_hello_random_start := 11
+TOP_PROGRAM_random_1_random_start := random_1
+TOP_START_random_1_random_start := random
+TOP_SEED_random_1_random_start := 12
+TOP_ARGS_store_load := +dram_latency=100
+TOP_ARGS_miss_write := +dram_latency=100
+TOP_ARGS_miss_dep := +dram_latency=100 +ready_percent=90
+TOP_ARGS_lockstep := +ready_percent=90 +valid_percent=95
+TOP_SEED_random_2 := 2
+TOP_SEED_random_3 := 3
+TOP_SEED_random_4 := 4
+
+TOP_ARGS_interrupts := +irq_period=300 +time_divider=4
+TOP_ARGS_axi_error := +slverr_low=80800000 +slverr_high=808000ff +decerr_low=40000800 +decerr_high=40000fff
+TOP_ARGS_reset_traffic := +reset_pulse_at=3000 +ready_percent=100 +valid_percent=100 +irq_after_reset=1
+TOP_EXPECT_reset_traffic := reset pulse at cycle
+
+TOP_CHECK_ipc := ipc
+TOP_ARGS_ipc := +ready_percent=100 +valid_percent=100
+TOP_CHECK_branch_nfp := bubble-nfp
+TOP_CHECK_branch_btb := bubble-btb
+TOP_CHECK_runahead_64 := runahead
+TOP_CHECK_runahead_4k := runahead
+TOP_ARGS_runahead_64 := +l2_latency=150 +dram_latency=150 +ready_percent=100 +valid_percent=100
+TOP_ARGS_runahead_4k := $(TOP_ARGS_runahead_64)
+
+top_program = $(or $(TOP_PROGRAM_$(1)),$(1))
+top_check = $(or $(TOP_CHECK_$(1)),$(if $(filter $(1),$(TOP_SELF_TESTS)),self,spike))
+top_seed = $(or $(TOP_SEED_$(1)),1)
+top_sim_args = -f $(TOP_CORE_LIST) $(addprefix -f ,$(TOP_CHECKER_LIST)) -f dv/tb/tb.f +image=$(TOP_PROG)/$(call top_program,$(1)).hex \
+  +commit_log=$(TOP_RUN)/$(1).commit $(TOP_ARGS_$(1)) $$(cat $(TOP_PROG)/$(call top_program,$(1)).window)
+top_simulate = $(if $(filter random,$(TOP_START_$(1))),\
+  $(call sim_run_random,$(call top_sim_args,$(1)),lod_tb_top,$(call top_seed,$(1)),lod_core),\
+  $(call sim_run,$(call top_sim_args,$(1)),lod_tb_top,$(call top_seed,$(1))))
+
+.PHONY: test-top ipc runahead-figure spike-logs mem-selftest compare-selftest top-programs
+
+# Programs
+$(TOP_PROG) $(TOP_RUN):
+	mkdir -p $@
+
+$(TOP_PROG)/%.elf: $(TOP_CASES)/%.c $(TOP_RUNTIME) | $(TOP_PROG)
+	$(RISCV_CC) $(RISCV_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
+
+$(TOP_PROG)/%.elf: $(TOP_CASES)/%.S $(TOP_RUNTIME) | $(TOP_PROG)
+	$(RISCV_CC) $(RISCV_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
+
+$(TOP_PROG)/runahead_64.elf: $(TOP_CASES)/runahead.S $(TOP_RUNTIME) | $(TOP_PROG)
+	$(RISCV_CC) $(RISCV_CFLAGS) -DSTRIDE=64 $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
+
+$(TOP_PROG)/runahead_4k.elf: $(TOP_CASES)/runahead.S $(TOP_RUNTIME) | $(TOP_PROG)
+	$(RISCV_CC) $(RISCV_CFLAGS) -DSTRIDE=4096 $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
+
+$(TOP_PROG)/random_%.S: $(TOP_CASES)/random_program.py | $(TOP_PROG)
+	$(PYTHON) $< --seed $* $@
+
+$(TOP_PROG)/random_%.elf: $(TOP_PROG)/random_%.S $(TOP_RUNTIME)
+	$(RISCV_CC) $(RISCV_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
+
+$(TOP_PROG)/%.hex: $(TOP_PROG)/%.elf $(TOP_SCRIPTS)/elf2hex.py
+	$(PYTHON) $(TOP_SCRIPTS)/elf2hex.py --objcopy $(RISCV_PREFIX)objcopy $< $@
+	$(RISCV_NM) $< | awk '$$3 == "window_begin" { printf "+window_begin=%s ", $$1 } \
+	  $$3 == "window_end" { printf "+window_end=%s ", $$1 }' > $(TOP_PROG)/$*.window
+
+# Reference runs; the status file keeps the program's exit code
+$(TOP_PROG)/%.spike: $(TOP_PROG)/%.elf $(TOP_SCRIPTS)/spike_run.py
+	$(PYTHON) $(TOP_SCRIPTS)/spike_run.py $< $@ > $@.out 2>&1; echo $$? > $@.status
+
+.PRECIOUS: $(TOP_PROG)/%.elf $(TOP_PROG)/%.hex $(TOP_PROG)/%.spike $(TOP_PROG)/random_%.S
+
+# Simulations
+define top_test_rule
+$(TOP_RUN)/$(1).result: $(TOP_PROG)/$(call top_program,$(1)).hex \
+  $(if $(filter spike,$(call top_check,$(1))),$(TOP_PROG)/$(call top_program,$(1)).spike) \
+  $(TOP_SOURCES) | $(TOP_RUN)
+endef
+$(foreach test,$(TOP_TESTS),$(eval $(call top_test_rule,$(test))))
+
+$(TOP_RUN)/%.result:
+	@$(call top_simulate,$*) > $(TOP_RUN)/$*.log 2>&1; status=$$?; \
+	case "$(call top_check,$*)" in \
+	spike) $(PYTHON) $(TOP_SCRIPTS)/compare.py $(TOP_RUN)/$*.commit \
+	         $(TOP_PROG)/$(call top_program,$*).spike --sim-log $(TOP_RUN)/$*.log \
+	         --sim-status $$status --reference-status $$(cat $(TOP_PROG)/$(call top_program,$*).spike.status) \
+	         --name top.$* > $@ ;; \
+	self) if [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(TOP_RUN)/$*.log \
+	         && { [ -z "$(TOP_EXPECT_$*)" ] || grep -q "$(TOP_EXPECT_$*)" $(TOP_RUN)/$*.log; }; \
+	      then echo "TEST PASSED top.$*" > $@; \
+	      else { grep -E 'ERROR|tb:|console:' $(TOP_RUN)/$*.log | head -20; \
+	             echo "TEST FAILED top.$*"; } > $@; fi ;; \
+	*) $(PYTHON) $(TOP_SCRIPTS)/figures.py $(call top_check,$*) $(TOP_RUN)/$*.log \
+	     --sim-status $$status --name top.$* > $@ ;; \
+	esac; cat $@
+
+# Memory model and comparison self-tests
+$(TOP_RUN)/mem_selftest.result: dv/tb/lod_tb_pkg.sv dv/tb/lod_tb_device.sv dv/tb/lod_tb_axi_mem.sv \
+  dv/tb/lod_tb_mem_selftest.sv | $(TOP_RUN)
+	@$(call sim_run,$(filter %.sv,$^) +slverr_low=90000000 +slverr_high=90000fff,lod_tb_mem_selftest,1) \
+	  > $(TOP_RUN)/mem_selftest.log 2>&1; status=$$?; \
+	if [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(TOP_RUN)/mem_selftest.log; \
+	then echo "TEST PASSED top.mem_selftest" > $@; \
+	else { grep ERROR $(TOP_RUN)/mem_selftest.log | head; echo "TEST FAILED top.mem_selftest"; } > $@; fi; cat $@
+
+$(TOP_RUN)/compare_selftest.result: $(TOP_PROG)/sort.spike $(TOP_SCRIPTS)/compare.py | $(TOP_RUN)
+	@sed '0,/x15 0x0000000000000000/s//x15 0x0000000000000001/' $< > $(TOP_RUN)/corrupt.spike; \
+	if $(PYTHON) $(TOP_SCRIPTS)/compare.py $< $< > $(TOP_RUN)/compare_same.log \
+	   && ! $(PYTHON) $(TOP_SCRIPTS)/compare.py $(TOP_RUN)/corrupt.spike $< > $(TOP_RUN)/compare_corrupt.log; \
+	then echo "TEST PASSED top.compare_selftest" > $@; \
+	else echo "TEST FAILED top.compare_selftest" > $@; fi; cat $@
+
+TOP_RESULTS := $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(TOP_TESTS) mem_selftest compare_selftest))
+
+test-top: $(TOP_RESULTS)
+	@cat $^ | grep -c '^TEST PASSED' | xargs printf 'top-level tests passed: %s\n'; \
+	failed=$$(cat $^ | grep '^TEST FAILED' | sed 's/TEST FAILED //' | tr '\n' ' '); \
+	if [ -n "$$failed" ]; then echo "top-level tests failed: $$failed"; exit 1; fi
+
+ipc: $(addprefix $(TOP_RUN)/,ipc.result branch_nfp.result branch_btb.result)
+	@grep -h '^figure' $^
+
+runahead-figure: $(addprefix $(TOP_RUN)/,runahead_64.result runahead_4k.result)
+	@grep -h '^figure' $^
+
+top-programs: $(foreach test,$(TOP_TESTS),$(TOP_PROG)/$(call top_program,$(test)).hex)
+
+spike-logs: $(foreach test,$(TOP_SPIKE_TESTS),$(TOP_PROG)/$(call top_program,$(test)).spike)
+	@for status in $(addsuffix .status,$^); do echo "$$status: $$(cat $$status)"; done
+
+mem-selftest: $(TOP_RUN)/mem_selftest.result
+
+compare-selftest: $(TOP_RUN)/compare_selftest.result
