@@ -1,0 +1,384 @@
+Lodi-DBT verification
+=====================
+
+The core is checked at two levels. Each hard unit has a testbench of its own
+under ``dv/unit``. The whole core is checked by one top-level testbench that
+runs gcc-built programs from the boot address and compares every retired guest
+instruction with the reference simulator Spike. This document covers the top
+level: the bench, the programs, how results are judged, and the figures the
+design must reach.
+
+Top-level testbench
+-------------------
+
+The bench (``lod_tb_top``) is plain module-based SystemVerilog. It instantiates
+``lod_core`` with ``boot_address`` at ``0x8000_0000`` and connects it to an AXI4
+slave memory model, which also decodes a small device region. A commit monitor
+is bound into ``lod_commit`` and writes a commit log without adding a port to
+the design. Nothing in the bench reads the inside of a unit except the commit
+monitor's view of ``lod_commit``'s ports and the runahead state
+(``runahead_ctrl``) that the figure counts.
+
+==========================  ===================================================
+Component                   Job
+==========================  ===================================================
+``lod_tb_top``              clock, reset, ``time_value``, interrupt lines, end
+                            of test, hang and time-out checks, runahead counts
+``lod_tb_axi_mem``          AXI4 slave: image and sparse memory, L2 and DRAM
+                            latency, backpressure, reordering, error ranges,
+                            slave-side protocol assertions
+``lod_tb_device``           exit, console, interrupt and counting registers
+``lod_tb_commit_monitor``   bound into ``lod_commit``; commit log, measurement
+                            window, cover points
+``lod_tb_mem_selftest``     drives the memory model and device from a small
+                            master BFM and checks them on their own
+==========================  ===================================================
+
+Reset is asserted to the core and to the memory model together, as the
+interface specification requires, because AXI has no way to abandon a burst.
+The first assertion happens one time unit after start, so every asynchronous
+reset flop sees an edge. ``time_value`` counts up once every
+``+time_divider`` cycles and is cleared by reset.
+
+Memory model
+^^^^^^^^^^^^
+
+Main memory starts at ``0x8000_0000``. The first 4 MB are an array loaded with
+``$readmemh`` from the program image, and everything above it is a sparse array
+that reads as zero until written. ``dv/scripts/elf2hex.py`` makes the image from
+the ELF with the toolchain's ``objcopy``.
+
+A line that the model has not seen before costs the DRAM latency, and a line
+seen before costs the L2 latency (a direct-mapped tag array of 4,096 lines
+stands in for the L2). Every ready on AR, AW and W is asserted at random with
+probability ``+ready_percent``, and every R beat and B response waits a random
+number of cycles (``+valid_percent``). With ``+ready_percent=100`` the readies
+stay asserted through reset, so a request in the first cycle after reset is
+accepted at once. Read data returns in order per ID and
+in random order across IDs. A burst is sent whole unless ``+interleave=1``,
+which lets beats of different IDs interleave. Write data is taken in AW order
+and may arrive before its address. Randomness comes from the simulator seed,
+which every test fixes.
+
+An address in ``[+slverr_low, +slverr_high]`` is answered with SLVERR, one in
+``[+decerr_low, +decerr_high]`` with DECERR, and any address that is neither
+main memory nor the device region with DECERR. A failed write leaves memory
+unchanged.
+
+The model asserts on the master's behaviour: no AR, AW or W valid during reset,
+no unknown valid or ready after it, payload held stable until ready, every
+request either one aligned beat of at most 8 bytes or a 64-byte line of four
+16-byte beats, single beats only to device addresses, WLAST on the last beat,
+and device reads on ID 13. The bench also checks that no lock is requested.
+
+Device region
+^^^^^^^^^^^^^
+
+The device region is ``0x4000_0000`` to ``0x4000_0FFF``. Registers are 64 bits
+wide and reset with the model.
+
+==========  ==================  ===============================================
+Offset      Register            Behaviour
+==========  ==================  ===============================================
+``0x000``   exit                a store ends the test with this exit code
+``0x008``   console             each byte stored is printed, a line at a time
+``0x010``   ``msip``            bit 0 drives ``m_software_irq``
+``0x018``   ``meip``            bit 0 drives ``m_external_irq``
+``0x020``   ``seip``            bit 0 drives ``s_external_irq``
+``0x028``   counter             every read returns one more than the last
+``0x030``   delay               cycles until the delay mask takes effect
+``0x038``   delay mask          lines (bit 0 MSI, 1 MEI, 2 SEI) raised once the
+                                delay expires
+``0x040``   time                the current ``time_value``
+``0x048``   random mask         lines raised at random, on average once every
+                                ``+irq_period`` cycles, until cleared
+``0x050``   cycle               cycles since reset
+``0x100``   scratch             32 read/write words
+==========  ==================  ===============================================
+
+Interrupt lines stay high until software clears them, as level-sensitive
+sources do. A handler therefore clears the line and reads the register back, so
+the clearing store has reached the device before the handler returns.
+
+Settings
+^^^^^^^^
+
+===========================  ==========  ======================================
+Plusarg                      Default     Meaning
+===========================  ==========  ======================================
+``+image=FILE``                          program image for ``$readmemh``
+``+commit_log=FILE``                     commit log of the run
+``+l2_latency=N``            20          cycles to the first beat, line seen
+``+dram_latency=N``          60          cycles to the first beat, new line
+``+device_latency=N``        8           cycles for a device access
+``+ready_percent=N``         70          chance of each AR, AW and W ready
+``+valid_percent=N``         80          chance of each R beat and B response
+``+interleave=1``            off         interleave read beats across IDs
+``+slverr_low/high=HEX``     none        SLVERR address range
+``+decerr_low/high=HEX``     none        DECERR address range
+``+time_divider=N``          10          cycles per ``time_value`` count
+``+irq_period=N``            400         mean cycles between random raisings
+``+reset_pulse_at=N``        none        cycle of a mid-run reset
+``+reset_pulse_cycles=N``    8           length of that reset
+``+irq_after_reset=1``       off         all interrupt lines high for four
+                                         cycles after each reset
+``+timeout=N``               2,000,000   cycles before the test fails
+``+hang_cycles=N``           20,000      cycles without a retirement before
+                                         the test fails
+``+window_begin/end=HEX``                PCs that open and close the
+                                         measurement window
+===========================  ==========  ======================================
+
+Commit log and the reference
+----------------------------
+
+Spike, from its Python package, runs the same ELF with ``--log-commits``. The
+binary is found from Python through the location of the ``riscv`` package that
+the ``spike`` package installs, and it needs the device-tree compiler ``dtc``.
+``dv/scripts/spike_run.py`` runs it with ``--isa=rv64gc --priv=msu
+--pmpregions=0`` and two memory regions, the device region and 256 MB of main
+memory. The core has no PMP, and Spike with PMP entries would refuse S-mode and
+U-mode accesses. Spike's defaults already match the core in two ways that
+matter: a misaligned load or store traps, and a clear A bit, or a clear D bit on
+a store, raises a page fault instead of being set by hardware.
+
+The monitor writes one line per retired guest instruction in Spike's shape::
+
+    core   0: 3 0x0000000080000040 x10 0x0000000000000001
+
+The fields are the privilege mode the instruction ran in, its PC and the
+registers it wrote. Register data is taken in the cycle the bundle writes at W
+(``issue_commit_w`` masked by ``commit_issue_ctrl.write_mask``, with
+``csr_rdata`` replacing the ALU0 write of a CSR read). The retirement itself
+comes from ``commit_retire``, which may report in that cycle or the next, so
+the monitor keeps the last written bundle. The first instruction of a guest pair
+is logged at ``pc`` and the second at ``pc_second``. Traps, rollbacks, native
+commits and runahead entries go into the log as comment lines starting with
+``#``. Instruction bits are not available at W and are left out. The
+comparison takes them from Spike's log when it reports a difference.
+
+``dv/scripts/compare.py`` skips Spike's boot code and starts at the entry point.
+It then checks each of the core's records against Spike's record with the same
+index: privilege, PC and the list of x and f register writes in order. CSR
+writes and memory accesses in Spike's log are not compared, because the monitor
+cannot see them. A trapped instruction retires nothing in either log. The test
+fails on the first difference, when the core retires more instructions than
+Spike, when the simulation did not end with ``TEST PASSED``, or when Spike's
+run did not exit with code 0.
+
+Programs end through ``exit()``, which stores the exit code to the device exit
+register and then writes ``(code << 1) | 1`` to ``tohost``. The store to the
+device ends the simulation, and the ``tohost`` write ends Spike. Spike keeps
+running for a few thousand instructions after that, so its log is longer than
+the core's, and only the core's records are compared.
+
+Spike models neither interrupts from the device, the timer compare CSRs
+(``mtimecmp`` at ``0x7D0`` and ``stimecmp``), the DBT CSRs, bus errors, nor a
+reset in mid-run. Tests of these are self-checking: their handlers record what
+arrived, and the program's exit code is the verdict.
+
+Floating-point results are compared with Spike, which is built on Berkeley
+SoftFloat, the same library that ``softfloatpy`` wraps. ``softfloatpy`` is
+the reference for results and flags in the FPU's own tests.
+
+The transaction-level reference model of native bundles, commit and rollback
+checks native execution. The guest-mode suite described here does not use it,
+because Spike is the reference for every guest instruction.
+
+Programs
+--------
+
+Programs are in ``dv/tests/cases`` and are built with the Debian
+``gcc-riscv64-unknown-elf`` cross compiler (bare metal, no C library) with
+``-march=rv64gc -mabi=lp64d -O2 -mcmodel=medany -nostdlib -ffreestanding``.
+``crt0.S`` clears every x and f register, because the core may start from
+random state, then sets up the stack, the trap vectors and bss, and calls
+``main``. Machine and supervisor trap entries save all registers on a stack of
+their own (through ``mscratch`` and ``sscratch``) and call ``handle_trap`` or
+``handle_strap`` in C, which return the PC to resume at. ``lib.c`` has the
+console, ``printf_lite``, ``check`` and ``exit``. ``link.ld`` places the image
+at ``0x8000_0000``.
+
+===========================  ===========  =====================================
+Test                         Check        What it covers
+===========================  ===========  =====================================
+``hello``                    Spike        start-up, console, exit
+``sort``                     Spike        quicksort and insertion sort, loads,
+                                          stores, branches
+``crc``                      Spike        CRC-32 by table and by bit
+``matmul``                   Spike        multiply, divide and remainder,
+                                          including overflow and divide by zero
+``compressed``               Spike        every compressed quadrant, stack and
+                                          register forms, compressed jumps
+``memcpy``                   Spike        gcc copy loops, ``sd t0,0(a0); ld
+                                          t0,8(a1)`` and ``mv a0,a1; ld
+                                          a1,0(sp)`` (review row 3)
+``atomics``                  Spike        every AMO at both widths, LR/SC
+                                          success and failure
+``fp``                       Spike        F and D arithmetic, FMA, divide,
+                                          square root, conversions, compares,
+                                          classify, flags, rounding modes
+``traps``                    Spike        ECALL, EBREAK, illegal instructions,
+                                          misaligned loads and stores, access
+                                          faults, delegation of U-mode traps
+                                          to S-mode
+``vm``                       Spike        Sv39 tables built by the program,
+                                          S-mode and U-mode, R/W/X/U faults,
+                                          A and D bits, SUM, MXR, an invalid
+                                          entry, remap with SFENCE.VMA
+``fencei``                   Spike        rewritten and patched code made
+                                          visible by FENCE.I
+``store_load``               Spike        store then load at distances 0 to 3,
+                                          full and partial overlap (row 4)
+``miss_write``               Spike        load miss and divide followed by a
+                                          younger write of the destination
+                                          (rows 5 and 6)
+``miss_dep``                 Spike        missed load paired with an ALU op,
+                                          next bundle reads both (row 1)
+``lockstep``                 Spike        two load streams 4 KB apart (row 15)
+``random_1`` to ``_4``       Spike        generated RV64GC streams on seeds 1
+                                          to 4
+``sort_slow_memory``         Spike        ``sort`` with 150-cycle DRAM and
+                                          heavy backpressure
+``memcpy_interleave``        Spike        ``memcpy`` with interleaved read data
+``hello_random_start``       Spike        ``hello`` from a random two-state
+                                          start of ``lod_core``
+``random_1_random_start``    Spike        ``random_1`` likewise
+``device``                   self         every counting read performed once,
+                                          including one whose result is
+                                          overwritten; device order; narrow
+                                          accesses
+``interrupts``               self         software, timer and external
+                                          interrupts in M-mode, delegated
+                                          timer and external in S-mode,
+                                          pending while masked, random
+                                          arrivals during a computation
+``axi_error``                self         SLVERR on a load refill and on a
+                                          fetch, DECERR on a device read,
+                                          precise faults (row 6)
+``reset_traffic``            self         reset in mid-traffic with the memory
+                                          model reset alongside, memory ready
+                                          and interrupt lines high in the
+                                          first cycles after (row 13)
+``mem_selftest``             self         the memory model and device alone
+``compare_selftest``         self         the comparison on a Spike log against
+                                          itself and a corrupted copy
+===========================  ===========  =====================================
+
+``random_program.py`` writes the random programs: ALU and M operations on all
+registers but the stack, globals and data base, loads and stores of every width
+into a 2 KB data area, short forward branches, compressed forms and FP moves
+and arithmetic. Every register is loaded with a random value first.
+
+Interrupt checking scheme
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+An interrupt can arrive at any instruction, so the interrupt test checks
+outcomes rather than arrival points. The handlers count arrivals per cause and
+clear the source. At known points (a device write, a compare value, a delayed
+line) the program waits with a bounded loop until the count moves, and fails if
+it does not. For random arrivals it runs the same computation with interrupts
+off and on and requires equal results and at least one arrival.
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements in the bench, collected by
+the coverage build.
+
+==============================  ===============================================
+Cover point                     Event
+==============================  ===============================================
+``c_exception``                 a trap of each exception cause 1 to 9, 11, 13, 15
+``c_interrupt``                 an interrupt of each cause 3, 5, 7, 9, 11
+``c_pair``                      a guest pair retires
+``c_pair_second_faults``        the first of a pair retires and the second traps
+``c_user``, ``c_supervisor``    instructions retire in U-mode and S-mode
+``c_w_held``                    a complete bundle is held in W by commit
+``c_w_waits``                   a bundle waits in W for 20 cycles
+``c_csr_read``                  a CSR read value replaces the ALU0 write
+``c_runahead``                  runahead is entered
+``c_runahead_interrupt``        an interrupt is taken while runahead is active
+``c_ar_stalled``                AR held by the model
+``c_r_stalled``                 R held by the core
+``c_w_before_aw``               write data arrives before its address
+``c_read_error``                an error response on R
+``c_write_error``               an error response on B
+``c_four_refills``              four data refills outstanding at once
+``c_eight_refills``             eight data refills outstanding at once
+``c_device_read``               a device read
+``c_writeback``                 a line writeback
+``c_reset_in_traffic``          reset asserted with a read in flight
+==============================  ===============================================
+
+Figures
+-------
+
+======================  ========================================  ==============
+Figure                  Measurement                               Target
+======================  ========================================  ==============
+guest IPC               ``ipc``: a loop of 34 independent         at least 1.8
+                        instructions with loads and compressed
+                        forms, 300 iterations, cache-resident
+next-fetch bubbles      ``branch_nfp``: a loop of 8 jumps, each   0 (pass at
+                        after one other instruction and in a      most 0.1 a
+                        fetch block of its own, 200 rounds        branch)
+BTB-hit bubbles         ``branch_btb``: the same with 48 jumps,   1 (pass at
+                        more than the next-fetch predictor        most 1.1 a
+                        holds, 40 rounds                          branch)
+runahead misses         ``runahead_64`` and ``runahead_4k``: a    at least 4
+                        strided sum over lines that all miss,
+                        150-cycle memory, runahead enabled
+                        through the DBT control CSR
+======================  ========================================  ==============
+
+Every block in the branch loops holds two instructions, one decode cycle, so
+fetch rather than decode sets the pace and a fetch bubble shows up in the cycle
+count. Longer blocks would hide the bubbles behind the fetch queue.
+
+The monitor counts guest instructions, cycles and taken transfers between the
+retirement of ``window_begin`` and of ``window_end``. A transfer is counted as
+taken when a bundle's PC is not the ``pc_next`` of the bundle before it. Bubbles
+per branch are the cycles beyond two instructions a cycle, divided by the taken
+transfers. For runahead, the bench counts data refills (read IDs 2 to 9)
+outstanding at the memory model while ``runahead_ctrl.active`` is set, and
+reports the largest number in one episode.
+
+Running
+-------
+
+The make fragment ``dv/tests.mk`` is included by the project Makefile and runs
+the simulator only through the macros in ``tools/``.
+
+=======================  ======================================================
+Target                   Does
+=======================  ======================================================
+``test-top``             every test above; each prints ``TEST PASSED`` or
+                         ``TEST FAILED`` and its name
+``ipc``                  the IPC and branch bubble figures
+``runahead-figure``      the runahead figure at both strides
+``spike-logs``           builds the programs and Spike logs only
+``mem-selftest``         the memory model self-test
+``compare-selftest``     the comparison self-test
+=======================  ======================================================
+
+Outputs go to ``build/top`` (``TOP_BUILD``): programs, images and Spike logs in
+``prog/``, and per test the simulation log, commit log and verdict in ``run/``.
+Tests are independent, so ``make -j8 test-top`` runs them in parallel. The
+Python scripts need Python 3 and the ``spike`` package, and Spike needs
+``dtc`` from Debian's ``device-tree-compiler``.
+
+What is run and what is not
+---------------------------
+
+``test-top`` runs every test above in the simulator with the design's bound
+checkers, so their assertions are on. The bench and the memory model self-test
+also build and run in Verilator, which the coverage run will use. The cover
+points are collected only there, because the simulator counts no coverage.
+
+Not covered at the top level yet: native bundles, commit and rollback, alias
+faults, micro-interrupts and the translation lookup. Their tests need the
+bundle-builder tasks and the transaction-level reference model. Reset in
+mid-traffic is run once, at one cycle. Random hold injection inside the pipeline
+(review row 1) is left to the issue unit's own bench, because the top level can
+only hold the pipeline through memory backpressure.
