@@ -25,8 +25,8 @@ lint-slang:
 elab:
 	$(call elab_check,lod_core,$(CORE_FILES))
 
--include dv/tests.mk
--include dv/unit/unit.mk
+include dv/tests.mk
+include dv/unit/unit.mk
 include dv/mutants/mutants.mk
 
 test: test-top
