@@ -132,7 +132,7 @@ $(TOP_RUN)/%.result:
 	             echo "TEST FAILED top.$*"; } > $@; fi ;; \
 	*) $(PYTHON) $(TOP_SCRIPTS)/figures.py $(call top_check,$*) $(TOP_RUN)/$*.log \
 	     --sim-status $$status --name top.$* > $@ ;; \
-	esac; cat $@
+	esac; cat $@; tail -n 1 $@ | grep -q "^TEST PASSED"
 
 # Memory model and comparison self-tests
 $(TOP_RUN)/mem_selftest.result: dv/tb/lod_tb_pkg.sv dv/tb/lod_tb_device.sv dv/tb/lod_tb_axi_mem.sv \

@@ -11,7 +11,7 @@ def parse(path, entry):
     """Records (priv, pc, inst, writes) from the first one at the entry point on."""
     records = []
     started = entry is None
-    with open(path) as log:
+    with open(path, errors="replace") as log:
         for number, line in enumerate(log, 1):
             match = RECORD.match(line.strip())
             if not match:
@@ -75,7 +75,7 @@ def main():
         problems.append(f"the simulation ended with status {args.sim_status}")
     if args.sim_log:
         try:
-            with open(args.sim_log) as sim:
+            with open(args.sim_log, errors="replace") as sim:
                 if "TEST PASSED" not in sim.read():
                     problems.append("the simulation did not end with TEST PASSED")
         except OSError as error:

@@ -20,7 +20,7 @@ def main():
     parser.add_argument("--name", default="")
     args = parser.parse_args()
     try:
-        with open(args.log) as log:
+        with open(args.log, errors="replace") as log:
             text = log.read()
     except OSError:
         text = ""
