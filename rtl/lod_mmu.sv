@@ -134,7 +134,7 @@ module lod_mmu
     end else begin
       tc_enable_q <= |csr_cfg.tc_mask;
       tc_base_q <= csr_cfg.tc_base;
-      tc_limit_q <= csr_cfg.tc_base + ~csr_cfg.tc_mask;
+      tc_limit_q <= csr_cfg.tc_base | ~csr_cfg.tc_mask;
       generation_q <= csr_cfg.generation;
     end
   end
