@@ -5,8 +5,9 @@ The core is checked at two levels. Each hard unit has a testbench of its own
 under ``dv/unit``. The whole core is checked by one top-level testbench that
 runs gcc-built programs from the boot address and compares every retired guest
 instruction with the reference simulator Spike. This document covers the top
-level: the bench, the programs, how results are judged, and the figures the
-design must reach.
+level first (the bench, the programs, how results are judged, and the figures
+the design must reach) and then the unit testbenches and the native reference
+model.
 
 Top-level testbench
 -------------------
@@ -382,3 +383,336 @@ bundle-builder tasks and the transaction-level reference model. Reset in
 mid-traffic is run once, at one cycle. Random hold injection inside the pipeline
 (review row 1) is left to the issue unit's own bench, because the top level can
 only hold the pipeline through memory backpressure.
+
+Unit testbenches and the native reference model
+-----------------------------------------------
+
+Two units get a testbench of their own, the FPU and the native decoder, because
+both have a large input space that the top-level tests reach only slowly. A
+third bench checks the native reference model, which the top-level testbench
+uses once native mode runs. All three are written from the interface
+specification, the microarchitecture description and the native code contract,
+never from the RTL, and their expected values come from an independent
+implementation: Berkeley SoftFloat for the FPU and our own reference decoder
+for ``lod_ndec``.
+
+FPU testbench
+^^^^^^^^^^^^^
+
+The FPU bench (``dv/unit/fpu``) plays the part of ``lod_issue``. A Python
+script writes a vector file before each run, and the SystemVerilog bench reads
+it with ``$fscanf``, feeds the operations through a model of the skewed
+pipeline and compares every result and flag set.
+
+Vectors
+~~~~~~~
+
+``fpu_vectors.py`` takes the result and the flags of each operation from the
+``softfloatpy`` binding of SoftFloat, with tininess detected after rounding.
+SoftFloat does not know the register file, so the script adds the RISC-V rules
+on top.
+
+* Every NaN result is the canonical NaN (``0x7fc00000`` or
+  ``0x7ff8000000000000``), except for sign injection and moves.
+* Single results are NaN-boxed, and a single operand whose upper 32 bits are not
+  all ones reads as the canonical NaN. FMV.X.W takes bits 31:0 as they are.
+* FMIN and FMAX return the other operand when one is a NaN, the canonical NaN
+  when both are, and order ``-0`` below ``+0``. A signalling NaN sets NV.
+* FCLASS returns the 10-bit mask, FMV.X.W and every 32-bit conversion result
+  are sign-extended to 64 bits, and an invalid conversion returns the largest
+  or smallest integer of its type (the largest for a NaN).
+* FCVT from a 32-bit integer reads bits 31:0 of ``a`` and ignores the rest.
+
+One line holds, in hex, ``op fmt src_fmt rm frm int_unsigned int_long a b c
+result flags``. ``rm`` is the micro-op's ``fp.rm`` field, 7 for the dynamic
+mode. ``frm`` is the value ``csr_cfg.frm`` must hold for the vector, or 8 where
+it does not matter. Operations that do not round get a random ``rm``, since the
+unit must ignore it.
+
+The first seed adds about 85,000 directed vectors to its random ones.
+
+===========================  ====================================================
+Group                        Vectors
+===========================  ====================================================
+add, subtract, multiply,     every pair of about 50 single and 60 double corner
+divide                       values, in round to nearest even and one other mode
+square root, conversions     every corner value in all five rounding modes
+fused forms                  every triple of a fifth of the corner values
+min, max, compares           every pair of corner values
+sign injection               a fifth of the corners against all of them
+halfway cases                ``1 + ulp/2`` on each parity of the last bit, both
+                             signs, all five modes
+NaN-boxing                   single operands with four kinds of bad upper half
+===========================  ====================================================
+
+The corner values are both zeros, the smallest and largest subnormals, the
+smallest normals, the largest normal and its neighbours, one and its
+neighbours, quiet and signalling NaNs with several payloads, both infinities,
+values whose products overflow or underflow, and the integer conversion limits
+(``±2^31``, ``2^32``, ``±2^63``, ``2^64`` and their neighbours in double). The
+random vectors pick special values, extreme exponents and exponents near the
+bias more often than a uniform draw would.
+
+Pipeline driver
+~~~~~~~~~~~~~~~
+
+The bench keeps one entry per stage from IS to W and moves it with the rules of
+"Stage control": a stage loads from the stage below when it is not held, a held
+stage sends a bubble upwards, and a kill empties a stage whether or not it is
+held. Holds are drawn per stage and widened into the thermometer code. Kills
+are either a mispredict (IS to E4 with a bundle in E5) or a flush of every
+stage. A killed bundle's vectors go back into the queue, so every vector is
+checked once it leaves W.
+
+=============================  ================================================
+Event                          Bench behaviour
+=============================  ================================================
+bundle reaches E4              its operands may be missing for a few cycles;
+                               E4 is then held and ``issue_fpu_e4.valid`` is low
+divide or square root in E4    E4 is held while ``fpu_issue_divsqrt_busy`` is set
+bundle in E7                   each pipelined operation must be presented on its
+                               pipe every cycle it stays in E7
+``fpu_issue_divsqrt`` pulse    must match the oldest operation started and not
+                               killed; a pulse with none outstanding fails
+divide or square root in W     W is held until its pulse has arrived
+new dynamic rounding mode      waits for an empty pipe, as a CSR write does
+=============================  ================================================
+
+A bundle holds at most one divide or square root. The bench resets the unit
+once in mid-traffic, checks that every output is idle while reset lasts, and
+issues work in the first cycle after it.
+
+========================  ======  ===========================================
+Plusarg                   Default Meaning
+========================  ======  ===========================================
+``+vectors=FILE``         --      vector file
+``+hold=N``               60      chance per stage source and cycle of a hold,
+                                  per mille
+``+kill=N``               4       chance per cycle of a kill, per mille
+``+wait=N``               200     chance that a bundle reaches E4 without its
+                                  operands, per mille
+``+bubble=N``             100     chance of an empty IS slot, per mille
+``+reset_at=N``           random  cycle of the reset in mid-traffic
+``+trace``                off     one line per cycle with the stage control
+========================  ======  ===========================================
+
+The log ends with a table of vectors checked, wrong and missing per operation
+and format.
+
+Native decoder testbench
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The decoder bench (``dv/unit/ndec``) acts as the fetch queue and as
+``lod_issue``. It lays out a stream of bundles in memory, cuts it into 32-byte
+fetch blocks, and feeds them to ``lod_ndec`` through ``fetch_dec_window`` at a
+random rate, following ``ndec_fetch_consume`` as the queue would. The expected
+bundles come from walking the same blocks with the reference decoder
+``decode_bundle``, which is written from the native code contract alone.
+
+Each stream starts at a random address, mostly 4-byte aligned and now and then
+at an address ending in 2, and ends with 16 empty bundles. Three percent of the
+bundles are built to break one rule of the contract's table of illegal bundles,
+and four percent have one bit flipped, which mostly yields an illegal length or
+reserved field. One stream in 16 has a fetch fault on one of its blocks. Each
+stream runs either in firmware context or not, with a random ``frm`` that is
+illegal one time in ten.
+
+===========================  ===================================================
+Stream                       What it checks
+===========================  ===================================================
+random                       every delivered bundle against the reference; no
+                             decode redirect
+predicted JAL                a taken block ending at a JAL bundle and a target
+                             block starting mid-block; ``pred.taken`` and target
+unpredicted JAL              a decode redirect to the JAL target
+prediction without transfer  a taken block ending at a bundle without a control
+                             transfer; a decode redirect to its ``pc_next``
+===========================  ===================================================
+
+A bundle is taken when ``ndec_issue_bundle.valid`` is set and neither
+``issue_dec_stall`` nor ``issue_dec_flush`` is. Every field of ``bundle_t`` is
+compared, and every ``uop_t`` of a valid slot is compared whole. A faulting
+bundle is compared on its address, cause and ``tval``, and must have no valid
+slot and no commit attribute. A bundle presented under a stall must be
+presented unchanged in the next cycle. After the last expected bundle the bench
+watches a few quiet cycles, then flushes and starts the next stream. Random
+flushes also cut streams short. The bench resets the decoder once in
+mid-traffic, with the window empty as the fetch queue shares the reset.
+
+========================  ======  ===========================================
+Plusarg                   Default Meaning
+========================  ======  ===========================================
+``+streams=N``            400     number of streams
+``+stall=N``              250     chance per cycle of a stall, per mille
+``+flush=N``              8       chance per cycle of a flush, per mille
+``+fetch=N``              700     chance per cycle that fetch delivers a block
+``+illegal=N``            30      chance that a bundle breaks a rule
+``+mutate=N``             40      chance that a bundle has a flipped bit
+========================  ======  ===========================================
+
+Bundle builder
+^^^^^^^^^^^^^^
+
+``dv/model/lod_native_pkg.sv`` holds the encoding, the reference decoder and
+the bundle builder, so the top-level testbench can lay out native routines with
+the same code. A micro-op is built by a constructor that picks the short
+immediate form when the value fits and an extension word otherwise, and
+``encode_bundle`` places the micro-ops in slot order behind the header.
+
+========================================  =====================================
+Function or class                         Result
+========================================  =====================================
+``alu_reg``, ``alu_imm``, ``pass_a``      ALU micro-op, register or immediate
+``branch``, ``jal``                       control transfer to a bundle index of
+                                          the routine, resolved at layout
+``jalr``, ``exit_to``                     indirect jump, exit to a guest address
+``md``                                    multiply or divide
+``load``, ``store``                       guest- or native-class access
+``load_protected``, ``store_checking``    access with an alias attribute
+``fp_op``, ``fp_fma``                     FP micro-op, fused form
+``csr_op``, ``firmware_op``               firmware operations
+``bundle_of``, ``empty_bundle``           bundle with its commit attribute
+``lod_native_routine``                    routine at a base address
+``hash_bucket``, ``lookup_entry``         bucket address and the two words of a
+                                          lookup entry
+``bitmap_byte``                           byte of the translated-page bitmap
+``lod_lookup_table``                      bucket and bitmap contents for a set
+                                          of entry points, at most four a
+                                          bucket
+``decode_bundle``                         reference decoder
+========================================  =====================================
+
+``lod_native_routine.layout`` gives every bundle its address. The first bundle
+and every branch target must end inside their first 32-byte block, so the
+layout puts empty bundles in front of one that would straddle, and then fills
+in the branch offsets. For example, a loop head of seven words that would
+start at offset 16 of a block gets four empty bundles in front of it and
+starts the next block.
+
+Reference model
+^^^^^^^^^^^^^^^
+
+``lod_native_model`` (``dv/model/lod_native_model.sv``) executes bundles one
+at a time on 64 integer and 64 FP registers, a byte memory, the gated stores of
+the current region, the 16-entry alias table and the checkpoint. It follows
+the contract's same-bundle rules: loads are performed first and feed the ALU,
+multiply, FP and store-data operands of their bundle, ALU results feed store
+data, and addresses read the registers from before the bundle. Memory effects
+happen in order, LS0 before LS1.
+
+===============================  ================================================
+Event                            Model behaviour
+===============================  ================================================
+store in native mode             appended to the gated stores with the region;
+                                 a 33rd gated store rolls back
+load                             forwards from the youngest overlapping gated
+                                 store when it covers every byte, rolls back when
+                                 it overlaps gated stores otherwise, and reads
+                                 memory when nothing gated overlaps
+protected load                   writes its alias entry
+checking store                   rolls back when an entry in its mask overlaps
+load in LS1 over a store in LS0  illegal bundle, rolled back
+bundle with the commit attribute checkpoint of registers 1 to 31, ``fcsr``, the
+                                 guest PC from ``GPC`` and the next native
+                                 address; gated stores written to memory; alias
+                                 entries of the region cleared; ``minstret``
+                                 advanced by ``GCOUNT``
+illegal bundle, exception,       rollback: registers 1 to 31 restored, gated
+device access, interrupt         stores and alias entries dropped, guest mode at
+                                 the checkpoint guest PC
+EXIT                             commit, then guest mode at the exit target
+===============================  ================================================
+
+In guest mode and in firmware context every bundle is a commit point. The
+model assumes untranslated addresses. Its FP support covers moves, sign
+injection and double arithmetic in round to nearest even without flags, and
+it reports any other FP operation and every firmware operation as
+``MODEL_UNSUPPORTED``, so a test that needs them compares those results
+elsewhere.
+
+The self-tests in ``dv/unit/model`` run hand-built bundles through the model.
+
+=============================  ===================================================
+Test                           Checks
+=============================  ===================================================
+encoding                       the contract's five-word example, slot order and
+                               decoded fields
+illegal decode                 double write, x0 exempt, EXIT without commit, LEN
+                               too long, dynamic rounding with ``frm`` 5,
+                               firmware operations in and out of firmware context
+same bundle                    load feeds ALU, address reads the old value, ALU
+                               feeds store data but not MD, load before store,
+                               store then overlapping load
+commit and rollback            gated store invisible until commit, checkpoint
+                               contents, interrupt rollback
+alias                          mask and overlap, commit clears the region's
+                               entries, alias fault on the commit bundle itself
+forwarding                     full forward, partial overlap rolls back
+store buffer full              33 gated stores
+routine                        loop with padding, back edge, commits and exit
+lookup tables                  the contract's hash example, entry words, a
+                               full bucket, bitmap bits
+native exceptions              misaligned, device, guest-class access to the
+                               translation cache, native-class store into it
+=============================  ===================================================
+
+Running the tests
+^^^^^^^^^^^^^^^^^
+
+``dv/unit/unit.mk`` adds these targets to the build. Each run writes
+``build/results/NAME.result`` with ``PASS`` or ``FAIL`` and its log beside it.
+A run passes only when the simulator exits with status 0 and the last line of
+the log is ``TEST PASSED``.
+
+=======================  ==================================  ====================
+Target                   Runs                                Seeds
+=======================  ==================================  ====================
+``test-unit-fpu``        ``unit-fpu-s1`` to ``unit-fpu-s3``  1 (with the directed
+                                                             vectors), 2, 3
+``test-unit-ndec``       ``unit-ndec-s1`` to ``unit-ndec-s4`` 1 to 4, 1,000 streams
+                                                             each
+``test-unit-model``      ``unit-model``                      1
+=======================  ==================================  ====================
+
+Each bench compiles ``lod_pkg.sv``, its unit's files and the unit's bound
+checker, taken in order from ``rtl/lod_core.f`` and ``rtl/lod_checkers.f``, so
+a file added to a unit joins its bench without a change here. Setting
+``FPU_RTL_FILES`` or ``NDEC_RTL_FILES`` on the make command line overrides the
+list. All runs together take well under a minute of CPU time, and the vector
+files are written into ``build/unit/fpu``.
+
+Readings of the specification
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Where the documents leave a choice open, the benches take the reading below.
+
+* ``fp_req_t.rm`` carries the rounding mode in force (``frm`` resolved), and
+  ``uop.fp.rm`` the field as decoded. The bench keeps ``csr_cfg.frm`` equal to
+  the mode of any dynamic operation in flight and random otherwise.
+* ``fpu_issue_e7`` is valid only for a pipelined FP operation in E7. Its value
+  for a divide or square root in E7 is not checked.
+* A ``fetch_block_t`` has a 32-byte aligned ``pc``, and byte ``i`` of the block
+  is ``data[8i+7:8i]``.
+* A fetch fault wins over an illegal bundle whenever the header gives a legal
+  length and a byte of the bundle lies in the faulting block.
+* The prediction delivered with a bundle that holds no control transfer but
+  ends a predicted-taken block is not checked, and ``pred.meta`` of a bundle
+  that straddles two blocks is checked only when it ends a taken block.
+* ``commit.guest_pc_reg`` and ``commit.guest_count`` are checked only with the
+  commit attribute.
+
+What is not covered
+^^^^^^^^^^^^^^^^^^^
+
+The benches leave some behaviour to the top-level tests or to later work.
+
+* The decoder bench never predicts a direct jump to a wrong target, and it
+  checks only the address and mode of a decode redirect, not its cause or
+  timing.
+* Guest blocks in the window, which the native decoder must leave alone, are
+  not sent.
+* The reference model has no address translation, no FP flags and no FP
+  operations beyond those listed above, and it does not run firmware
+  operations or runahead.
+* All three benches also build and run in Verilator 5.052, which was tried by
+  hand. The make targets run them in the simulator only.
