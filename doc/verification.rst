@@ -20,20 +20,21 @@ the design. Nothing in the bench reads the inside of a unit except the commit
 monitor's view of ``lod_commit``'s ports and the runahead state
 (``runahead_ctrl``) that the figure counts.
 
-==========================  ===================================================
-Component                   Job
-==========================  ===================================================
-``lod_tb_top``              clock, reset, ``time_value``, interrupt lines, end
-                            of test, hang and time-out checks, runahead counts
-``lod_tb_axi_mem``          AXI4 slave: image and sparse memory, L2 and DRAM
-                            latency, backpressure, reordering, error ranges,
-                            slave-side protocol assertions
-``lod_tb_device``           exit, console, interrupt and counting registers
-``lod_tb_commit_monitor``   bound into ``lod_commit``; commit log, measurement
-                            window, cover points
-``lod_tb_mem_selftest``     drives the memory model and device from a small
-                            master BFM and checks them on their own
-==========================  ===================================================
+.. list-table::
+   :header-rows: 1
+
+   * - Component
+     - Job
+   * - ``lod_tb_top``
+     - clock, reset, ``time_value``, interrupt lines, end of test, hang and time-out checks, runahead counts
+   * - ``lod_tb_axi_mem``
+     - AXI4 slave: image and sparse memory, L2 and DRAM latency, backpressure, reordering, error ranges, slave-side protocol assertions
+   * - ``lod_tb_device``
+     - exit, console, interrupt and counting registers
+   * - ``lod_tb_commit_monitor``
+     - bound into ``lod_commit``; commit log, measurement window, cover points
+   * - ``lod_tb_mem_selftest``
+     - drives the memory model and device from a small master BFM and checks them on their own
 
 Reset is asserted to the core and to the memory model together, as the
 interface specification requires, because AXI has no way to abandon a burst.
@@ -78,24 +79,48 @@ Device region
 The device region is ``0x4000_0000`` to ``0x4000_0FFF``. Registers are 64 bits
 wide and reset with the model.
 
-==========  ==================  ===============================================
-Offset      Register            Behaviour
-==========  ==================  ===============================================
-``0x000``   exit                a store ends the test with this exit code
-``0x008``   console             each byte stored is printed, a line at a time
-``0x010``   ``msip``            bit 0 drives ``m_software_irq``
-``0x018``   ``meip``            bit 0 drives ``m_external_irq``
-``0x020``   ``seip``            bit 0 drives ``s_external_irq``
-``0x028``   counter             every read returns one more than the last
-``0x030``   delay               cycles until the delay mask takes effect
-``0x038``   delay mask          lines (bit 0 MSI, 1 MEI, 2 SEI) raised once the
-                                delay expires
-``0x040``   time                the current ``time_value``
-``0x048``   random mask         lines raised at random, on average once every
-                                ``+irq_period`` cycles, until cleared
-``0x050``   cycle               cycles since reset
-``0x100``   scratch             32 read/write words
-==========  ==================  ===============================================
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Register
+     - Behaviour
+   * - ``0x000``
+     - exit
+     - a store ends the test with this exit code
+   * - ``0x008``
+     - console
+     - each byte stored is printed, a line at a time
+   * - ``0x010``
+     - ``msip``
+     - bit 0 drives ``m_software_irq``
+   * - ``0x018``
+     - ``meip``
+     - bit 0 drives ``m_external_irq``
+   * - ``0x020``
+     - ``seip``
+     - bit 0 drives ``s_external_irq``
+   * - ``0x028``
+     - counter
+     - every read returns one more than the last
+   * - ``0x030``
+     - delay
+     - cycles until the delay mask takes effect
+   * - ``0x038``
+     - delay mask
+     - lines (bit 0 MSI, 1 MEI, 2 SEI) raised once the delay expires
+   * - ``0x040``
+     - time
+     - the current ``time_value``
+   * - ``0x048``
+     - random mask
+     - lines raised at random, on average once every ``+irq_period`` cycles, until cleared
+   * - ``0x050``
+     - cycle
+     - cycles since reset
+   * - ``0x100``
+     - scratch
+     - 32 read/write words
 
 Interrupt lines stay high until software clears them, as level-sensitive
 sources do. A handler therefore clears the line and reads the register back, so
@@ -104,31 +129,66 @@ the clearing store has reached the device before the handler returns.
 Settings
 ^^^^^^^^
 
-===========================  ==========  ======================================
-Plusarg                      Default     Meaning
-===========================  ==========  ======================================
-``+image=FILE``                          program image for ``$readmemh``
-``+commit_log=FILE``                     commit log of the run
-``+l2_latency=N``            20          cycles to the first beat, line seen
-``+dram_latency=N``          60          cycles to the first beat, new line
-``+device_latency=N``        8           cycles for a device access
-``+ready_percent=N``         70          chance of each AR, AW and W ready
-``+valid_percent=N``         80          chance of each R beat and B response
-``+interleave=1``            off         interleave read beats across IDs
-``+slverr_low/high=HEX``     none        SLVERR address range
-``+decerr_low/high=HEX``     none        DECERR address range
-``+time_divider=N``          10          cycles per ``time_value`` count
-``+irq_period=N``            400         mean cycles between random raisings
-``+reset_pulse_at=N``        none        cycle of a mid-run reset
-``+reset_pulse_cycles=N``    8           length of that reset
-``+irq_after_reset=1``       off         all interrupt lines high for four
-                                         cycles after each reset
-``+timeout=N``               2,000,000   cycles before the test fails
-``+hang_cycles=N``           20,000      cycles without a retirement before
-                                         the test fails
-``+window_begin/end=HEX``                PCs that open and close the
-                                         measurement window
-===========================  ==========  ======================================
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Default
+     - Meaning
+   * - ``+image=FILE``
+     -
+     - program image for ``$readmemh``
+   * - ``+commit_log=FILE``
+     -
+     - commit log of the run
+   * - ``+l2_latency=N``
+     - 20
+     - cycles to the first beat, line seen
+   * - ``+dram_latency=N``
+     - 60
+     - cycles to the first beat, new line
+   * - ``+device_latency=N``
+     - 8
+     - cycles for a device access
+   * - ``+ready_percent=N``
+     - 70
+     - chance of each AR, AW and W ready
+   * - ``+valid_percent=N``
+     - 80
+     - chance of each R beat and B response
+   * - ``+interleave=1``
+     - off
+     - interleave read beats across IDs
+   * - ``+slverr_low/high=HEX``
+     - none
+     - SLVERR address range
+   * - ``+decerr_low/high=HEX``
+     - none
+     - DECERR address range
+   * - ``+time_divider=N``
+     - 10
+     - cycles per ``time_value`` count
+   * - ``+irq_period=N``
+     - 400
+     - mean cycles between random raisings
+   * - ``+reset_pulse_at=N``
+     - none
+     - cycle of a mid-run reset
+   * - ``+reset_pulse_cycles=N``
+     - 8
+     - length of that reset
+   * - ``+irq_after_reset=1``
+     - off
+     - all interrupt lines high for four cycles after each reset
+   * - ``+timeout=N``
+     - 2,000,000
+     - cycles before the test fails
+   * - ``+hang_cycles=N``
+     - 20,000
+     - cycles without a retirement before the test fails
+   * - ``+window_begin/end=HEX``
+     -
+     - PCs that open and close the measurement window
 
 Commit log and the reference
 ----------------------------
@@ -200,71 +260,90 @@ their own (through ``mscratch`` and ``sscratch``) and call ``handle_trap`` or
 console, ``printf_lite``, ``check`` and ``exit``. ``link.ld`` places the image
 at ``0x8000_0000``.
 
-===========================  ===========  =====================================
-Test                         Check        What it covers
-===========================  ===========  =====================================
-``hello``                    Spike        start-up, console, exit
-``sort``                     Spike        quicksort and insertion sort, loads,
-                                          stores, branches
-``crc``                      Spike        CRC-32 by table and by bit
-``matmul``                   Spike        multiply, divide and remainder,
-                                          including overflow and divide by zero
-``compressed``               Spike        every compressed quadrant, stack and
-                                          register forms, compressed jumps
-``memcpy``                   Spike        gcc copy loops, ``sd t0,0(a0); ld
-                                          t0,8(a1)`` and ``mv a0,a1; ld
-                                          a1,0(sp)`` (review row 3)
-``atomics``                  Spike        every AMO at both widths, LR/SC
-                                          success and failure
-``fp``                       Spike        F and D arithmetic, FMA, divide,
-                                          square root, conversions, compares,
-                                          classify, flags, rounding modes
-``traps``                    Spike        ECALL, EBREAK, illegal instructions,
-                                          misaligned loads and stores, access
-                                          faults, delegation of U-mode traps
-                                          to S-mode
-``vm``                       Spike        Sv39 tables built by the program,
-                                          S-mode and U-mode, R/W/X/U faults,
-                                          A and D bits, SUM, MXR, an invalid
-                                          entry, remap with SFENCE.VMA
-``fencei``                   Spike        rewritten and patched code made
-                                          visible by FENCE.I
-``store_load``               Spike        store then load at distances 0 to 3,
-                                          full and partial overlap (row 4)
-``miss_write``               Spike        load miss and divide followed by a
-                                          younger write of the destination
-                                          (rows 5 and 6)
-``miss_dep``                 Spike        missed load paired with an ALU op,
-                                          next bundle reads both (row 1)
-``lockstep``                 Spike        two load streams 4 KB apart (row 15)
-``random_1`` to ``_4``       Spike        generated RV64GC streams on seeds 1
-                                          to 4
-``sort_slow_memory``         Spike        ``sort`` with 150-cycle DRAM and
-                                          heavy backpressure
-``memcpy_interleave``        Spike        ``memcpy`` with interleaved read data
-``hello_random_start``       Spike        ``hello`` from a random two-state
-                                          start of ``lod_core``
-``random_1_random_start``    Spike        ``random_1`` likewise
-``device``                   self         every counting read performed once,
-                                          including one whose result is
-                                          overwritten; device order; narrow
-                                          accesses
-``interrupts``               self         software, timer and external
-                                          interrupts in M-mode, delegated
-                                          timer and external in S-mode,
-                                          pending while masked, random
-                                          arrivals during a computation
-``axi_error``                self         SLVERR on a load refill and on a
-                                          fetch, DECERR on a device read,
-                                          precise faults (row 6)
-``reset_traffic``            self         reset in mid-traffic with the memory
-                                          model reset alongside, memory ready
-                                          and interrupt lines high in the
-                                          first cycles after (row 13)
-``mem_selftest``             self         the memory model and device alone
-``compare_selftest``         self         the comparison on a Spike log against
-                                          itself and a corrupted copy
-===========================  ===========  =====================================
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Check
+     - What it covers
+   * - ``hello``
+     - Spike
+     - start-up, console, exit
+   * - ``sort``
+     - Spike
+     - quicksort and insertion sort, loads, stores, branches
+   * - ``crc``
+     - Spike
+     - CRC-32 by table and by bit
+   * - ``matmul``
+     - Spike
+     - multiply, divide and remainder, including overflow and divide by zero
+   * - ``compressed``
+     - Spike
+     - every compressed quadrant, stack and register forms, compressed jumps
+   * - ``memcpy``
+     - Spike
+     - gcc copy loops, ``sd t0,0(a0); ld t0,8(a1)`` and ``mv a0,a1; ld a1,0(sp)`` (review row 3)
+   * - ``atomics``
+     - Spike
+     - every AMO at both widths, LR/SC success and failure
+   * - ``fp``
+     - Spike
+     - F and D arithmetic, FMA, divide, square root, conversions, compares, classify, flags, rounding modes
+   * - ``traps``
+     - Spike
+     - ECALL, EBREAK, illegal instructions, misaligned loads and stores, access faults, delegation of U-mode traps to S-mode
+   * - ``vm``
+     - Spike
+     - Sv39 tables built by the program, S-mode and U-mode, R/W/X/U faults, A and D bits, SUM, MXR, an invalid entry, remap with SFENCE.VMA
+   * - ``fencei``
+     - Spike
+     - rewritten and patched code made visible by FENCE.I
+   * - ``store_load``
+     - Spike
+     - store then load at distances 0 to 3, full and partial overlap (row 4)
+   * - ``miss_write``
+     - Spike
+     - load miss and divide followed by a younger write of the destination (rows 5 and 6)
+   * - ``miss_dep``
+     - Spike
+     - missed load paired with an ALU op, next bundle reads both (row 1)
+   * - ``lockstep``
+     - Spike
+     - two load streams 4 KB apart (row 15)
+   * - ``random_1`` to ``_4``
+     - Spike
+     - generated RV64GC streams on seeds 1 to 4
+   * - ``sort_slow_memory``
+     - Spike
+     - ``sort`` with 150-cycle DRAM and heavy backpressure
+   * - ``memcpy_interleave``
+     - Spike
+     - ``memcpy`` with interleaved read data
+   * - ``hello_random_start``
+     - Spike
+     - ``hello`` from a random two-state start of ``lod_core``
+   * - ``random_1_random_start``
+     - Spike
+     - ``random_1`` likewise
+   * - ``device``
+     - self
+     - every counting read performed once, including one whose result is overwritten; device order; narrow accesses
+   * - ``interrupts``
+     - self
+     - software, timer and external interrupts in M-mode, delegated timer and external in S-mode, pending while masked, random arrivals during a computation
+   * - ``axi_error``
+     - self
+     - SLVERR on a load refill and on a fetch, DECERR on a device read, precise faults (row 6)
+   * - ``reset_traffic``
+     - self
+     - reset in mid-traffic with the memory model reset alongside, memory ready and interrupt lines high in the first cycles after (row 13)
+   * - ``mem_selftest``
+     - self
+     - the memory model and device alone
+   * - ``compare_selftest``
+     - self
+     - the comparison on a Spike log against itself and a corrupted copy
 
 ``random_program.py`` writes the random programs: ALU and M operations on all
 registers but the stack, globals and data base, loads and stores of every width
@@ -287,51 +366,73 @@ Cover points
 The cover points are ``cover property`` statements in the bench, collected by
 the coverage build.
 
-==============================  ===============================================
-Cover point                     Event
-==============================  ===============================================
-``c_exception``                 a trap of each exception cause 1 to 9, 11, 13, 15
-``c_interrupt``                 an interrupt of each cause 3, 5, 7, 9, 11
-``c_pair``                      a guest pair retires
-``c_pair_second_faults``        the first of a pair retires and the second traps
-``c_user``, ``c_supervisor``    instructions retire in U-mode and S-mode
-``c_w_held``                    a complete bundle is held in W by commit
-``c_w_waits``                   a bundle waits in W for 20 cycles
-``c_csr_read``                  a CSR read value replaces the ALU0 write
-``c_runahead``                  runahead is entered
-``c_runahead_interrupt``        an interrupt is taken while runahead is active
-``c_ar_stalled``                AR held by the model
-``c_r_stalled``                 R held by the core
-``c_w_before_aw``               write data arrives before its address
-``c_read_error``                an error response on R
-``c_write_error``               an error response on B
-``c_four_refills``              four data refills outstanding at once
-``c_eight_refills``             eight data refills outstanding at once
-``c_device_read``               a device read
-``c_writeback``                 a line writeback
-``c_reset_in_traffic``          reset asserted with a read in flight
-==============================  ===============================================
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+   * - ``c_exception``
+     - a trap of each exception cause 1 to 9, 11, 13, 15
+   * - ``c_interrupt``
+     - an interrupt of each cause 3, 5, 7, 9, 11
+   * - ``c_pair``
+     - a guest pair retires
+   * - ``c_pair_second_faults``
+     - the first of a pair retires and the second traps
+   * - ``c_user``, ``c_supervisor``
+     - instructions retire in U-mode and S-mode
+   * - ``c_w_held``
+     - a complete bundle is held in W by commit
+   * - ``c_w_waits``
+     - a bundle waits in W for 20 cycles
+   * - ``c_csr_read``
+     - a CSR read value replaces the ALU0 write
+   * - ``c_runahead``
+     - runahead is entered
+   * - ``c_runahead_interrupt``
+     - an interrupt is taken while runahead is active
+   * - ``c_ar_stalled``
+     - AR held by the model
+   * - ``c_r_stalled``
+     - R held by the core
+   * - ``c_w_before_aw``
+     - write data arrives before its address
+   * - ``c_read_error``
+     - an error response on R
+   * - ``c_write_error``
+     - an error response on B
+   * - ``c_four_refills``
+     - four data refills outstanding at once
+   * - ``c_eight_refills``
+     - eight data refills outstanding at once
+   * - ``c_device_read``
+     - a device read
+   * - ``c_writeback``
+     - a line writeback
+   * - ``c_reset_in_traffic``
+     - reset asserted with a read in flight
 
 Figures
 -------
 
-======================  ========================================  ==============
-Figure                  Measurement                               Target
-======================  ========================================  ==============
-guest IPC               ``ipc``: a loop of 34 independent         at least 1.8
-                        instructions with loads and compressed
-                        forms, 300 iterations, cache-resident
-next-fetch bubbles      ``branch_nfp``: a loop of 8 jumps, each   0 (pass at
-                        after one other instruction and in a      most 0.1 a
-                        fetch block of its own, 200 rounds        branch)
-BTB-hit bubbles         ``branch_btb``: the same with 48 jumps,   1 (pass at
-                        more than the next-fetch predictor        most 1.1 a
-                        holds, 40 rounds                          branch)
-runahead misses         ``runahead_64`` and ``runahead_4k``: a    at least 4
-                        strided sum over lines that all miss,
-                        150-cycle memory, runahead enabled
-                        through the DBT control CSR
-======================  ========================================  ==============
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measurement
+     - Target
+   * - guest IPC
+     - ``ipc``: a loop of 34 independent instructions with loads and compressed forms, 300 iterations, cache-resident
+     - at least 1.8
+   * - next-fetch bubbles
+     - ``branch_nfp``: a loop of 8 jumps, each after one other instruction and in a fetch block of its own, 200 rounds
+     - 0 (pass at most 0.1 a branch)
+   * - BTB-hit bubbles
+     - ``branch_btb``: the same with 48 jumps, more than the next-fetch predictor holds, 40 rounds
+     - 1 (pass at most 1.1 a branch)
+   * - runahead misses
+     - ``runahead_64`` and ``runahead_4k``: a strided sum over lines that all miss, 150-cycle memory, runahead enabled through the DBT control CSR
+     - at least 4
 
 Every block in the branch loops holds two instructions, one decode cycle, so
 fetch rather than decode sets the pace and a fetch bubble shows up in the cycle
@@ -351,17 +452,23 @@ Running
 The make fragment ``dv/tests.mk`` is included by the project Makefile and runs
 the simulator only through the macros in ``tools/``.
 
-=======================  ======================================================
-Target                   Does
-=======================  ======================================================
-``test-top``             every test above; each prints ``TEST PASSED`` or
-                         ``TEST FAILED`` and its name
-``ipc``                  the IPC and branch bubble figures
-``runahead-figure``      the runahead figure at both strides
-``spike-logs``           builds the programs and Spike logs only
-``mem-selftest``         the memory model self-test
-``compare-selftest``     the comparison self-test
-=======================  ======================================================
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Does
+   * - ``test-top``
+     - every test above; each prints ``TEST PASSED`` or ``TEST FAILED`` and its name
+   * - ``ipc``
+     - the IPC and branch bubble figures
+   * - ``runahead-figure``
+     - the runahead figure at both strides
+   * - ``spike-logs``
+     - builds the programs and Spike logs only
+   * - ``mem-selftest``
+     - the memory model self-test
+   * - ``compare-selftest``
+     - the comparison self-test
 
 Outputs go to ``build/top`` (``TOP_BUILD``): programs, images and Spike logs in
 ``prog/``, and per test the simulation log, commit log and verdict in ``run/``.
@@ -431,19 +538,27 @@ unit must ignore it.
 
 The first seed adds about 85,000 directed vectors to its random ones.
 
-===========================  ====================================================
-Group                        Vectors
-===========================  ====================================================
-add, subtract, multiply,     every pair of about 50 single and 60 double corner
-divide                       values, in round to nearest even and one other mode
-square root, conversions     every corner value in all five rounding modes
-fused forms                  every triple of a fifth of the corner values
-min, max, compares           every pair of corner values
-sign injection               a fifth of the corners against all of them
-halfway cases                ``1 + ulp/2`` on each parity of the last bit, both
-                             signs, all five modes
-NaN-boxing                   single operands with four kinds of bad upper half
-===========================  ====================================================
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Vectors
+   * - add, subtract, multiply,
+     - every pair of about 50 single and 60 double corner
+   * - divide
+     - values, in round to nearest even and one other mode
+   * - square root, conversions
+     - every corner value in all five rounding modes
+   * - fused forms
+     - every triple of a fifth of the corner values
+   * - min, max, compares
+     - every pair of corner values
+   * - sign injection
+     - a fifth of the corners against all of them
+   * - halfway cases
+     - ``1 + ulp/2`` on each parity of the last bit, both signs, all five modes
+   * - NaN-boxing
+     - single operands with four kinds of bad upper half
 
 The corner values are both zeros, the smallest and largest subnormals, the
 smallest normals, the largest normal and its neighbours, one and its
@@ -464,37 +579,55 @@ are either a mispredict (IS to E4 with a bundle in E5) or a flush of every
 stage. A killed bundle's vectors go back into the queue, so every vector is
 checked once it leaves W.
 
-=============================  ================================================
-Event                          Bench behaviour
-=============================  ================================================
-bundle reaches E4              its operands may be missing for a few cycles;
-                               E4 is then held and ``issue_fpu_e4.valid`` is low
-divide or square root in E4    E4 is held while ``fpu_issue_divsqrt_busy`` is set
-bundle in E7                   each pipelined operation must be presented on its
-                               pipe every cycle it stays in E7
-``fpu_issue_divsqrt`` pulse    must match the oldest operation started and not
-                               killed; a pulse with none outstanding fails
-divide or square root in W     W is held until its pulse has arrived
-new dynamic rounding mode      waits for an empty pipe, as a CSR write does
-=============================  ================================================
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Bench behaviour
+   * - bundle reaches E4
+     - its operands may be missing for a few cycles; E4 is then held and ``issue_fpu_e4.valid`` is low
+   * - divide or square root in E4
+     - E4 is held while ``fpu_issue_divsqrt_busy`` is set
+   * - bundle in E7
+     - each pipelined operation must be presented on its pipe every cycle it stays in E7
+   * - ``fpu_issue_divsqrt`` pulse
+     - must match the oldest operation started and not killed; a pulse with none outstanding fails
+   * - divide or square root in W
+     - W is held until its pulse has arrived
+   * - new dynamic rounding mode
+     - waits for an empty pipe, as a CSR write does
 
 A bundle holds at most one divide or square root. The bench resets the unit
 once in mid-traffic, checks that every output is idle while reset lasts, and
 issues work in the first cycle after it.
 
-========================  ======  ===========================================
-Plusarg                   Default Meaning
-========================  ======  ===========================================
-``+vectors=FILE``         --      vector file
-``+hold=N``               60      chance per stage source and cycle of a hold,
-                                  per mille
-``+kill=N``               4       chance per cycle of a kill, per mille
-``+wait=N``               200     chance that a bundle reaches E4 without its
-                                  operands, per mille
-``+bubble=N``             100     chance of an empty IS slot, per mille
-``+reset_at=N``           random  cycle of the reset in mid-traffic
-``+trace``                off     one line per cycle with the stage control
-========================  ======  ===========================================
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Default
+     - Meaning
+   * - ``+vectors=FILE``
+     - --
+     - vector file
+   * - ``+hold=N``
+     - 60
+     - chance per stage source and cycle of a hold, per mille
+   * - ``+kill=N``
+     - 4
+     - chance per cycle of a kill, per mille
+   * - ``+wait=N``
+     - 200
+     - chance that a bundle reaches E4 without its operands, per mille
+   * - ``+bubble=N``
+     - 100
+     - chance of an empty IS slot, per mille
+   * - ``+reset_at=N``
+     - random
+     - cycle of the reset in mid-traffic
+   * - ``+trace``
+     - off
+     - one line per cycle with the stage control
 
 The log ends with a table of vectors checked, wrong and missing per operation
 and format.
@@ -517,17 +650,19 @@ reserved field. One stream in 16 has a fetch fault on one of its blocks. Each
 stream runs either in firmware context or not, with a random ``frm`` that is
 illegal one time in ten.
 
-===========================  ===================================================
-Stream                       What it checks
-===========================  ===================================================
-random                       every delivered bundle against the reference; no
-                             decode redirect
-predicted JAL                a taken block ending at a JAL bundle and a target
-                             block starting mid-block; ``pred.taken`` and target
-unpredicted JAL              a decode redirect to the JAL target
-prediction without transfer  a taken block ending at a bundle without a control
-                             transfer; a decode redirect to its ``pc_next``
-===========================  ===================================================
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - What it checks
+   * - random
+     - every delivered bundle against the reference; no decode redirect
+   * - predicted JAL
+     - a taken block ending at a JAL bundle and a target block starting mid-block; ``pred.taken`` and target
+   * - unpredicted JAL
+     - a decode redirect to the JAL target
+   * - prediction without transfer
+     - a taken block ending at a bundle without a control transfer; a decode redirect to its ``pc_next``
 
 A bundle is taken when ``ndec_issue_bundle.valid`` is set and neither
 ``issue_dec_stall`` nor ``issue_dec_flush`` is. Every field of ``bundle_t`` is
@@ -539,16 +674,30 @@ watches a few quiet cycles, then flushes and starts the next stream. Random
 flushes also cut streams short. The bench resets the decoder once in
 mid-traffic, with the window empty as the fetch queue shares the reset.
 
-========================  ======  ===========================================
-Plusarg                   Default Meaning
-========================  ======  ===========================================
-``+streams=N``            400     number of streams
-``+stall=N``              250     chance per cycle of a stall, per mille
-``+flush=N``              8       chance per cycle of a flush, per mille
-``+fetch=N``              700     chance per cycle that fetch delivers a block
-``+illegal=N``            30      chance that a bundle breaks a rule
-``+mutate=N``             40      chance that a bundle has a flipped bit
-========================  ======  ===========================================
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Default
+     - Meaning
+   * - ``+streams=N``
+     - 400
+     - number of streams
+   * - ``+stall=N``
+     - 250
+     - chance per cycle of a stall, per mille
+   * - ``+flush=N``
+     - 8
+     - chance per cycle of a flush, per mille
+   * - ``+fetch=N``
+     - 700
+     - chance per cycle that fetch delivers a block
+   * - ``+illegal=N``
+     - 30
+     - chance that a bundle breaks a rule
+   * - ``+mutate=N``
+     - 40
+     - chance that a bundle has a flipped bit
 
 Bundle builder
 ^^^^^^^^^^^^^^
@@ -559,28 +708,39 @@ the same code. A micro-op is built by a constructor that picks the short
 immediate form when the value fits and an extension word otherwise, and
 ``encode_bundle`` places the micro-ops in slot order behind the header.
 
-========================================  =====================================
-Function or class                         Result
-========================================  =====================================
-``alu_reg``, ``alu_imm``, ``pass_a``      ALU micro-op, register or immediate
-``branch``, ``jal``                       control transfer to a bundle index of
-                                          the routine, resolved at layout
-``jalr``, ``exit_to``                     indirect jump, exit to a guest address
-``md``                                    multiply or divide
-``load``, ``store``                       guest- or native-class access
-``load_protected``, ``store_checking``    access with an alias attribute
-``fp_op``, ``fp_fma``                     FP micro-op, fused form
-``csr_op``, ``firmware_op``               firmware operations
-``bundle_of``, ``empty_bundle``           bundle with its commit attribute
-``lod_native_routine``                    routine at a base address
-``hash_bucket``, ``lookup_entry``         bucket address and the two words of a
-                                          lookup entry
-``bitmap_byte``                           byte of the translated-page bitmap
-``lod_lookup_table``                      bucket and bitmap contents for a set
-                                          of entry points, at most four a
-                                          bucket
-``decode_bundle``                         reference decoder
-========================================  =====================================
+.. list-table::
+   :header-rows: 1
+
+   * - Function or class
+     - Result
+   * - ``alu_reg``, ``alu_imm``, ``pass_a``
+     - ALU micro-op, register or immediate
+   * - ``branch``, ``jal``
+     - control transfer to a bundle index of the routine, resolved at layout
+   * - ``jalr``, ``exit_to``
+     - indirect jump, exit to a guest address
+   * - ``md``
+     - multiply or divide
+   * - ``load``, ``store``
+     - guest- or native-class access
+   * - ``load_protected``, ``store_checking``
+     - access with an alias attribute
+   * - ``fp_op``, ``fp_fma``
+     - FP micro-op, fused form
+   * - ``csr_op``, ``firmware_op``
+     - firmware operations
+   * - ``bundle_of``, ``empty_bundle``
+     - bundle with its commit attribute
+   * - ``lod_native_routine``
+     - routine at a base address
+   * - ``hash_bucket``, ``lookup_entry``
+     - bucket address and the two words of a lookup entry
+   * - ``bitmap_byte``
+     - byte of the translated-page bitmap
+   * - ``lod_lookup_table``
+     - bucket and bitmap contents for a set of entry points, at most four a bucket
+   * - ``decode_bundle``
+     - reference decoder
 
 ``lod_native_routine.layout`` gives every bundle its address. The first bundle
 and every branch target must end inside their first 32-byte block, so the
@@ -600,28 +760,29 @@ multiply, FP and store-data operands of their bundle, ALU results feed store
 data, and addresses read the registers from before the bundle. Memory effects
 happen in order, LS0 before LS1.
 
-===============================  ================================================
-Event                            Model behaviour
-===============================  ================================================
-store in native mode             appended to the gated stores with the region;
-                                 a 33rd gated store rolls back
-load                             forwards from the youngest overlapping gated
-                                 store when it covers every byte, rolls back when
-                                 it overlaps gated stores otherwise, and reads
-                                 memory when nothing gated overlaps
-protected load                   writes its alias entry
-checking store                   rolls back when an entry in its mask overlaps
-load in LS1 over a store in LS0  illegal bundle, rolled back
-bundle with the commit attribute checkpoint of registers 1 to 31, ``fcsr``, the
-                                 guest PC from ``GPC`` and the next native
-                                 address; gated stores written to memory; alias
-                                 entries of the region cleared; ``minstret``
-                                 advanced by ``GCOUNT``
-illegal bundle, exception,       rollback: registers 1 to 31 restored, gated
-device access, interrupt         stores and alias entries dropped, guest mode at
-                                 the checkpoint guest PC
-EXIT                             commit, then guest mode at the exit target
-===============================  ================================================
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Model behaviour
+   * - store in native mode
+     - appended to the gated stores with the region; a 33rd gated store rolls back
+   * - load
+     - forwards from the youngest overlapping gated store when it covers every byte, rolls back when it overlaps gated stores otherwise, and reads memory when nothing gated overlaps
+   * - protected load
+     - writes its alias entry
+   * - checking store
+     - rolls back when an entry in its mask overlaps
+   * - load in LS1 over a store in LS0
+     - illegal bundle, rolled back
+   * - bundle with the commit attribute
+     - checkpoint of registers 1 to 31, ``fcsr``, the guest PC from ``GPC`` and the next native address; gated stores written to memory; alias entries of the region cleared; ``minstret`` advanced by ``GCOUNT``
+   * - illegal bundle, exception,
+     - rollback: registers 1 to 31 restored, gated
+   * - device access, interrupt
+     - stores and alias entries dropped, guest mode at the checkpoint guest PC
+   * - EXIT
+     - commit, then guest mode at the exit target
 
 In guest mode and in firmware context every bundle is a commit point. The
 model assumes untranslated addresses. Its FP support covers moves, sign
@@ -632,29 +793,31 @@ elsewhere.
 
 The self-tests in ``dv/unit/model`` run hand-built bundles through the model.
 
-=============================  ===================================================
-Test                           Checks
-=============================  ===================================================
-encoding                       the contract's five-word example, slot order and
-                               decoded fields
-illegal decode                 double write, x0 exempt, EXIT without commit, LEN
-                               too long, dynamic rounding with ``frm`` 5,
-                               firmware operations in and out of firmware context
-same bundle                    load feeds ALU, address reads the old value, ALU
-                               feeds store data but not MD, load before store,
-                               store then overlapping load
-commit and rollback            gated store invisible until commit, checkpoint
-                               contents, interrupt rollback
-alias                          mask and overlap, commit clears the region's
-                               entries, alias fault on the commit bundle itself
-forwarding                     full forward, partial overlap rolls back
-store buffer full              33 gated stores
-routine                        loop with padding, back edge, commits and exit
-lookup tables                  the contract's hash example, entry words, a
-                               full bucket, bitmap bits
-native exceptions              misaligned, device, guest-class access to the
-                               translation cache, native-class store into it
-=============================  ===================================================
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - encoding
+     - the contract's five-word example, slot order and decoded fields
+   * - illegal decode
+     - double write, x0 exempt, EXIT without commit, LEN too long, dynamic rounding with ``frm`` 5, firmware operations in and out of firmware context
+   * - same bundle
+     - load feeds ALU, address reads the old value, ALU feeds store data but not MD, load before store, store then overlapping load
+   * - commit and rollback
+     - gated store invisible until commit, checkpoint contents, interrupt rollback
+   * - alias
+     - mask and overlap, commit clears the region's entries, alias fault on the commit bundle itself
+   * - forwarding
+     - full forward, partial overlap rolls back
+   * - store buffer full
+     - 33 gated stores
+   * - routine
+     - loop with padding, back edge, commits and exit
+   * - lookup tables
+     - the contract's hash example, entry words, a full bucket, bitmap bits
+   * - native exceptions
+     - misaligned, device, guest-class access to the translation cache, native-class store into it
 
 Running the tests
 ^^^^^^^^^^^^^^^^^
@@ -664,15 +827,21 @@ Running the tests
 A run passes only when the simulator exits with status 0 and the last line of
 the log is ``TEST PASSED``.
 
-=======================  ==================================  ====================
-Target                   Runs                                Seeds
-=======================  ==================================  ====================
-``test-unit-fpu``        ``unit-fpu-s1`` to ``unit-fpu-s3``  1 (with the directed
-                                                             vectors), 2, 3
-``test-unit-ndec``       ``unit-ndec-s1`` to ``unit-ndec-s4`` 1 to 4, 1,000 streams
-                                                             each
-``test-unit-model``      ``unit-model``                      1
-=======================  ==================================  ====================
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Runs
+     - Seeds
+   * - ``test-unit-fpu``
+     - ``unit-fpu-s1`` to ``unit-fpu-s3``
+     - 1 (with the directed vectors), 2, 3
+   * - ``test-unit-ndec``
+     - ``unit-ndec-s1`` to ``unit-ndec-s4`` 1 to 4, 1,000 streams
+     - each
+   * - ``test-unit-model``
+     - ``unit-model``
+     - 1
 
 Each bench compiles ``lod_pkg.sv``, its unit's files and the unit's bound
 checker, taken in order from ``rtl/lod_core.f`` and ``rtl/lod_checkers.f``, so
