@@ -39,6 +39,10 @@ int main(void)
   check(csr_read(0x7d0) == ones, 7);
   check(csr_read(0x7e0) == 0, 8);
   check(csr_read(0x7e5) == 0, 9);
+  check((csr_read(0x7c2) | csr_read(0x7c4) | csr_read(0x7c6) | csr_read(0x7c7)) == 0, 40);
+  check((csr_read(0x7c8) | csr_read(0x7c9) | csr_read(0x7ca)) == 0, 41);
+  check((csr_read(0x7e1) | csr_read(0x7e2) | csr_read(0x7e3) | csr_read(0x7e4)) == 0, 42);
+  check((csr_read(0x7e6) | csr_read(0x7e7) | csr_read(0x7e8) | csr_read(0x7e9)) == 0, 43);
 
   // Writable fields of the DBT CSRs
   CHECK_FIELD(0x7c1, mixed, 0xffffull, 10);
