@@ -23,7 +23,7 @@ plan. A row whose test is not yet in the suite says so.
        for ``t1`` points at E5, which by then holds another bundle.
      - data corruption
      - A held stage captures each operand as it becomes available.
-     - not yet in the suite
+     - ``top.miss_dep`` (``make test``): a missed load paired with an ALU operation, then a bundle that uses both; the issue unit's own checker asserts that a carried select follows its producer
    * - 2
      - A commit at W commits the gated store and clears the alias entry of the
        next region, which a later interrupt or fault rolls back.
@@ -38,7 +38,7 @@ plan. A row whose test is not yet in the suite says so.
      - data corruption
      - Pairing also forbids a register written by one and read by the other, and
        store-then-load pairs.
-     - not yet in the suite
+     - ``top.memcpy`` and ``top.memcpy_interleave`` (gcc memcpy against Spike), the random programs ``top.random_1`` to ``top.random_4``
    * - 4
      - ``sd a4,-24(s0); ld a5,-24(s0)``: the load forwards in E3 while the store
        data only arrives in E5.
@@ -46,20 +46,20 @@ plan. A row whose test is not yet in the suite says so.
      - Store address and mask written in E3, visible the same cycle; a load
        whose store has no data yet completes up to two cycles late; no
        store-then-load guest pairs; same-bundle overlap is an illegal bundle.
-     - not yet in the suite
+     - ``top.store_load``: store then load of the same bytes at distances 0 to 3 bundles, full and partial overlap, guest mode; native mode not yet in the suite
    * - 5
      - A missing ``ld a5`` followed by a younger ``li a5,0``; the late load result
        overwrites it.
      - data corruption
      - Every result is written at W in order; a bundle with a missing load,
        divide or square root waits in W.
-     - not yet in the suite
+     - ``top.miss_write``: a missed load followed by a younger write of its destination, and a divide likewise
    * - 6
      - A load refill returns an error after younger instructions have retired,
        so the access fault cannot be precise.
      - imprecise fault
      - The load waits in W, so the fault is precise.
-     - not yet in the suite
+     - ``top.axi_error``: an error response on a load refill gives a precise access fault in guest mode; native mode not yet in the suite
    * - 7
      - Native runahead exit kept the region's gated stores and wrote the returned
        data into a restored register.
@@ -85,7 +85,7 @@ plan. A row whose test is not yet in the suite says so.
      - data corruption
      - FENCE.I drains, cleans, then invalidates; a clean completes on its write
        response.
-     - not yet in the suite
+     - ``top.fencei``: self-modifying guest code through FENCE.I
    * - 11
      - Periodic interrupts roll a long region back forever.
      - livelock
@@ -103,7 +103,7 @@ plan. A row whose test is not yet in the suite says so.
      - bus protocol
      - The core's reset is asserted with the interconnect's reset, as the
        interface specification requires.
-     - not yet in the suite
+     - ``top.reset_traffic``: reset in mid-traffic with the memory model reset alongside, and a request in the first cycle after reset
    * - 14
      - A bundle at an entry point straddles a fetch block: three bubbles on a
        lookup hit, 5.25 micro-ops per cycle on a misaligned loop.
@@ -116,37 +116,37 @@ plan. A row whose test is not yet in the suite says so.
      - Two load streams sharing bits 5:3 collide in one D-cache bank.
      - missed target
      - D-cache tags and data duplicated per pipe.
-     - not yet in the suite
+     - ``top.lockstep``: two load streams 4 KB apart; the IPC loop of ``top.ipc`` also runs loads on both pipes
    * - 16
      - Store buffer search, pick, data mux, merge and align all in E3.
      - unbuildable at 400 MHz
      - Pick by virtual address in E2, confirm by physical address in E3.
-     - not yet in the suite
+     - ``make synth``: the E3 load path is not among the worst paths of the core; synonym store then load is covered by the pipeline model of ``make model``
    * - 17
      - A page-stride kernel needs a walk to memory per access, so runahead sends
        one miss.
      - missed target
      - The walker allocates page-table lines in the D-cache; a runahead load
        waits for a walk only while it hits.
-     - not yet in the suite
+     - ``top.runahead_4k``: 8 refills outstanding in one episode at a 4 KB stride (target at least 4)
    * - 18
      - A single-port runahead store cache cannot serve two loads and a store.
      - performance
      - Built from flops in banks of at most 4,096 bits.
-     - not yet in the suite
+     - ``top.runahead_64`` and ``top.runahead_4k`` run stores and two loads a bundle in runahead; a directed bundle of two runahead loads and a store is not yet in the suite
    * - B1
      - A load held in E2 keeps its array output while the store it picked drains
        and frees its entry, then returns the old data.
      - data corruption
      - A held load repeats its array read and store buffer pick when a drain,
        refill or eviction touches the D-cache during the hold.
-     - not yet in the suite
+     - the pipeline model of ``make model`` (a held load repeats its read after a drain); no top-level test yet
    * - B2
      - A walker refill and a data refill of the same page-table line both
        allocate it, and a store to it is lost.
      - data corruption
      - Walker line misses are tracked with the MSHRs and merged by physical line.
-     - not yet in the suite
+     - the message model of ``make model`` (walker and data misses share the miss tracking); no top-level test yet
    * - B3
      - A translation spanning two guest pages runs stale code after the second
        page is remapped.
@@ -159,14 +159,14 @@ plan. A row whose test is not yet in the suite says so.
      - data corruption
      - A device load is sent only when its bundle is in W with every other load
        complete, and runahead never starts on a device read.
-     - not yet in the suite
+     - not yet in the suite; the load/store unit sends a device read only when its bundle is in W with every other load complete
    * - B5
      - A refill error for a committed store cannot be precise and blocks the
        store buffer.
      - hang
      - The store is dropped, the bus-error status is set and interrupt 16 is
        raised.
-     - not yet in the suite
+     - the message model of ``make model``; no top-level test yet
    * - B6
      - A native store forwarding to a load of its own bundle that feeds an ALU of
        the same bundle deadlocks.
