@@ -8,7 +8,7 @@ JOBS ?= $(shell nproc)
 
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab model clean
+.PHONY: all lint lint-verilator lint-slang test elab model clean coverage
 
 all: lint test elab
 
@@ -28,6 +28,7 @@ elab:
 include dv/tests.mk
 include dv/unit/unit.mk
 include dv/mutants/mutants.mk
+include dv/coverage/coverage.mk
 
 test: test-top
 

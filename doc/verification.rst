@@ -481,15 +481,207 @@ What is run and what is not
 
 ``test-top`` runs every test above in the simulator with the design's bound
 checkers, so their assertions are on. The bench and the memory model self-test
-also build and run in Verilator, which the coverage run will use. The cover
+also build and run in Verilator, which the coverage run uses. The cover
 points are collected only there, because the simulator counts no coverage.
 
 Not covered at the top level yet: native bundles, commit and rollback, alias
 faults, micro-interrupts and the translation lookup. Their tests need the
 bundle-builder tasks and the transaction-level reference model. Reset in
 mid-traffic is run once, at one cycle. Random hold injection inside the pipeline
-(review row 1) is left to the issue unit's own bench, because the top level can
-only hold the pipeline through memory backpressure.
+(review row 1) is not in the suite, because the top level can only hold the
+pipeline through memory backpressure and the issue unit has no testbench of its
+own.
+
+Coverage
+--------
+
+Line and branch coverage are measured in Verilator, because the simulator
+counts none. ``make -j8 coverage`` builds three models with Verilator's line
+and user coverage and the design's bound checkers: the top-level bench and the
+FPU and native-decoder unit benches. It then runs every top-level test with its
+own plusargs and seed, runs each unit bench on the seeds of ``test-unit``,
+merges the results and prints one row per unit. The fragment is
+``dv/coverage/coverage.mk``, the table comes from
+``dv/coverage/coverage_report.py``, and the exclusions are in
+``dv/coverage/exclusions.txt``.
+
+Only the design's own files (``rtl/lod_*.sv`` without the checkers) are
+counted. Verilator instruments the statements of procedural blocks and
+functions. A source line is covered when a block that contains it ran in any
+instance, and every arm of an ``if``, ``case`` or ``?:`` in those blocks is one
+branch. Continuous assignments carry no coverage points, so the figures speak
+for the procedural logic only. Note that a function called from a continuous
+assignment is reported as never run (``round_up`` in ``lod_fpu_round``). We
+leave such lines counted as uncovered rather than exclude them.
+
+A random start is made with ``+verilator+rand+reset+2`` and the test's seed.
+It fills every variable without a reset, the bench's included, which the
+bench tolerates because it clears its own memories.
+
+The target fails when the total line or branch coverage is below 90 %, when a
+cover point of the bench was never hit, when an excluded line ran, or when any
+run failed. A failed run still adds its coverage, and the report names it.
+
+Exclusions
+^^^^^^^^^^
+
+Only code that no input can reach is excluded. Paths that only native
+execution reaches are not exclusions: they stay in the table as uncovered
+until the native top-level tests exist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Reason
+   * - ``lod_fpu_csa_tree.sv``
+     - 20 to 30
+     - constant function that sizes the tree at elaboration, with no run-time code
+   * - ``lod_mmu_walk.sv``
+     - 319 to 321
+     - default of a case that names all eight encodings of the walk state
+   * - ``lod_fetch_icache.sv``
+     - 353 to 355
+     - default of the fill buffer state, which is reset to ``BUFFER_FREE`` and only written with its five named states
+
+Results
+^^^^^^^
+
+The top-level suite (33 tests) and the unit benches (FPU on 3 seeds, native
+decoder on 4) give the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Line %
+     - Branches
+     - Branch %
+   * - biu
+     - 62/62
+     - 100.0
+     - 30/30
+     - 100.0
+   * - bpu
+     - 468/485
+     - 96.5
+     - 138/142
+     - 97.2
+   * - commit
+     - 789/834
+     - 94.6
+     - 221/236
+     - 93.6
+   * - fetch
+     - 349/375
+     - 93.1
+     - 119/134
+     - 88.8
+   * - fpu
+     - 539/547
+     - 98.5
+     - 182/184
+     - 98.9
+   * - gdec
+     - 685/701
+     - 97.7
+     - 156/162
+     - 96.3
+   * - int
+     - 297/314
+     - 94.6
+     - 72/78
+     - 92.3
+   * - issue
+     - 458/472
+     - 97.0
+     - 124/132
+     - 93.9
+   * - lsu
+     - 1303/1374
+     - 94.8
+     - 361/398
+     - 90.7
+   * - mmu
+     - 339/384
+     - 88.3
+     - 86/102
+     - 84.3
+   * - ndec
+     - 438/438
+     - 100.0
+     - 127/128
+     - 99.2
+   * - ram
+     - 5/5
+     - 100.0
+     - 4/4
+     - 100.0
+   * - runahead
+     - 32/32
+     - 100.0
+     - 7/8
+     - 87.5
+   * - total
+     - 5764/6023
+     - 95.7
+     - 1627/1738
+     - 93.6
+
+The largest gaps are these:
+
+- ``lod_mmu``: the walker's fault exits (a bus error on a PTE read, a
+  misaligned superpage, a non-leaf entry at level 0, a PPN beyond the
+  physical range, a table inside the translation cache), the lookup-hit exit,
+  and the selective flush sweep of the L2 TLB that an ``SFENCE.VMA`` with an
+  address or ASID starts.
+- ``lod_lsu``: access faults from the physical range and the translation
+  cache protection, device access in native mode, the gated store-buffer-full
+  and same-bundle faults, the no-forward fault in native mode, forwarding from
+  the runahead store cache, the single-line clean job and a bus error while
+  draining.
+- ``lod_fetch``: a non-canonical fetch address, the decode correction after a
+  decode redirect, and the invalidation of one instruction cache line.
+- ``lod_commit``: ``WFI`` and its wake-up, the plain ``FENCE`` drain, reads of
+  ``misa``, ``mhartid``, ``marchid``, ``mconfigptr`` and ``scounteren``, writes
+  of ``sip``, ``mcycle``, ``minstret`` and ``mcountinhibit``, and the
+  supervisor software interrupt.
+- ``lod_int`` and ``lod_issue``: the native exit resolution and the invalid
+  results of runahead in the scoreboard.
+
+Cover points that were not hit: ``c_r_stalled``, ``c_write_error``,
+``c_runahead_interrupt`` and ``c_exception`` for cause 7. The generated cover
+points are reported with their index, so ``g_cover_exception[6]`` is the
+seventh cause of the list under Cover points (cause 7).
+
+Outputs
+^^^^^^^
+
+Everything goes to ``build/cov`` (``COVERAGE_BUILD``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Contents
+   * - ``top/``, ``fpu/``,
+     - model, build log, and per run the log, coverage file and
+   * - ``ndec/``
+     - verdict
+   * - ``merged.dat``
+     - all runs merged by ``verilator_coverage --write``
+   * - ``merged.info``
+     - the same in lcov format
+   * - ``annotate/``
+     - annotated sources, where ``%000000`` marks a line that never ran
+   * - ``report.txt``
+     - the table, the cover points and the verdict
+
+On 8 cores the whole run takes about 12 minutes, of which about 10 are the
+builds of the top-level bench and the native-decoder bench, which run in
+parallel.
 
 Unit testbenches and the native reference model
 -----------------------------------------------
