@@ -93,8 +93,6 @@ module lod_lsu
   logic [NUM_LS-1:0][WAYS-1:0]         port_data_write;
   logic [NUM_LS-1:0][SET_W-1:0]        port_set;
   logic [NUM_LS-1:0][1:0]              port_row;
-  logic [WAYS-1:0][TAG_W-1:0]          tag_write_data;
-  logic [ROW_W-1:0]                    data_write_data;
   logic [NUM_LS-1:0][WAYS-1:0][TAG_W-1:0] tag_read_data;
   logic [NUM_LS-1:0][WAYS-1:0][ROW_W-1:0] data_read_data;
   logic [NUM_LS-1:0][SET_W-1:0]        state_read_set;
@@ -112,6 +110,10 @@ module lod_lsu
   logic [NUM_LS-1:0][WAYS-1:0]         engine_port_data_write;
   logic [SET_W-1:0]                    engine_port_set;
   logic [1:0]                          engine_port_row;
+  logic [WAYS-1:0][TAG_W-1:0]          engine_tag_write_data;
+  logic [ROW_W-1:0]                    engine_data_write_data;
+  logic [WAYS-1:0][TAG_W-1:0]          write_tags_q;
+  logic [ROW_W-1:0]                    write_data_q;
   logic                                engine_busy_write;
   logic [SET_W-1:0]                    engine_busy_write_set;
 
@@ -123,8 +125,8 @@ module lod_lsu
     .port_data_write   (port_data_write),
     .port_set          (port_set),
     .port_row          (port_row),
-    .tag_write_data    (tag_write_data),
-    .data_write_data   (data_write_data),
+    .tag_write_data    (write_tags_q),
+    .data_write_data   (write_data_q),
     .tag_read_data     (tag_read_data),
     .data_read_data    (data_read_data),
     .state_read_set    (state_read_set),
@@ -342,8 +344,8 @@ module lod_lsu
     .port_data_write   (engine_port_data_write),
     .port_set          (engine_port_set),
     .port_row          (engine_port_row),
-    .tag_write_data    (tag_write_data),
-    .data_write_data   (data_write_data),
+    .tag_write_data    (engine_tag_write_data),
+    .data_write_data   (engine_data_write_data),
     .tag_read_data     (tag_read_data[0]),
     .data_read_data    (data_read_data[0]),
     .state_set         (engine_state_set),
@@ -471,6 +473,13 @@ module lod_lsu
   logic                      e2_moves;
   logic                      e3_moves;
   logic [NUM_LS-1:0]         pipe_port_read;
+  logic [NUM_LS-1:0]         engine_port_write;
+  logic [NUM_LS-1:0]         engine_port_read;
+  logic [NUM_LS-1:0]         write_port_q;
+  logic [NUM_LS-1:0]         write_tag_q;
+  logic [NUM_LS-1:0][WAYS-1:0] write_way_q;
+  logic [SET_W-1:0]          write_set_q;
+  logic [1:0]                write_row_q;
 
   assign e2_moves = !issue_pipe.hold[ST_E2];
   assign e3_moves = !issue_pipe.hold[ST_E3];
@@ -480,21 +489,59 @@ module lod_lsu
       sb_pick_vindex_e2[p] = e2_q[p].vaddr[13:3];
       sb_pick_mask_e2[p] = access_mask(e2_q[p].size, e2_q[p].vaddr[2:0]);
       state_read_set[p] = e2_q[p].vaddr[13:6];
-      // Data read before an engine write to the same set is stale
+      // Data read before an engine write to the same set is stale, and the
+      // write lands one cycle after the engine issues it
       e2_stall[p] = e2_q[p].valid
                     && (!e2_fresh_q[p] || e2_tlb_wait[p]
-                        || (engine_busy_write && engine_busy_write_set == e2_q[p].vaddr[13:6]));
+                        || (engine_busy_write && engine_busy_write_set == e2_q[p].vaddr[13:6])
+                        || (|write_port_q && write_set_q == e2_q[p].vaddr[13:6]));
     end
   end
 
-  // Port use: the engine first, else the pipe reads for E2 or the op entering it
+  // Engine writes
   always_comb begin
     for (int p = 0; p < NUM_LS; p++) begin
-      pipe_port_read[p] = !engine_port_enable[p];
+      engine_port_write[p] = engine_port_tag_write[p] || |engine_port_data_write[p];
+      engine_port_read[p] = engine_port_enable[p] && !engine_port_write[p];
+    end
+  end
+
+  // The array write is registered here and performed in the next cycle, so
+  // the macros' write data, address and enables come straight from flops. The
+  // engine never reads in the cycle after a write, and E2 holds on the set.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_port_q <= '0;
+      write_tag_q <= '0;
+      write_way_q <= '0;
+    end else begin
+      write_port_q <= engine_port_write;
+      write_tag_q <= engine_port_tag_write;
+      write_way_q <= engine_port_data_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|engine_port_write) begin
+      write_set_q <= engine_port_set;
+      write_row_q <= engine_port_row;
+      write_tags_q <= engine_tag_write_data;
+      write_data_q <= engine_data_write_data;
+    end
+  end
+
+  // Port use: the write buffer first, then engine reads, else the pipe reads
+  // for E2 or the op entering it
+  always_comb begin
+    for (int p = 0; p < NUM_LS; p++) begin
+      pipe_port_read[p] = !engine_port_read[p] && !write_port_q[p];
       port_enable[p] = 1'b1;
-      port_tag_write[p] = engine_port_tag_write[p];
-      port_data_write[p] = engine_port_data_write[p];
-      if (engine_port_enable[p]) begin
+      port_tag_write[p] = write_tag_q[p];
+      port_data_write[p] = write_way_q[p];
+      if (write_port_q[p]) begin
+        port_set[p] = write_set_q;
+        port_row[p] = write_row_q;
+      end else if (engine_port_read[p]) begin
         port_set[p] = engine_port_set;
         port_row[p] = engine_port_row;
       end else if (issue_pipe.hold[ST_E2] || !enter_e2[p]) begin

@@ -25,7 +25,9 @@ module lod_lsu_checker
   input  logic [MSHR_ENTRIES-1:0][2:0]       mshr_state,
   input  logic [MSHR_ENTRIES-1:0][LINE_W-1:0] mshr_line,
   input  logic                               wb_busy,
-  input  logic [LINE_W-1:0]                  wb_line
+  input  logic [LINE_W-1:0]                  wb_line,
+  input  logic [NUM_LS-1:0]                  engine_port_read,
+  input  logic [NUM_LS-1:0]                  array_write
 );
 
   // Bus handshakes: a valid stays with its payload until taken
@@ -111,6 +113,11 @@ module lod_lsu_checker
       |-> lsu_biu_ar.addr[PADDR_W-1:LINE_OFFSET_W] != wb_line)
     else $error("refill read of a line whose writeback has no response");
 
+  // A registered array write owns the port in its cycle
+  a_write_port_free: assert property (@(posedge clk) disable iff (!rst_n)
+      |array_write |-> !(|engine_port_read))
+    else $error("fill engine read in the cycle of a registered array write");
+
 endmodule
 
 bind lod_lsu lod_lsu_checker u_lsu_checker (
@@ -134,5 +141,7 @@ bind lod_lsu lod_lsu_checker u_lsu_checker (
   .mshr_state        (u_miss.state_q),
   .mshr_line         (u_miss.line_q),
   .wb_busy           (u_miss.wb_busy),
-  .wb_line           (u_miss.wb_line_q)
+  .wb_line           (u_miss.wb_line_q),
+  .engine_port_read  (engine_port_read),
+  .array_write       (write_port_q)
 );
