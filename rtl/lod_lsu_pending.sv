@@ -150,7 +150,7 @@ module lod_lsu_pending
   logic device_answer;
 
   assign device_read_valid = oldest_in_w && oldest.kind == PEND_DEVICE && sb_committed_empty
-                             && !device_inflight_q;
+                             && !device_inflight_q && !runahead_ctrl.active;
   assign device_answer = device_read_done && !device_drop_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -254,7 +254,11 @@ module lod_lsu_pending
         end
       end
       PEND_DEVICE: begin
-        if (owner && device_answer) begin
+        // Runahead never reads a device; a read already sent still answers
+        if (runahead_ctrl.active && !(owner && device_inflight_q)) begin
+          result.kind = PEND_READY;
+          result.data_invalid = 1'b1;
+        end else if (owner && device_answer) begin
           result.kind = PEND_READY;
           result.data = device_read_data[int'(value.paddr[3]) * 64 +: 64];
           if (device_read_error) begin
@@ -406,7 +410,21 @@ module lod_lsu_pending
     end
   end
 
-  assign lsu_runahead.w_miss_wait = oldest_in_w && oldest.kind == PEND_REFILL;
+  // A bundle in W whose device read has been sent must not start runahead,
+  // because the rollback at its end would read the device a second time
+  logic device_sent_w_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      device_sent_w_q <= 1'b0;
+    end else if (device_read_valid) begin
+      device_sent_w_q <= 1'b1;
+    end else if (!issue_pipe.hold[ST_W] || issue_pipe.kill[ST_W]) begin
+      device_sent_w_q <= 1'b0;
+    end
+  end
+
+  assign lsu_runahead.w_miss_wait = oldest_in_w && oldest.kind == PEND_REFILL && !device_sent_w_q;
   assign lsu_runahead.trigger_returned = trigger_q
                                          && (trigger_arrived_q
                                              || (fill_done && fill_line == trigger_line_q));
