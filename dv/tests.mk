@@ -19,9 +19,9 @@ RISCV_PREFIX ?= riscv64-unknown-elf-
 RISCV_CC := $(RISCV_PREFIX)gcc
 RISCV_NM := $(RISCV_PREFIX)nm
 RISCV_CFLAGS := -march=rv64gc -mabi=lp64d -O2 -mcmodel=medany -nostdlib -ffreestanding \
-  -fno-builtin -fno-tree-loop-distribute-patterns -Wall -I$(TOP_CASES)
+  -fno-builtin -fno-tree-loop-distribute-patterns -Wall -I$(TOP_CASES) -Isw
 RISCV_LDFLAGS := -T $(TOP_CASES)/link.ld -Wl,--no-warn-rwx-segments -lgcc
-TOP_RUNTIME := $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $(TOP_CASES)/lib.h $(TOP_CASES)/link.ld
+TOP_RUNTIME := $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $(TOP_CASES)/lib.h $(TOP_CASES)/link.ld sw/lod_csr.h
 TOP_SOURCES := $(wildcard rtl/*.sv rtl/*.f) $(wildcard dv/tb/*.sv dv/tb/*.f)
 
 # Test table: program, check, seed, start state and plusargs per test.
@@ -32,6 +32,11 @@ TOP_SPIKE_TESTS := hello sort crc matmul compressed memcpy atomics fp traps vm f
   sort_slow_memory memcpy_interleave hello_random_start random_1_random_start
 TOP_SELF_TESTS := device interrupts axi_error reset_traffic dbt_csr
 TOP_FIGURE_TESTS := ipc branch_nfp branch_btb runahead_64 runahead_4k
+
+# Directed cases of the design review and of the ordering models
+TOP_SPIKE_TESTS += held_drain held_drain_backpressure pte_store_walk sfence_walk synonym \
+  forward_late writeback_refill trap_retry
+TOP_SELF_TESTS += device_runahead store_refill_error tc_range runahead_bundles
 TOP_TESTS := $(TOP_SPIKE_TESTS) $(TOP_SELF_TESTS) $(TOP_FIGURE_TESTS)
 
 TOP_PROGRAM_sort_slow_memory := sort
@@ -56,6 +61,19 @@ TOP_ARGS_interrupts := +irq_period=300 +time_divider=4
 TOP_ARGS_axi_error := +slverr_low=80800000 +slverr_high=808000ff +decerr_low=40000800 +decerr_high=40000fff
 TOP_ARGS_reset_traffic := +reset_pulse_at=3000 +ready_percent=100 +valid_percent=100 +irq_after_reset=1
 TOP_EXPECT_reset_traffic := reset pulse at cycle
+
+TOP_ARGS_held_drain := +l2_latency=120 +dram_latency=200
+TOP_PROGRAM_held_drain_backpressure := held_drain
+TOP_ARGS_held_drain_backpressure := +l2_latency=200 +dram_latency=300 +ready_percent=30 +valid_percent=40
+TOP_ARGS_pte_store_walk := +l2_latency=150 +dram_latency=250
+TOP_ARGS_sfence_walk := +l2_latency=200 +dram_latency=300
+TOP_ARGS_synonym := +l2_latency=150 +dram_latency=250
+TOP_ARGS_forward_late := +dram_latency=100
+TOP_ARGS_writeback_refill := +dram_latency=150 +device_latency=120 +ready_percent=25 +valid_percent=20
+TOP_ARGS_trap_retry := +l2_latency=100 +dram_latency=200
+TOP_ARGS_device_runahead := +l2_latency=150 +dram_latency=250
+TOP_ARGS_store_refill_error := +slverr_low=80900000 +slverr_high=809000ff +dram_latency=150
+TOP_ARGS_runahead_bundles := +l2_latency=150 +dram_latency=150 +ready_percent=100 +valid_percent=100
 
 TOP_CHECK_ipc := ipc
 TOP_ARGS_ipc := +ready_percent=100 +valid_percent=100
