@@ -79,7 +79,7 @@ plan. A row whose test is not yet in the suite says so.
        SFENCE.VMA installs a stale entry.
      - data corruption or security
      - Generation count; older fills are dropped and walks restarted.
-     - not yet in the suite
+     - ``top.sfence_walk``: a wrong-path walk and fetch across a page-table store and SFENCE.VMA with long memory latency, checked against Spike; lookup refills come with native mode
    * - 10
      - FENCE.I cleaned the D-cache without draining the store buffer.
      - data corruption
@@ -97,7 +97,7 @@ plan. A row whose test is not yet in the suite says so.
        walker read firmware words as entries.
      - security
      - Page-table reads of guest walks inside the range raise an access fault.
-     - not yet in the suite
+     - ``top.tc_range``: guest loads, stores, fetches and walks through a non-leaf entry inside the translation cache range raise access faults
    * - 13
      - A reset of the core alone in mid-burst.
      - bus protocol
@@ -121,7 +121,7 @@ plan. A row whose test is not yet in the suite says so.
      - Store buffer search, pick, data mux, merge and align all in E3.
      - unbuildable at 400 MHz
      - Pick by virtual address in E2, confirm by physical address in E3.
-     - ``make synth``: the E3 load path is not among the worst paths of the core; synonym store then load is covered by the pipeline model of ``make model``
+     - ``top.synonym`` (synonym store then load against Spike); ``make synth``: the E3 load path is not among the worst paths of the core
    * - 17
      - A page-stride kernel needs a walk to memory per access, so runahead sends
        one miss.
@@ -133,20 +133,20 @@ plan. A row whose test is not yet in the suite says so.
      - A single-port runahead store cache cannot serve two loads and a store.
      - performance
      - Built from flops in banks of at most 4,096 bits.
-     - ``top.runahead_64`` and ``top.runahead_4k`` run stores and two loads a bundle in runahead; a directed bundle of two runahead loads and a store is not yet in the suite
+     - ``top.runahead_bundles``: load-load and load-store bundles in runahead, architectural results checked; a bundle of two loads and a store needs native mode
    * - B1
      - A load held in E2 keeps its array output while the store it picked drains
        and frees its entry, then returns the old data.
      - data corruption
      - A held load repeats its array read and store buffer pick when a drain,
        refill or eviction touches the D-cache during the hold.
-     - the pipeline model of ``make model`` (a held load repeats its read after a drain); no top-level test yet
+     - ``top.held_drain`` and ``top.held_drain_backpressure`` against Spike, and the pipeline model of ``make model``
    * - B2
      - A walker refill and a data refill of the same page-table line both
        allocate it, and a store to it is lost.
      - data corruption
      - Walker line misses are tracked with the MSHRs and merged by physical line.
-     - the message model of ``make model`` (walker and data misses share the miss tracking); no top-level test yet
+     - ``top.pte_store_walk`` against Spike, and the message model of ``make model``
    * - B3
      - A translation spanning two guest pages runs stale code after the second
        page is remapped.
@@ -157,16 +157,16 @@ plan. A row whose test is not yet in the suite says so.
    * - B4
      - Runahead repeats a device read paired with a missing load.
      - data corruption
-     - A device load is sent only when its bundle is in W with every other load
-       complete, and runahead never starts on a device read.
-     - not yet in the suite; the load/store unit sends a device read only when its bundle is in W with every other load complete
+     - Runahead never reads a device, and does not start on a bundle in W whose
+       device read has been sent.
+     - ``top.device_runahead``: device reads paired with and behind missing loads, runahead on, each read performed once
    * - B5
      - A refill error for a committed store cannot be precise and blocks the
        store buffer.
      - hang
      - The store is dropped, the bus-error status is set and interrupt 16 is
        raised.
-     - the message model of ``make model``; no top-level test yet
+     - ``top.store_refill_error``: the store is dropped, the bus-error status is set and interrupt 16 is taken, with no hang; and the message model of ``make model``
    * - B6
      - A native store forwarding to a load of its own bundle that feeds an ALU of
        the same bundle deadlocks.

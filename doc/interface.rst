@@ -568,7 +568,7 @@ wherever two requests meet on one address or resource.
    * - micro-interrupt entry)
      - 
    * - device loads and stores
-     - in program order with each other; a device load is sent only when it is the oldest operation and older stores have drained, and is performed exactly once
+     - in program order with each other; a device load is sent only when it is the oldest operation and older stores have drained, and is performed exactly once: runahead never reads a device and does not start on a bundle whose device read has been sent
    * - FENCE
      - completes when every older store has drained
    * - FENCE.I
