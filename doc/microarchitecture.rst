@@ -206,9 +206,12 @@ In E3, ``lsu_issue_e3`` gives each pipe's outcome:
 ``lsu_issue_return`` delivers pending loads strictly in program order (LS0
 before LS1 within a bundle). ``lod_issue`` gives each return to the oldest
 bundle with a pending load on that pipe, in whatever stage it is. A device
-load, an atomic and LR/SC are performed only when their bundle is in W with no
-other incomplete load, after older stores have drained; so a device read is
-sent at most once per commit.
+load, an atomic and LR/SC are performed only when they are the oldest pending
+load and their bundle is in W, after older stores have drained. Runahead never
+reads a device, and does not start on a bundle in W whose device read has been
+sent, so a device read is performed exactly once. When runahead starts, the
+pending loads of the W bundle are dropped without a return, because
+``lod_issue`` marks their destinations invalid itself.
 
 Store data arrives in E5 through ``issue_lsu_e5``, valid once the data operand
 is present. A load that forwards from a store whose data is not yet captured
