@@ -4,6 +4,7 @@ ROOT := $(abspath .)
 BUILD := $(ROOT)/build
 CORE_FILES := rtl/lod_core.f
 CHECKER_FILES := rtl/lod_checkers.f
+FORMAL_CHECKER_FILES := formal/lod_formal_checkers.f
 JOBS ?= $(shell nproc)
 
 include tools/tools.mk
@@ -16,11 +17,11 @@ lint: lint-verilator lint-slang
 
 lint-verilator:
 	verilator --lint-only -Wall rtl/lint_waivers.vlt -f $(CORE_FILES) --top-module lod_core
-	verilator --lint-only -Wall rtl/lint_waivers.vlt -f $(CORE_FILES) -f $(CHECKER_FILES) --top-module lod_core
+	verilator --lint-only -Wall rtl/lint_waivers.vlt -f $(CORE_FILES) -f $(CHECKER_FILES) -f $(FORMAL_CHECKER_FILES) --top-module lod_core
 
 lint-slang:
 	slang --quiet -f $(CORE_FILES) --top lod_core
-	slang --quiet -f $(CORE_FILES) -f $(CHECKER_FILES) --top lod_core
+	slang --quiet -f $(CORE_FILES) -f $(CHECKER_FILES) -f $(FORMAL_CHECKER_FILES) --top lod_core
 
 elab:
 	$(call elab_check,lod_core,$(CORE_FILES))
@@ -29,6 +30,7 @@ include dv/tests.mk
 include dv/unit/unit.mk
 include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
+include formal/formal.mk
 
 test: test-top
 

@@ -12,7 +12,7 @@ TOP_CASES := dv/tests/cases
 TOP_SCRIPTS := dv/scripts
 # The design with its bound checkers, so that their assertions run too
 TOP_CORE_LIST ?= rtl/lod_core.f
-TOP_CHECKER_LIST ?= $(wildcard rtl/lod_checkers.f)
+TOP_CHECKER_LIST ?= $(wildcard rtl/lod_checkers.f formal/lod_formal_checkers.f)
 PYTHON ?= python3
 
 RISCV_PREFIX ?= riscv64-unknown-elf-
