@@ -428,6 +428,28 @@ from integer it is the destination, and FCVT.S.D and FCVT.D.S take the
 destination in ``fmt`` and the source in ``src_fmt``. FMV.X.W and FMV.W.X use
 ``fmt = FMT_S``.
 
+Load/store unit
+---------------
+
+Each pipe reads its own copy of the D-cache tags and data in E2, using the
+address added in E1, so the two pipes never conflict. A fill engine uses the
+copies when it needs them, one job at a time in this priority: refill, synonym
+probe, walker read, retried lookup or atomic of the oldest pending load, store
+drain, clean. Its reads use copy 0 and its writes go to both copies through a
+register stage, one cycle after the engine issues them. An access in E2 is held
+while a write to its set is on its way, and it reads the arrays again after any
+cycle in which the engine or the write stage used its port.
+
+A load decides in its first E3 cycle. If it cannot finish there, it keeps a
+record in the unit's own stage registers from E3 to W and waits for store data,
+a drain, a refill or a device read; results return oldest first. Store buffer
+entries are doublewords with a byte mask, because misaligned accesses trap. The
+eight data MSHRs and the two walker MSHRs are merged by physical line, and a
+refill read waits for the write response of a writeback of the same line. The
+memory ordering protocol that these tables keep is model-checked, and the
+models, what they leave out and what they found are described in the memory
+ordering document.
+
 Translation
 -----------
 
