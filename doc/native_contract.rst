@@ -348,6 +348,15 @@ straddle two blocks. The hardware does not check this rule: a bundle that
 breaks it still executes correctly but costs a fetch cycle, and the lookup-hit
 and loop budgets of the core assume it.
 
+A translation covers guest code of one guest page only. The lookup checks the
+physical page of the entry point alone, so guest code from another page must
+be reached through an exit (which goes through the lookup again), never by
+falling through or by a direct native branch into code translated from the
+next page. A guest instruction that straddles two pages is left to guest
+mode. Otherwise a remap of the second page, which no guest store touches and
+the translated-page bitmap therefore never reports, would keep running the
+translation of the old page.
+
 Commit attribute
 ----------------
 
