@@ -79,7 +79,7 @@ instruction by instruction against Spike where Spike models the program.
 | data refills outstanding in one runahead episode, 150-cycle memory, 64 B and 4 KB stride | at least 4 | 8 and 8 | `make runahead-figure` |
 | micro-ops per cycle, seven-slot bundle loop | at least 6.0 | not measured: native mode does not run at the top level yet | |
 | bubbles on a translation lookup hit | at most 2 | not measured: the lookup cache is not built yet | |
-| clock at the slow corner of ASAP7 | 400 MHz | see `syn/README.rst` (`make synth`) | `make synth` |
+| clock at the slow corner of ASAP7 (synthesis estimate, no layout) | 400 MHz | met with 56 ps to spare | `make synth` |
 | line and branch coverage of the RTL (procedural code) | 90 % | 95.7 % and 93.6 % | `make coverage` |
 
 The test suite (`make test`) holds 35 top-level programs and figures and three
