@@ -486,7 +486,25 @@ points are collected only there, because the simulator counts no coverage.
 
 Not covered at the top level yet: native bundles, commit and rollback, alias
 faults, micro-interrupts and the translation lookup. Their tests need the
-bundle-builder tasks and the transaction-level reference model. Reset in
+bundle-builder tasks and the transaction-level reference model. The plan for
+them holds these cases, each against the reference model:
+
+- a store and a protected load in the first bundles after a commit, then an
+  interrupt, a fault or an overlapping checking store (design-review row 2);
+- a native region with a gated store before a miss that starts runahead, and
+  an interrupt in mid-region during runahead (row 7);
+- a page fault and an illegal bundle in firmware context (row 8);
+- interrupts arriving faster than a long region completes (row 11);
+- the lookup-hit bubble count and a seven-slot loop at every 4-byte alignment
+  (row 14);
+- a translation whose second guest page is remapped, which must leave the
+  region through an exit (case B3);
+- a store in ``LS0`` and an overlapping load in ``LS1`` of one bundle, full and
+  partial overlap, with the load feeding an ALU of the same bundle, which must
+  roll back as an illegal bundle (case B6);
+- an alias fault on the last store before a commit, a guest store to a page
+  whose translation is executing, a page fault inside a translated region, and
+  a miss returning while runahead resolves a mispredicted branch. Reset in
 mid-traffic is run once, at one cycle. Random hold injection inside the pipeline
 (review row 1) is not in the suite, because the top level can only hold the
 pipeline through memory backpressure and the issue unit has no testbench of its
