@@ -504,8 +504,9 @@ them holds these cases, each against the reference model:
   roll back as an illegal bundle (case B6);
 - an alias fault on the last store before a commit, a guest store to a page
   whose translation is executing, a page fault inside a translated region, and
-  a miss returning while runahead resolves a mispredicted branch. Reset in
-mid-traffic is run once, at one cycle. Random hold injection inside the pipeline
+  a miss returning while runahead resolves a mispredicted branch.
+
+Reset in mid-traffic is run once, at one cycle. Random hold injection inside the pipeline
 (review row 1) is not in the suite, because the top level can only hold the
 pipeline through memory backpressure and the issue unit has no testbench of its
 own.
