@@ -21,7 +21,7 @@ RISCV_NM := $(RISCV_PREFIX)nm
 RISCV_CFLAGS := -march=rv64gc -mabi=lp64d -O2 -mcmodel=medany -nostdlib -ffreestanding \
   -fno-builtin -fno-tree-loop-distribute-patterns -Wall -I$(TOP_CASES) -Isw
 RISCV_LDFLAGS := -T $(TOP_CASES)/link.ld -Wl,--no-warn-rwx-segments -lgcc
-TOP_RUNTIME := $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $(TOP_CASES)/lib.h $(TOP_CASES)/link.ld sw/lod_csr.h
+TOP_RUNTIME := $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $(TOP_CASES)/lib.h $(TOP_CASES)/link.ld $(TOP_CASES)/supervisor.h sw/lod_csr.h
 TOP_SOURCES := $(wildcard rtl/*.sv rtl/*.f) $(wildcard dv/tb/*.sv dv/tb/*.f)
 
 # Test table: program, check, seed, start state and plusargs per test.

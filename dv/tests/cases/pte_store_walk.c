@@ -1,17 +1,7 @@
 // Page-table store to an uncached line with a walk of the same line behind it
-#include "lib.h"
-
-#define PTE_V 0x001
-#define PTE_R 0x002
-#define PTE_W 0x004
-#define PTE_X 0x008
-#define PTE_G 0x020
-#define PTE_A 0x040
-#define PTE_D 0x080
-#define PTE_LEAF (PTE_V | PTE_R | PTE_W | PTE_A | PTE_D)
+#include "supervisor.h"
 
 #define TEST_VA 0xc0000000ul
-#define PAGE 4096
 #define FRAMES 24
 #define CACHE_WAY_BYTES 0x4000ul
 #define EVICT_BASE 0x82000000ul
@@ -22,8 +12,6 @@ static uint64_t level1_test[512] __attribute__((aligned(PAGE)));
 static uint64_t level0_test[512] __attribute__((aligned(PAGE)));
 static uint8_t frames[FRAMES][PAGE] __attribute__((aligned(PAGE)));
 static uint64_t results[32];
-// Where the supervisor part returns to, and the stack pointer to take back
-uint64_t return_pc[2];
 
 extern char code_page[];
 
@@ -38,11 +26,6 @@ asm(
   "  .balign 4096\n"
   "  .text\n");
 
-static uint64_t pte(uint64_t physical, uint64_t flags)
-{
-  return ((physical >> 12) << 10) | flags;
-}
-
 uint64_t handle_trap(uint64_t cause, uint64_t epc, uint64_t tval, uint64_t *regs)
 {
   if (cause == 9) {
@@ -51,33 +34,6 @@ uint64_t handle_trap(uint64_t cause, uint64_t epc, uint64_t tval, uint64_t *regs
   }
   printf_lite("pte_store_walk: trap cause %lx epc %lx tval %lx\n", cause, epc, tval);
   exit(0x80 | (int)(cause & 0x3f));
-}
-
-static void enter_supervisor(void (*entry)(void))
-{
-  register uint64_t pc asm("a0") = (uint64_t)entry;
-  register uint64_t resume asm("a1") = (uint64_t)return_pc;
-  asm volatile (
-    "  csrr t0, mstatus\n"
-    "  li t1, %[mpp_mask]\n"
-    "  not t1, t1\n"
-    "  and t0, t0, t1\n"
-    "  li t1, %[mpp_s]\n"
-    "  or t0, t0, t1\n"
-    "  csrw mstatus, t0\n"
-    "  csrw mepc, %[pc]\n"
-    "  la t0, 1f\n"
-    "  sd t0, 0(%[resume])\n"
-    "  sd sp, 8(%[resume])\n"
-    "  mret\n"
-    "1:\n"
-    "  la t0, return_pc\n"
-    "  ld sp, 8(t0)\n"
-    : [pc] "+r"(pc), [resume] "+r"(resume)
-    : [mpp_mask] "i"(MSTATUS_MPP), [mpp_s] "i"(1 << 11)
-    : "ra", "t0", "t1", "t2", "t3", "t4", "t5", "t6", "a2", "a3", "a4", "a5",
-      "a6", "a7", "s0", "s1", "s2", "s3", "s4", "s5", "s6", "s7", "s8", "s9", "s10", "s11",
-      "memory");
 }
 
 // Flush the TLBs, then push the page-table line out of the D-cache with
