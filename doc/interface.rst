@@ -178,7 +178,7 @@ Error responses
    * - page-walker read
      - access fault of the access that needed the walk
    * - lookup refill
-     - the bucket is ignored; no entry is installed
+     - the bucket is ignored, no entry is installed and ``dbtstatus.LOOKUPERR`` is set; no interrupt is raised and fetch goes on in guest mode
    * - device load
      - load access fault, precise
    * - writeback or device store
@@ -473,7 +473,7 @@ lock: ``dbtstatus``, so the operating system can clear a bus error, and
    * - 0x7CB
      - ``dbtstatus``
      - 0
-     - bit 0 ``BUSERR``: an error response on a store; software clears it by writing 0, and a new error in the same cycle wins
+     - bit 0 ``BUSERR``: an error response on a store; bit 1 ``LOOKUPERR``: an error response on a hash bucket read. Software clears a bit by writing 0 to it, and a new error in the same cycle wins
    * - 0x7D0
      - ``mtimecmp``
      - all ones
@@ -561,12 +561,8 @@ wherever two requests meet on one address or resource.
      - a walk reads through the D-cache and sees every store that has drained; SFENCE.VMA drains the store buffer first, so every walk after it sees every earlier store. A walk before the SFENCE.VMA may see the old or the new entry, as RISC-V permits
    * - walk in flight across SFENCE.VMA
      - its result is dropped and the walk restarts
-   * - lookup refill in flight across a lookup
-     - the refill is dropped when it returns
-   * - invalidate (or L1 TLB flush, SFENCE.VMA,
-     - 
-   * - micro-interrupt entry)
-     - 
+   * - lookup refill in flight across a TLC invalidate, L1 TLB flush, SFENCE.VMA or micro-interrupt entry
+     - the refill is dropped when it returns and installs nothing
    * - device loads and stores
      - in program order with each other; a device load is sent only when it is the oldest operation and older stores have drained, and is performed exactly once: runahead never reads a device and does not start on a bundle whose device read has been sent
    * - FENCE

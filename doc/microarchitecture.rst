@@ -290,6 +290,77 @@ a walk fault or an address fault travels with its block, and fetch stops until
 the next redirect. A mispredict costs the redirect cycle plus three cycles to
 reach D1.
 
+Translation lookup
+^^^^^^^^^^^^^^^^^^
+
+The translation lookup cache (TLC) maps a guest virtual address and privilege
+to the native address of its translation. It has 1,024 entries in 256 sets of
+4 ways. The set index is bits 7:0 of the hash fold of the native code contract
+(``VA[8:1] ^ VA[24:17] ^ {0, VA[39:33]}``), so loop heads that sit at the same
+page offset on different pages do not collide. Each way is a 256 x 106-bit
+single-port RAM holding guest address bits 39:1, the privilege, a negative
+flag, native address bits 39:4 and the guest physical page number of the entry
+point. The 1,024 valid bits are flops.
+
+Every guest-mode block that F1 fetches at a redirect target reads the four
+ways in F1: a redirect from issue or a decoder that is not a rollback and does
+not carry ``no_lookup``, a taken next-fetch guess, and a taken block prediction
+that corrects F1 in F2. A replayed block keeps its lookup. F2 compares the four
+tags and the held refill result (below) with the target and ``csr_cfg.priv``.
+A positive hit is used only when the guest fetch of the target translates
+without a fault and its physical page equals the entry's page (with
+translation off, the target's own page). Fetch then drops the guest block,
+sends F1 to the native address with ``native`` set, and discards the block F1
+is reading. The guest target is in F1 in cycle 0, the hit is found in F2 in
+cycle 1, and the native block is in F1 in cycle 2, so a hit costs two bubbles.
+A hit does not wait for the I-cache, so a missing guest line is not refilled.
+A target that misses, hits a negative entry or has a different physical page
+continues in guest mode.
+
+Lookups are made only while ``dbtctrl`` enables both native execution and
+translation lookup. After a rollback to guest PC P, fetch does not look up P
+until ``commit_retire`` shows a guest-mode instruction at P that retired
+without a trap. Only the last rollback's PC is held, and a rollback in native
+mode (runahead exit) holds nothing.
+
+A lookup that misses starts a refill when the refill engine is idle. The
+engine takes the target, the privilege and the generation, reads the 64-byte
+hash bucket over read ID 12 and compares each 16-byte beat with the target as
+it arrives; the first match wins. After the last beat it holds a positive entry,
+or a negative one when nothing matched, in its result register until a cycle in
+which F1 does not read the TLC, and writes it then into the first invalid way
+of the set or, with none free, the way named by a two-bit round-robin counter.
+F2 compares the result register like a fifth way, so a steady loop that reads
+the TLC every cycle still sees the entry and never loses an F1 cycle to the
+write. The engine has one refill in flight, and a miss while it is busy starts
+nothing; the target is looked up again at its next visit. Fetch never waits
+for the engine.
+
+A refill is marked stale when ``csr_cfg.generation`` changes (TLC invalidate,
+L1 TLB flush, SFENCE.VMA, micro-interrupt entry) or a TLC invalidate arrives
+while the refill is in flight or its result is held; a stale refill installs
+nothing. The burst always runs to its last beat, because AXI cannot abandon
+it. An error response on any beat installs nothing and pulses
+``fetch_commit_lookup_error`` after the last beat, which sets
+``dbtstatus.LOOKUPERR``. ``tlc_invalidate_all`` clears every valid bit.
+``tlc_invalidate_line`` clears the four ways of the set that its guest address
+indexes, in every privilege, which may drop other entries of the set as well.
+Both answer ``fetch_commit_done`` one cycle later.
+
+Native fetch
+^^^^^^^^^^^^
+
+In native mode F1 fetches physical native addresses and skips the ITLB. F2
+raises an instruction access fault on a native block outside the translation
+cache range, outside main memory or above 40 bits, and marks every block it
+writes into the queue with the mode of its address. The next-fetch predictor,
+BTB, TAGE and return stack keep native and guest blocks apart by the
+``native`` bit of their keys. An EXIT is never entered into the predictor, so
+fetch continues after a native EXIT until the exit resolves in E4 and redirects
+in guest mode with a lookup. A native JAL or JALR follows its prediction like a
+guest jump, and a direct native jump that was not predicted is redirected by
+the native decoder from D2.
+
 The predictor answers in two steps. The 16-entry fully associative next-fetch
 predictor is looked up in F1 and gives the next fetch address in the same
 cycle, so a hit costs no bubble on a taken branch. In parallel F1 reads the
@@ -475,7 +546,11 @@ Bus interface
 
 Each request channel from a unit (fetch AR, load/store AR, AW and W) enters a
 two-entry skid buffer, so the ready a unit sees comes from a flop. The two read
-buffers take turns into one AR register when both hold a request. R and B are
+buffers take turns into one AR register when both hold a request. The lookup
+refill (read ID 12) shares the fetch AR port with the two I-cache fill buffers.
+Fetch takes turns between the refill and the line fills when both wait, and
+keeps a request on the port until the skid buffer takes it. Beats with ID 12
+return on the fetch R port, where only the refill engine takes them. R and B are
 registered once and routed by ID. A request reaches the bus two cycles after
 the unit's handshake at the earliest, and a response reaches the unit one
 cycle after the bus handshake.

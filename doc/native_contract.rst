@@ -452,6 +452,25 @@ if none does. The firmware places the table and the translated-page bitmap
 inside the translation cache range, writes them with native-class stores, and
 cleans each changed line from the D-cache before it invalidates the TLC entry.
 
+The TLC is looked up only while ``dbtctrl`` enables both native execution
+and translation lookup, and only for a guest-mode redirect target: a taken
+branch or jump, predicted or resolved, an EXIT, a trap entry, an ``MRET`` or
+``SRET``, and a micro-interrupt return to guest mode. A rollback target is
+never looked up, and after a rollback the checkpoint guest PC is not looked up
+again until an instruction at that PC has retired in guest mode. Fall-through
+code is never looked up, so a translation is entered only through a redirect.
+
+An entry installed by a refill stays until it is replaced or invalidated, and
+a negative entry hides the whole bucket for its address in the same way. When
+the firmware adds, changes or removes a bucket entry, it cleans the bucket's
+line from the D-cache and then invalidates the TLC entry of that guest address
+(``SYS_TLC_INVAL``), which also removes a negative entry. The invalidate may
+drop other entries as well. A refill that was in flight across the invalidate
+is dropped, so the next lookup reads the new bucket. A bus error on a bucket
+read installs nothing and sets ``dbtstatus.LOOKUPERR``. A remap of the guest
+page needs no invalidate, because the physical page check turns the stale
+entry into a miss (which starts no refill).
+
 Hash
 ^^^^
 
@@ -463,8 +482,11 @@ the entry point:
    fold   = VA[16:1] ^ VA[32:17] ^ {9'b0, VA[39:33]}
    bucket = hash_base + (fold & (2**H - 1)) * 64
 
-For example, with ``H = 10`` and ``hash_base = 0x8010_0000``, the entry point
-``0x8000_1A3E`` folds to ``0x4D1F`` and its bucket is at ``0x8010_47C0``.
+``VA`` is taken as 40 bits, bits 5:0 of ``hash_base`` are ignored and the sum
+wraps at 40 bits. For example, with ``H = 10`` and ``hash_base =
+0x8010_0000``, the entry point ``0x8000_1A3E`` folds to ``0x4D1F`` and its
+bucket is at ``0x8010_47C0``. The bucket is read as one burst of four
+16-byte beats at that address.
 
 Bucket
 ^^^^^^
