@@ -473,7 +473,11 @@ lock: ``dbtstatus``, so the operating system can clear a bus error, and
    * - 0x7CB
      - ``dbtstatus``
      - 0
-     - bit 0 ``BUSERR``: an error response on a store; software clears it by writing 0, and a new error in the same cycle wins
+     - bit 0 ``BUSERR``: an error response on a store; bit 1 ``LOOKUPERR``: an error response on a lookup bucket read (no entry is installed and no interrupt is raised). Software clears a bit by writing 0, and a new error in the same cycle wins
+   * - 0x7CC
+     - ``dbtswuint``
+     - 0
+     - a write raises a software micro-interrupt (cause 4) with the written value as its address; bit 0 reads 1 while it is pending
    * - 0x7D0
      - ``mtimecmp``
      - all ones
@@ -484,6 +488,26 @@ Firmware CSRs
 
 The firmware CSRs hold the micro-interrupt and firmware-exception state. They
 follow the same access rule as the DBT CSRs.
+
+A micro-interrupt is taken after a commit point retires (a guest bundle, or a
+native bundle with the commit attribute), never inside a region, in runahead or
+in firmware context, and only while ``dbtctrl`` bit 1 enables native
+execution. It saves the address of the next bundle in ``fwresumepc``, sets
+``fwresumemode`` (bit 0 native, bits 2:1 privilege), ``fwuintcause`` and
+``fwuintaddr``, enters firmware context and continues at ``dbtuintvec`` in
+native mode. A code modification in guest mode is taken at the store instead,
+which is not performed, and ``fwresumepc`` holds the store's address. The
+predictor keeps one pending request and drops a new one while it waits; a
+write of ``dbtswuint`` while one is pending replaces its address.
+
+In firmware context every bundle is a commit point and guest interrupts stay
+pending. An exception or illegal bundle there sets ``fwexccause`` (the
+exception cause, or 33 for an illegal bundle), ``fwexcpc``, ``fwexctval`` and
+``fwexcpriv`` and continues at ``dbtfwvec``, still in firmware context. The
+micro-interrupt return continues at ``fwresumepc`` in the mode of
+``fwresumemode`` bit 0 and leaves firmware context; the privilege mode is not
+changed. For the privilege check of CSR access, firmware context counts as
+M-mode.
 
 .. list-table::
    :header-rows: 1
@@ -499,7 +523,7 @@ follow the same access rule as the DBT CSRs.
      - bit 0 native, bits 2:1 privilege of the resumed code
    * - 0x7E2
      - ``fwuintcause``
-     - micro-interrupt cause: 1 hot target, 2 prediction flip, 3 code modification
+     - micro-interrupt cause: 1 hot target, 2 prediction flip, 3 code modification, 4 software
    * - 0x7E3
      - ``fwuintaddr``
      - address reported with the micro-interrupt
@@ -517,10 +541,10 @@ follow the same access rule as the DBT CSRs.
      - privilege at that exception
    * - 0x7E8
      - ``fwckptpc``
-     - guest PC of the last commit
+     - guest PC of the last commit; a write sets it
    * - 0x7E9
      - ``fwckptnative``
-     - native address of the bundle after the last commit
+     - native address of the bundle after the last commit (bit 0 set while there is none); a write sets it
 
 Memory ordering
 ---------------

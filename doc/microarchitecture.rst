@@ -245,10 +245,23 @@ result is pending. In that cycle ``lod_commit`` answers through
 and not held. ``commit_retire`` reports what retired; it drives the hot-target
 counters, runahead re-entry and the testbench's commit monitor.
 
-In guest mode and in firmware context every bundle is a commit point: the
-shadow copy in ``lod_commit`` takes the same writes and the bundle's stores are
-committed by region. In native mode this happens only for bundles with the
-commit attribute.
+A bundle is a commit point in guest mode, in firmware context, and in native
+mode when it carries the commit attribute. Only a commit point updates the
+checkpoint, advances ``minstret`` and commits its region's gated stores. A
+native bundle without the attribute writes the working registers and nothing
+else.
+
+``lod_issue`` numbers regions in IS. Every bundle takes the current number,
+and the number advances after a commit point has issued, so a commit point
+carries the number of the bundles before it back to the previous commit
+point. Each stage keeps its bundle's number and a commit-point bit. A
+mispredict kill sets the counter to the number of the branch bundle in E5, plus
+one if that bundle is a commit point, so the bundles fetched on the right path
+continue the region that was live and no live region is ever renumbered. A
+flush from ``lod_commit`` sets the counter to zero, which is safe because after
+that flush no gated store is left in the store buffer: the flushing bundle
+either committed its region or rolled back, and rollback discards every gated
+store.
 
 Fetch queue and decoders
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -494,13 +507,101 @@ buffer to drain. FENCE.I drains, cleans the D-cache and invalidates the
 I-cache, and SFENCE.VMA drains and then sends one TLB flush request; W holds
 through each sequence.
 
-In guest mode every bundle is a commit point. Its masked writes also go to the
-shadow registers, its stores are committed by region, and the shadow guest PC
-moves on. When the second instruction of a pair faults, the first
-instruction's writes and stores still land and ``minstret`` advances by one
-before the trap. A rollback copies the shadow registers, ``fcsr`` and the mode
-back, discards the gated stores and redirects to the checkpoint without a
-lookup.
+When the second instruction of a guest pair faults, the first instruction's
+writes and stores still land and ``minstret`` advances by one before the trap.
+
+Checkpoint
+^^^^^^^^^^
+
+The checkpoint is the guest state at the last commit point: the shadow copy of
+x1 to x31, f0 to f31 and ``fcsr``, the guest PC, the privilege mode, and the
+native address of the bundle after the commit point. The small fields are
+taken at the commit point itself. The registers are copied one cycle later,
+all 63 at once, from the working register file, which by then holds the commit
+point's own writes and every write of the region before it. The copy is flop to
+flop, so it adds nothing to the W decision. When a rollback comes in the copy
+cycle, the restore reads the working registers instead of the shadow copy,
+which gives the same values.
+
+==================  ==========================================================
+Commit point        Guest PC taken                    Native address taken
+==================  ==========================================================
+guest bundle        next PC (branch target if taken)  none (marked invalid)
+native bundle       register ``GPC`` after the        next bundle (branch
+                    bundle's own writes               target if taken), none
+                                                      for an EXIT
+firmware bundle     unchanged                         unchanged
+==================  ==========================================================
+
+``minstret`` advances by the number of guest instructions of a guest bundle
+and by ``GCOUNT`` at a native commit point. Firmware bundles count nothing.
+``commit_retire.native_count`` gives ``GCOUNT`` at a native commit point and
+is zero otherwise. ``commit_lsu_ctrl.commit`` is sent with the W bundle's
+region only for a commit point. ``csr_cfg.native_mode`` is 1 while the code at
+W is a native translation outside firmware context, and ``csr_cfg.firmware``
+is 1 in firmware context; both are registered and follow the bundle at W or the
+redirect of a flush.
+
+Rollback
+^^^^^^^^
+
+A native bundle outside firmware context rolls back when it reaches W with any
+fault (an exception of one of its accesses, an illegal bundle, or one of the
+internal events: alias fault, store buffer full of gated stores, a load that
+cannot forward from a gated store, a device access, code modification), and
+when an interrupt is pending and enabled. Every older bundle has already left
+W, so the rollback acts at once. It writes nothing of the W bundle, restores
+the checkpoint registers, ``fcsr`` and the privilege mode, sends
+``discard_gated`` and ``clear_alias``, flushes IS to W and redirects fetch with
+``RD_ROLLBACK`` to the checkpoint guest PC in guest mode and without a lookup.
+``commit_retire`` reports it with ``rollback`` set and the internal cause or
+the exception or interrupt cause. The guest replay then reaches the fault
+precisely, or takes the interrupt at its first bundle, so ``mepc`` or ``sepc``
+holds the checkpoint PC.
+
+Micro-interrupts and firmware context
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Three requests can be pending: a code modification reported by a guest store,
+a write of ``dbtswuint``, and the predictor's ``bpu_commit_uint`` (hot target
+or prediction flip), in that order of priority. The last two are taken only
+after a commit point retires at W with no flush of its own, outside firmware
+context and runahead, while native execution is enabled in ``dbtctrl`` and no
+interrupt is taken. The commit point retires normally and the micro-interrupt
+replaces its redirect: ``fwresumepc`` gets the address of the next bundle (the
+next guest PC after a guest bundle, the next native address after a native
+commit point), ``fwresumemode`` gets the privilege and the mode, and
+``fwuintcause`` and ``fwuintaddr`` get the request. The predictor's request is
+acknowledged with ``commit_bpu_uint_ack`` in that cycle.
+
+A guest-class store to a translated page arrives as ``EVT_CODE_MODIFIED`` on
+its bundle. In guest mode it is taken at the store: the store's bundle does
+not retire (the first instruction of a pair does), its gated store is
+discarded and ``fwresumepc`` is the address of the store. In native mode the
+region rolls back first and the store raises the event again in guest mode.
+
+Entry flushes the pipeline, redirects with ``RD_TRAP`` to ``dbtuintvec`` in
+native mode, sets firmware context and advances the generation count. In
+firmware context every bundle is a commit point, interrupts stay pending and no
+micro-interrupt is taken. An exception or illegal bundle there never rolls
+back. It writes ``fwexccause`` (the cause code, or the internal code
+``EVT_ILLEGAL_BUNDLE`` = 33), ``fwexcpc`` (the bundle address), ``fwexctval``
+and ``fwexcpriv``, discards the bundle's stores and redirects with ``RD_TRAP``
+to ``dbtfwvec``, still in firmware context. ``SYS_UINT_RETURN`` retires,
+leaves firmware context and redirects with ``RD_RETURN`` to ``fwresumepc`` in
+the mode of ``fwresumemode`` bit 0. A return to guest mode also sets the
+checkpoint guest PC to ``fwresumepc``, and a return to native mode sets the
+checkpoint native address to it. The privilege mode is not changed by entry or
+return.
+
+The firmware operations are performed at W. CSR access follows the guest
+instructions, with firmware context counted as M-mode for the privilege check.
+The TLC invalidate, L1 TLB flush, I-cache invalidate and D-cache clean run as
+W sequences like FENCE.I: each waits for the store buffer to drain, sends its
+request (``commit_fetch_ctrl``, ``commit_mmu_ctrl`` or ``commit_lsu_ctrl``
+with the ``rs1`` value as the address, or the whole structure when ``RS1`` is
+register 0) and retires when the unit answers done. The TLC invalidate and the
+TLB flush advance the generation count.
 
 Runahead
 --------
@@ -512,5 +613,20 @@ pending loads, and the predictor to save its history and return stack. While
 runahead is active, bundles pass W without committing, trapping or counting,
 and their writes reach only the working registers. The returning miss or an
 enabled interrupt causes a registered ``exit`` pulse, which ``lod_commit``
-performs as a rollback to the held bundle. Runahead then stays off until the
+performs as a rollback to the checkpoint. Runahead then stays off until the
 next commit point, so the re-executed load always makes progress.
+
+In guest mode the checkpoint is the state just before the held bundle. In
+native mode it is the last commit point, and runahead starts only when that
+commit point was a native one, so that the checkpoint has a native address; a
+region entered from guest code waits for its miss until its first commit
+point. Invalid bits cover all 64 registers of both files and every slot. The
+exit in native mode redirects with ``RD_ROLLBACK`` in native mode to the
+checkpoint native address, restores x1 to x31, f0 to f31 and ``fcsr``, and
+discards the gated stores and alias entries of the uncommitted region; the
+runahead store cache is cleared and the predictor restores its history and
+return stack. An exit caused by an interrupt (``runahead_ctrl.exit_interrupt``)
+instead rolls back to the checkpoint guest PC in guest mode, where the
+interrupt is taken at the first bundle. When a mispredict in E5 meets the exit
+in one cycle, the exit wins: the E5 bundle is killed, and ``lod_int`` drops
+its redirect and its predictor update.
