@@ -175,8 +175,9 @@ Error responses
      - load access fault on that load, precise; the line is not allocated. In runahead the load returns invalid
    * - data refill for a committed store
      - the store is dropped, ``dbtstatus.BUSERR`` is set and interrupt 16 is raised (imprecise)
-   * - page-walker read
-     - access fault of the access that needed the walk
+   * - page-walker read (PTE or translated-page bitmap)
+     - access fault of the access that needed the walk; an error on a bitmap
+       read reaches only the DTLB requesters of the walk
    * - lookup refill
      - the bucket is ignored; no entry is installed
    * - device load
@@ -521,6 +522,48 @@ follow the same access rule as the DBT CSRs.
    * - 0x7E9
      - ``fwckptnative``
      - native address of the bundle after the last commit
+
+Translation cache protection
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The translation cache is the physical range ``[dbttcbase, dbttcbase |
+~dbttcmask]``, and ``dbttcmask = 0`` turns the protection off. For example,
+``dbttcbase = 0x8800_0000`` with ``dbttcmask = 0xFF_FF00_0000`` protects the
+16 MB from ``0x8800_0000`` to ``0x88FF_FFFF``. The hash table and the
+translated-page bitmap live inside the range, so only the firmware can change
+them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access with a physical address in the range
+     - Outcome
+   * - guest-class load (guest mode, native mode or firmware context)
+     - load access fault
+   * - guest-class store, AMO or SC
+     - store access fault
+   * - guest instruction fetch
+     - instruction access fault
+   * - page-table read of a walk (the root PTE and every lower level)
+     - the read is not made; the walk ends with the access fault of the
+       access that caused it: instruction, load or store access fault
+   * - translated-page bitmap read and lookup refill
+     - allowed
+   * - native-class load or store, in native mode or firmware context
+     - allowed
+   * - native fetch
+     - allowed
+
+Every walk is the walk of a guest-class access, because native-class accesses
+and native fetch use physical addresses. The walker compares the address of
+each PTE with the range when it sends the read, so a guest non-leaf PTE that
+points into the range ends the walk before any word of the range is read as a
+PTE. A walk that ends in this fault installs nothing in the L2 or the L1 TLBs,
+and the next access to the page walks again. The walker uses a copy of
+``dbttcbase`` and ``dbttcmask`` that is one cycle old.
+
+In native mode the fault rolls the region back and then recurs precisely at the
+guest instruction in guest mode, like any other exception.
 
 Memory ordering
 ---------------

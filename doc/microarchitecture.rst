@@ -464,11 +464,34 @@ its 4 KB granule, written into the L2 TLB and filled to every requester of the
 walk. An L1 TLB can receive a fill for a page it already holds, and replaces
 the entry.
 
+A walk that fills a DTLB reads the translated-page bitmap after its leaf is
+known, through the same D-cache port as its PTE reads, and carries the bit in
+``tlb_entry_t.translated``. While native execution is enabled, a DTLB fill
+therefore costs one more D-cache read, even on an L2 hit.
+The two walk records interleave their PTE and bitmap reads on the port, so two
+walks stay in flight.
+
+Each PTE read is compared with the translation cache range when the walk sends
+it, the root PTE included. A read inside the range is not sent, and the walk
+fills its requesters with an access fault, which each L1 TLB turns into the
+access fault of the waiting fetch, load or store.
+
 A flush of every address and ASID clears the valid flops in one cycle, a flush
 of one page reads and compares that set, and a flush of one ASID sweeps all 256
 sets in about 258 cycles. A flush or a change of the generation count marks
-every walk in flight stale; a stale walk lets its page-table read return, drops
-the result and starts again from the lookup.
+every walk in flight stale; a stale walk lets its PTE or bitmap read return,
+drops the result and starts again from the lookup. No fill, L2 write or bitmap
+bit from before the change survives it.
+
+A walk takes the ASID and the root page number of ``satp`` together when it
+starts and again when it restarts, so it never tags a translation from one
+page table with the ASID of another. A miss request joins a walk whose VPN
+matches and whose ASID equals the current ``satp`` ASID, which is the ASID a
+new walk would take, and the ASID carried by the request is not used. After a
+``satp`` write without a flush, a restarting walk can take the same VPN and
+ASID as the other walk in flight. It then hands its requesters over to that
+walk and ends without a fill. When both restart in the same cycle, walk 1 hands
+over to walk 0. Two walks in flight therefore never hold the same VPN and ASID.
 
 Bus interface
 -------------

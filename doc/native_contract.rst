@@ -501,6 +501,35 @@ page is installed. The bit is read when a DTLB entry is filled, so the firmware
 sets it, cleans the line and flushes the L1 TLBs before it installs the first
 lookup entry for a page.
 
+The walker reads the bitmap through the D-cache as the little-endian
+doubleword that holds the byte, so it takes bit ``8 * (B & 7) + (ppn & 7)`` of
+the doubleword at ``B & ~7``, where ``B = bitmap_base + (ppn >> 3)``. For
+example, with ``bitmap_base = 0x8810_0000`` the page at ``0x8000_5000``
+(``ppn = 0x80005``) has its bit in byte ``0x8811_0000``, bit 5, which is bit 5
+of the doubleword at ``0x8811_0000``. ``bitmap_base`` needs no alignment.
+
+==============================================  ==============================
+Condition                                       DTLB fill
+==============================================  ==============================
+``dbtctrl`` bit 1 (native execution) clear, or  no bitmap read, ``translated``
+``dbtbitmap = 0``                               is 0
+the walk fills only the ITLB                    no bitmap read
+the walk fills a DTLB                           one bitmap read after the
+                                                leaf is known, ``translated``
+                                                is the bit read
+error response on the bitmap read               access fault of the load or
+                                                store that caused the walk
+==============================================  ==============================
+
+The L2 TLB does not keep the bit, so every DTLB fill reads it again, whether
+the leaf came from the L2 TLB or from the page tables. A DTLB request that
+joins a walk after the walk has its leaf delays the fill until the bitmap has
+been read. The bitmap read is not checked against the translation cache range.
+A bitmap read that is in flight when the generation count advances (TLC
+invalidate, L1 TLB flush, SFENCE.VMA or micro-interrupt entry) is dropped, and
+its walk starts again from the L2 TLB lookup and reads the bitmap again, so a
+bit the firmware set before the flush always reaches the DTLB entry.
+
 Guest instructions
 ------------------
 
