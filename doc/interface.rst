@@ -522,6 +522,99 @@ follow the same access rule as the DBT CSRs.
      - ``fwckptnative``
      - native address of the bundle after the last commit
 
+Micro-interrupts
+----------------
+
+Profiling requests
+^^^^^^^^^^^^^^^^^^
+
+The predictor raises two kinds of micro-interrupt: hot target (cause 1) and
+prediction flip (cause 2). It holds at most one request and shows it to commit
+until commit acknowledges it. Commit takes the request at the next guest
+instruction boundary or native commit point outside firmware context and
+runahead, writes the cause to ``fwuintcause`` and the reported address to
+``fwuintaddr``, and enters the firmware. The rules below decide which events
+become requests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Situation
+     - Outcome
+   * - ``dbtctrl`` bit 3 (profiling) clear
+     - nothing is counted or raised; both tables keep their contents, and a request already pending stays pending until it is taken
+   * - firmware context or runahead active
+     - nothing is counted or raised
+   * - a request is pending and a new one arrives, also in the cycle the pending one is taken
+     - the new request is dropped, and its counter is reset as if it had been reported
+   * - a hot-target and a flip request arrive in the same cycle with none pending
+     - the hot-target request is kept and the flip request is dropped (its counter is reset)
+   * - ``dbthot`` is 0
+     - hot-target counting is off
+   * - ``dbtflip`` is 0
+     - flip detection is off
+
+Hot targets
+^^^^^^^^^^^
+
+Every conditional branch, JAL and JALR (calls and returns included) that
+retires taken in guest mode counts one for its target. Trap entries, xRET and
+micro-interrupt returns do not count. The count is made in the cycle after the
+transfer retires and is skipped if firmware context or runahead is active in
+that cycle.
+
+The counters sit in a 64-entry direct-mapped table. A target uses entry
+``target[6:1] ^ target[12:7]`` with tag ``target[30:7]``, so two targets that
+agree in bits 30:1 share a counter. A target that finds its entry holding
+another tag takes the entry over with a count of 1. Otherwise its count goes up
+by one. When the new count is equal to or greater than ``dbthot``, a request is
+raised with ``fwuintaddr`` set to the full target address, and the count goes
+back to 0.
+
+The comparison uses the value of ``dbthot`` at the moment of the count, so a
+new threshold applies from the next count on. An entry whose count already
+reaches the new threshold raises at its next count. With ``dbthot = 1`` every
+counted transfer raises a request, and with ``dbthot = 0xFFFF`` the 65,535th
+transfer to a target since its last report does. The counters are cleared only
+by reset.
+
+For example, with ``dbthot = 3`` a loop whose back edge jumps to
+``0x8000_1040`` raises a request on its third taken back edge, its sixth, and
+so on, as long as each request is taken before the next one is raised.
+
+Prediction flips
+^^^^^^^^^^^^^^^^
+
+The flip detector watches the compare-and-branch micro-ops of native code
+outside firmware context and runahead. It sees each branch when it resolves at
+execution, which includes bundles that a rollback discards later. A resolution
+whose prediction record has been reused (more than 32 fetch blocks between
+fetch and execution, which the pipeline does not hold) is not seen. The
+predicted direction of a resolution is taken when fetch predicted that branch
+taken, and not taken otherwise, so a branch missing from the BTB counts as
+predicted not taken.
+
+Branches are tracked in a 32-entry direct-mapped table keyed by the native
+address of the bundle that holds the branch: entry ``address[6:2] ^
+address[11:7]``, tag ``address[30:7]``. Each entry holds the last predicted
+direction and a resolution count. For each resolution:
+
+1. If the entry holds another branch, the branch takes the entry over with its
+   predicted direction and a count of 1, and nothing is reported.
+2. Otherwise the count goes up by one, and saturates at 0xFFFF.
+3. If the predicted direction differs from the stored one and the new count is
+   equal to or greater than ``dbtflip``, a flip request is raised and the count
+   goes back to 0.
+4. The stored direction becomes this resolution's predicted direction.
+
+So two reports for one branch are at least ``dbtflip`` resolutions apart, and
+with ``dbtflip = 1`` every change of predicted direction is reported. As with
+the hot-target threshold, ``dbtflip`` is read at each resolution.
+
+The request gives the native address of the bundle that holds the branch in
+``fwuintaddr``. It does not give the guest address. The firmware finds it from
+its own record of the translation that contains that native address.
+
 Memory ordering
 ---------------
 

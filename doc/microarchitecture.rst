@@ -313,6 +313,20 @@ cleared by a sweep of 1,024 cycles after reset, so the first fetch comes after
 it. During runahead only history and the return stack move, and the runahead
 checkpoint keeps a full copy of both.
 
+Profiling sits beside the predictor in ``lod_bpu_profile`` and has its own
+tables in flops, so counting never takes an array cycle from F1. The hot-target
+count takes a retirement from ``commit_retire`` together with the taken flag
+and target of the W bundle (``issue_commit_w``), registers it, and in the next
+cycle reads, compares and writes its table entry. The flip detector takes each
+conditional branch from the training step, where the prediction record tells
+whether fetch predicted that branch taken, and does the same with its own
+table one cycle later. Both feed one request register, ``bpu_commit_uint``,
+whose valid, cause and address stay fixed until ``commit_bpu_uint_ack``. A
+request that finds the register full is dropped, while its counter is reset
+all the same, and nothing is counted while ``csr_cfg.firmware`` or runahead is
+active or ``csr_cfg.profile_enable`` is clear. The exact counting rules are in
+the interface specification, section "Micro-interrupts".
+
 Decoders
 --------
 
