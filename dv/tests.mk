@@ -189,3 +189,87 @@ spike-logs: $(foreach test,$(TOP_SPIKE_TESTS),$(TOP_PROG)/$(call top_program,$(t
 mem-selftest: $(TOP_RUN)/mem_selftest.result
 
 compare-selftest: $(TOP_RUN)/compare_selftest.result
+
+# Native tests: a gcc-built guest program (without compressed instructions, which
+# the translator leaves to guest mode), its translation laid into the translation
+# cache range, and a check against the reference simulator at every commit point
+# (nspike), or the program's own verdict (nself), or a figure.
+NATIVE_PROG := $(TOP_PROG)/native
+NATIVE_CFLAGS := $(subst -march=rv64gc,-march=rv64g,$(RISCV_CFLAGS))
+NATIVE_SPIKE_TESTS := native_basic
+NATIVE_SELF_TESTS :=
+NATIVE_FIGURE_TESTS :=
+NATIVE_TESTS := $(NATIVE_SPIKE_TESTS) $(NATIVE_SELF_TESTS) $(NATIVE_FIGURE_TESTS)
+
+NATIVE_XLATE_native_basic := --function mix --function fill --function checksum --function move --function blend
+
+native_program = $(or $(NATIVE_PROGRAM_$(1)),$(1))
+native_check = $(or $(NATIVE_CHECK_$(1)),$(if $(filter $(1),$(NATIVE_SELF_TESTS)),nself,nspike))
+native_sim_args = -f $(TOP_CORE_LIST) $(addprefix -f ,$(TOP_CHECKER_LIST)) -f dv/tb/tb.f \
+  +image=$(NATIVE_PROG)/$(call native_program,$(1)).hex +native_image=$(NATIVE_PROG)/$(1).tc.hex \
+  +commit_log=$(TOP_RUN)/$(1).commit $(NATIVE_ARGS_$(1))
+
+$(NATIVE_PROG):
+	mkdir -p $@
+
+$(NATIVE_PROG)/%.elf: $(TOP_CASES)/%.c $(TOP_RUNTIME) $(TOP_CASES)/native.h | $(NATIVE_PROG)
+	$(RISCV_CC) $(NATIVE_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
+
+$(NATIVE_PROG)/%.elf: $(TOP_CASES)/%.S $(TOP_RUNTIME) $(TOP_CASES)/native.h | $(NATIVE_PROG)
+	$(RISCV_CC) $(NATIVE_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
+
+# PC ranges of the DBT CSR setup, which the reference simulator does not have
+$(NATIVE_PROG)/%.skip: $(NATIVE_PROG)/%.elf
+	$(RISCV_NM) -S $< | $(PYTHON) -c 'import sys; print(" ".join("--skip %x:%x" % (int(f[0], 16), \
+	  int(f[0], 16) + int(f[1], 16)) for f in (l.split() for l in sys.stdin) \
+	  if len(f) == 4 and f[3] in ("native_setup", "native_off")))' > $@
+
+define native_test_rule
+$(NATIVE_PROG)/$(1).tc.hex: $(NATIVE_PROG)/$(call native_program,$(1)).elf $(TOP_SCRIPTS)/translate.py
+	$(PYTHON) $(TOP_SCRIPTS)/translate.py $$< $$@ --map $(NATIVE_PROG)/$(1).map $(NATIVE_XLATE_$(1)) > /dev/null
+
+$(TOP_RUN)/$(1).result: $(NATIVE_PROG)/$(call native_program,$(1)).hex $(NATIVE_PROG)/$(1).tc.hex \
+  $(NATIVE_PROG)/$(call native_program,$(1)).skip \
+  $(if $(filter nspike,$(call native_check,$(1))),$(NATIVE_PROG)/$(call native_program,$(1)).spike) \
+  $(TOP_SOURCES) $(TOP_SCRIPTS)/native_compare.py | $(TOP_RUN)
+	@$$(call sim_run,$(call native_sim_args,$(1)),lod_tb_top,$(or $(NATIVE_SEED_$(1)),1)) > $(TOP_RUN)/$(1).log 2>&1; \
+	status=$$$$?; \
+	case "$(call native_check,$(1))" in \
+	nspike) $(PYTHON) $(TOP_SCRIPTS)/native_compare.py $(TOP_RUN)/$(1).commit \
+	          $(NATIVE_PROG)/$(call native_program,$(1)).spike $$$$(cat $(NATIVE_PROG)/$(call native_program,$(1)).skip) \
+	          --sim-log $(TOP_RUN)/$(1).log --sim-status $$$$status \
+	          --reference-status $$$$(cat $(NATIVE_PROG)/$(call native_program,$(1)).spike.status) \
+	          $(NATIVE_EXPECT_$(1)) --name top.$(1) > $$@ ;; \
+	nself) $(PYTHON) $(TOP_SCRIPTS)/native_compare.py $(TOP_RUN)/$(1).commit /dev/null \
+	          --sim-log $(TOP_RUN)/$(1).log --sim-status $$$$status --self-checked \
+	          $(NATIVE_EXPECT_$(1)) --name top.$(1) > $$@ ;; \
+	*) $(PYTHON) $(TOP_SCRIPTS)/figures.py $(call native_check,$(1)) $(TOP_RUN)/$(1).log \
+	     --sim-status $$$$status --name top.$(1) > $$@ ;; \
+	esac; cat $$@; tail -n 1 $$@ | grep -q "^TEST PASSED"
+endef
+$(foreach test,$(NATIVE_TESTS),$(eval $(call native_test_rule,$(test))))
+
+.PRECIOUS: $(NATIVE_PROG)/%.elf $(NATIVE_PROG)/%.hex $(NATIVE_PROG)/%.spike $(NATIVE_PROG)/%.skip \
+  $(NATIVE_PROG)/%.tc.hex
+
+.PHONY: test-native native-figure lookup-figure
+test-top: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(NATIVE_TESTS)))
+
+test-native: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(NATIVE_TESTS)))
+	@cat $^ | grep -c '^TEST PASSED' | xargs printf 'native tests passed: %s\n'; \
+	failed=$$(cat $^ | grep '^TEST FAILED' | sed 's/TEST FAILED //' | tr '\n' ' '); \
+	if [ -n "$$failed" ]; then echo "native tests failed: $$failed"; exit 1; fi
+
+# The translator's image against the reference decoder and the package's lookup functions
+$(TOP_RUN)/native_image_selftest.result: $(NATIVE_PROG)/native_basic.tc.hex dv/tb/lod_tb_native_image.sv \
+  $(NATIVE_MODEL_LIST) | $(TOP_RUN)
+	@$(PYTHON) $(TOP_SCRIPTS)/translate.py --selftest > $(TOP_RUN)/native_image_selftest.log 2>&1; status=$$?; \
+	$(call sim_run,rtl/lod_pkg.sv dv/model/lod_native_pkg.sv dv/tb/lod_tb_native_image.sv \
+	  +native_image=$< +native_map=$(NATIVE_PROG)/native_basic.map,lod_tb_native_image,1) \
+	  >> $(TOP_RUN)/native_image_selftest.log 2>&1 && [ $$status -eq 0 ] \
+	  && grep -q '^TEST PASSED' $(TOP_RUN)/native_image_selftest.log \
+	  && echo "TEST PASSED top.native_image_selftest" > $@ \
+	  || { grep -E 'ERROR|image:|translate:' $(TOP_RUN)/native_image_selftest.log | head; \
+	       echo "TEST FAILED top.native_image_selftest"; } > $@; cat $@; tail -n 1 $@ | grep -q "^TEST PASSED"
+
+test-top: $(TOP_RUN)/native_image_selftest.result

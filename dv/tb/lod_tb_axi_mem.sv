@@ -108,6 +108,7 @@ module lod_tb_axi_mem
   logic [39:0] decerr_low = '1;
   logic [39:0] decerr_high = '0;
   string       image_file;
+  string       native_image_file;
 
   // Channel state
   burst_t  read_queue [NUM_IDS][$];
@@ -129,6 +130,10 @@ module lod_tb_axi_mem
     end
     if ($value$plusargs("image=%s", image_file)) begin
       $readmemh(image_file, image_mem);
+    end
+    // Translation cache contents: routines, hash buckets and bitmap, laid over the program
+    if ($value$plusargs("native_image=%s", native_image_file)) begin
+      $readmemh(native_image_file, image_mem);
     end
     void'($value$plusargs("l2_latency=%d", l2_latency));
     void'($value$plusargs("dram_latency=%d", dram_latency));

@@ -15,7 +15,9 @@ module lod_tb_commit_monitor
   input  w_bundle_t      issue_commit_w,
   input  commit_ctrl_t   commit_issue_ctrl,
   input  retire_t        commit_retire,
-  input  runahead_ctrl_t runahead_ctrl
+  input  runahead_ctrl_t runahead_ctrl,
+  input  logic [NUM_ARCH_REGS-1:0][XLEN-1:0] commit_issue_shadow_x,
+  input  logic [NUM_ARCH_REGS-1:0][FLEN-1:0] commit_issue_shadow_f
 );
 
   typedef struct {
@@ -23,6 +25,9 @@ module lod_tb_commit_monitor
     logic [XLEN-1:0]  pc;
     logic [XLEN-1:0]  pc_second;
     logic [XLEN-1:0]  pc_next;
+    logic             native;
+    logic [XLEN-1:0]  commit_guest_pc;
+    bit               applied;
     reg_write_t [NUM_SLOTS-1:0] writes;
   } written_t;
 
@@ -43,14 +48,93 @@ module lod_tb_commit_monitor
   written_t    last_written;
   bit          in_reset = 1'b0;
 
+  // Register state as the W writes leave it, and its copy at the last commit
+  // point, for the state lines of native commits and the rollback check
+  logic [63:0] mirror_x [NUM_WORK_REGS];
+  logic [63:0] mirror_f [NUM_WORK_REGS];
+  logic [63:0] checkpoint_x [NUM_ARCH_REGS];
+  logic [63:0] checkpoint_f [NUM_ARCH_REGS];
+  longint      native_bundles = 0;
+  longint      native_slots = 0;
+  longint      native_commits = 0;
+  longint      rollbacks = 0;
+  longint      rollback_errors = 0;
+  bit          native_trace = 0;
+
   initial begin
     if ($value$plusargs("commit_log=%s", log_name)) begin
       log_file = $fopen(log_name, "w");
     end
     void'($value$plusargs("window_begin=%h", window_begin_pc));
     void'($value$plusargs("window_end=%h", window_end_pc));
+    void'($value$plusargs("native_trace=%d", native_trace));
     last_written.valid = 0;
+    foreach (mirror_x[i]) begin
+      mirror_x[i] = '0;
+      mirror_f[i] = '0;
+    end
+    foreach (checkpoint_x[i]) begin
+      checkpoint_x[i] = '0;
+      checkpoint_f[i] = '0;
+    end
   end
+
+  function automatic void apply_writes(ref written_t bundle);
+    if (!bundle.valid || bundle.applied) begin
+      return;
+    end
+    bundle.applied = 1;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (bundle.writes[s].valid) begin
+        if (bundle.writes[s].rd_type == RT_INT && bundle.writes[s].rd != '0) begin
+          mirror_x[bundle.writes[s].rd] = bundle.writes[s].data;
+        end else if (bundle.writes[s].rd_type == RT_FP) begin
+          mirror_f[bundle.writes[s].rd] = bundle.writes[s].data;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void take_checkpoint();
+    for (int i = 0; i < NUM_ARCH_REGS; i++) begin
+      checkpoint_x[i] = mirror_x[i];
+      checkpoint_f[i] = mirror_f[i];
+    end
+  endfunction
+
+  function automatic string state_text(logic [63:0] guest_pc);
+    string text = $sformatf("# state pc 0x%016h", guest_pc);
+    for (int i = 1; i < NUM_ARCH_REGS; i++) begin
+      text = {text, $sformatf(" x%0d 0x%016h", i, mirror_x[i])};
+    end
+    for (int i = 0; i < NUM_ARCH_REGS; i++) begin
+      text = {text, $sformatf(" f%0d 0x%016h", i, mirror_f[i])};
+    end
+    return text;
+  endfunction
+
+  // The shadow copy that a rollback restores must equal the state at the last commit
+  function automatic void check_restore();
+    for (int i = 1; i < NUM_ARCH_REGS; i++) begin
+      if (commit_issue_shadow_x[i] !== checkpoint_x[i]) begin
+        rollback_errors++;
+        $error("monitor: rollback restores x%0d = 0x%h, the last commit left 0x%h", i,
+               commit_issue_shadow_x[i], checkpoint_x[i]);
+      end
+    end
+    for (int i = 0; i < NUM_ARCH_REGS; i++) begin
+      if (commit_issue_shadow_f[i] !== checkpoint_f[i]) begin
+        rollback_errors++;
+        $error("monitor: rollback restores f%0d = 0x%h, the last commit left 0x%h", i,
+               commit_issue_shadow_f[i], checkpoint_f[i]);
+      end
+    end
+    for (int i = 1; i < NUM_ARCH_REGS; i++) begin
+      mirror_x[i] = checkpoint_x[i];
+      mirror_f[i] = checkpoint_f[i];
+    end
+    mirror_f[0] = checkpoint_f[0];
+  endfunction
 
   function automatic written_t capture();
     written_t result;
@@ -58,6 +142,9 @@ module lod_tb_commit_monitor
     result.pc = issue_commit_w.pc;
     result.pc_second = issue_commit_w.pc_second;
     result.pc_next = issue_commit_w.pc_next;
+    result.native = issue_commit_w.native;
+    result.commit_guest_pc = issue_commit_w.commit_guest_pc;
+    result.applied = 0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       result.writes[s] = issue_commit_w.writes[s];
       result.writes[s].valid = issue_commit_w.writes[s].valid && commit_issue_ctrl.write_mask[s];
@@ -91,7 +178,7 @@ module lod_tb_commit_monitor
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      last_written.valid <= 0;
+      last_written.valid = 0;
       if (log_file != 0 && !in_reset && retired != 0) begin
         $fdisplay(log_file, "# reset at cycle %0d", cycle);
       end
@@ -105,7 +192,13 @@ module lod_tb_commit_monitor
       current.valid = 0;
       if (w_writes) begin
         current = capture();
-        last_written <= current;
+        if (current.native) begin
+          native_bundles++;
+          if (native_trace && log_file != 0) begin
+            $fdisplay(log_file, "# native bundle 0x%016h%s%s", current.pc, write_text(current, 1'b0),
+                      issue_commit_w.fault.valid ? $sformatf(" fault %0d", issue_commit_w.fault.cause) : "");
+          end
+        end
       end
 
       if (runahead_ctrl.enter) begin
@@ -117,12 +210,21 @@ module lod_tb_commit_monitor
 
       if (commit_retire.valid) begin
         written_t bundle;
-        if (current.valid && current.pc == commit_retire.pc) begin
+        bit same_cycle;
+        same_cycle = current.valid && current.pc == commit_retire.pc;
+        if (same_cycle) begin
           bundle = current;
         end else if (last_written.valid && last_written.pc == commit_retire.pc) begin
           bundle = last_written;
         end else begin
           bundle.valid = 0;
+        end
+        // The mirror takes the retired bundle's writes before a younger bundle's
+        if (same_cycle) begin
+          apply_writes(last_written);
+          apply_writes(current);
+        end else if (bundle.valid) begin
+          apply_writes(last_written);
         end
 
         if (commit_retire.trap) begin
@@ -133,19 +235,36 @@ module lod_tb_commit_monitor
                       commit_retire.tval);
           end
         end
-        if (commit_retire.rollback && log_file != 0) begin
-          $fdisplay(log_file, "# rollback to 0x%016h", commit_retire.pc);
+        if (commit_retire.rollback) begin
+          rollbacks++;
+          if (log_file != 0) begin
+            $fdisplay(log_file, "# rollback to 0x%016h cause %0d interrupt %0d", commit_retire.pc,
+                      commit_retire.cause, commit_retire.is_interrupt);
+          end
+          // The bundle that rolls back writes nothing, and nothing younger survives
+          apply_writes(last_written);
+          check_restore();
+          current.applied = 1;
         end
 
         if (commit_retire.native) begin
-          if (commit_retire.commit_point && log_file != 0) begin
-            $fdisplay(log_file, "# native commit 0x%016h guest count %0d",
-                      commit_retire.pc, commit_retire.native_count);
+          if (commit_retire.commit_point && !commit_retire.rollback) begin
+            native_commits++;
+            take_checkpoint();
+            if (log_file != 0) begin
+              $fdisplay(log_file, "# native commit 0x%016h guest count %0d", commit_retire.pc,
+                        commit_retire.native_count);
+              $fdisplay(log_file, "%s", state_text(bundle.valid ? bundle.commit_guest_pc : '1));
+            end
+            if (!bundle.valid) begin
+              $error("monitor: native commit at 0x%h without a W write of that bundle", commit_retire.pc);
+            end
           end
         end else if (commit_retire.guest_count != 0 && !commit_retire.rollback) begin
           if (!bundle.valid) begin
             $error("monitor: retire at 0x%h without a W write of that bundle", commit_retire.pc);
           end else begin
+            take_checkpoint();
             if (log_file != 0) begin
               $fdisplay(log_file, "core   0: %0d 0x%016h%s", commit_retire.priv, bundle.pc,
                         write_text(bundle, 1'b0));
@@ -179,6 +298,14 @@ module lod_tb_commit_monitor
           end
           retired += longint'(commit_retire.guest_count);
         end
+      end
+
+      // A bundle written without its retire report yet waits in last_written
+      if (current.valid) begin
+        if (last_written.valid && last_written.pc != current.pc) begin
+          apply_writes(last_written);
+        end
+        last_written = current;
       end
     end
   end
@@ -226,6 +353,8 @@ module lod_tb_commit_monitor
   function automatic void report();
     $display("monitor: %0d guest instructions retired, %0d traps, %0d runahead episodes",
              retired, traps, runahead_episodes);
+    $display("monitor: %0d native bundles, %0d native commits, %0d rollbacks, %0d rollback state errors",
+             native_bundles, native_commits, rollbacks, rollback_errors);
     if (window_done) begin
       $display("window: instructions %0d cycles %0d taken %0d", window_instructions,
                window_cycle, window_taken);
@@ -251,5 +380,7 @@ bind lod_commit lod_tb_commit_monitor u_commit_monitor (
   .issue_commit_w    (issue_commit_w),
   .commit_issue_ctrl (commit_issue_ctrl),
   .commit_retire     (commit_retire),
-  .runahead_ctrl     (runahead_ctrl)
+  .runahead_ctrl     (runahead_ctrl),
+  .commit_issue_shadow_x (commit_issue_shadow_x),
+  .commit_issue_shadow_f (commit_issue_shadow_f)
 );

@@ -1,0 +1,211 @@
+#!/usr/bin/env python3
+"""Compare a run with native regions against the reference simulator.
+
+Guest-mode records are compared one by one, as for the guest tests. A native
+commit retires GCOUNT guest instructions at once, so its state line (guest PC,
+x1-x31, f0-f31) is compared with the reference's state after the same number
+of instructions. Records inside the skipped ranges (the DBT CSR setup, which
+the reference does not have) are left out of the count on both sides, but
+their register writes still build the reference state.
+"""
+import argparse
+import re
+import sys
+
+RECORD = re.compile(r"core\s+\d+:\s+(\d)\s+0x([0-9a-fA-F]+)(?:\s+\((0x[0-9a-fA-F]+)\))?(.*)$")
+EXCEPTION = re.compile(r"core\s+\d+:\s+exception\s+(\S+), epc 0x([0-9a-fA-F]+)")
+COMMIT = re.compile(r"# native commit 0x([0-9a-f]+) guest count (\d+)")
+STATE = re.compile(r"# state pc 0x([0-9a-f]+)(.*)$")
+
+
+def writes_of(text):
+    tokens = text.split()
+    writes = []
+    position = 0
+    while position < len(tokens):
+        name = tokens[position]
+        if name == "mem":
+            position += 2
+            if position < len(tokens) and tokens[position].startswith("0x"):
+                position += 1
+            continue
+        value = tokens[position + 1] if position + 1 < len(tokens) else "0x0"
+        position += 2
+        if re.fullmatch(r"[xf]\d+", name):
+            writes.append((name, int(value, 16)))
+    return writes
+
+
+def in_ranges(pc, ranges):
+    return any(low <= pc < high for low, high in ranges)
+
+
+def reference_records(path, entry, skip):
+    """Counted records (priv, pc, writes, state after) from the entry point on."""
+    records = []
+    state = {f"x{i}": 0 for i in range(32)}
+    state.update({f"f{i}": 0 for i in range(32)})
+    started = False
+    with open(path, errors="replace") as log:
+        for number, line in enumerate(log, 1):
+            match = RECORD.match(line.strip())
+            if not match:
+                continue
+            pc = int(match.group(2), 16)
+            if not started:
+                if pc != entry:
+                    continue
+                started = True
+            writes = writes_of(match.group(4))
+            for name, value in writes:
+                if name != "x0":
+                    state[name] = value
+            if in_ranges(pc, skip):
+                continue
+            records.append((int(match.group(1)), pc, tuple(writes), dict(state), number))
+    return records
+
+
+def core_events(path, entry, skip):
+    events = []
+    started = False
+    pending_commit = None
+    with open(path, errors="replace") as log:
+        for number, line in enumerate(log, 1):
+            line = line.strip()
+            match = RECORD.match(line)
+            if match:
+                pc = int(match.group(2), 16)
+                if not started:
+                    if pc != entry:
+                        continue
+                    started = True
+                if in_ranges(pc, skip):
+                    continue
+                events.append(("guest", int(match.group(1)), pc, tuple(writes_of(match.group(4))), number))
+                continue
+            match = COMMIT.match(line)
+            if match and started:
+                pending_commit = (int(match.group(1), 16), int(match.group(2)), number)
+                continue
+            match = STATE.match(line)
+            if match and pending_commit:
+                tokens = match.group(2).split()
+                state = {tokens[i]: int(tokens[i + 1], 16) for i in range(0, len(tokens) - 1, 2)}
+                events.append(("commit", pending_commit[0], pending_commit[1], int(match.group(1), 16), state,
+                               pending_commit[2]))
+                pending_commit = None
+    return events
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("core_log")
+    parser.add_argument("reference_log")
+    parser.add_argument("--entry", default="0x80000000")
+    parser.add_argument("--skip", action="append", default=[], help="LOW:HIGH hex range of left-out PCs")
+    parser.add_argument("--sim-log")
+    parser.add_argument("--reference-status", type=int, default=0)
+    parser.add_argument("--sim-status", type=int, default=0)
+    parser.add_argument("--min-native-commits", type=int, default=1)
+    parser.add_argument("--expect", action="append", default=[],
+                        help="regular expression that some line of the core's log must match")
+    parser.add_argument("--self-checked", action="store_true",
+                        help="the program judges itself; count native commits only")
+    parser.add_argument("--name", default="")
+    args = parser.parse_args()
+    entry = int(args.entry, 16)
+    skip = [tuple(int(part, 16) for part in item.split(":")) for item in args.skip]
+
+    problems = []
+    core, reference = [], []
+    try:
+        core = core_events(args.core_log, entry, skip)
+        if not args.self_checked:
+            reference = reference_records(args.reference_log, entry, skip)
+    except OSError as error:
+        problems.append(f"cannot read a log: {error}")
+    if args.self_checked:
+        core = [event for event in core if event[0] == "commit"]
+    if args.reference_status != 0:
+        problems.append(f"the reference run ended with status {args.reference_status}")
+    if args.sim_status != 0:
+        problems.append(f"the simulation ended with status {args.sim_status}")
+    sim_text = ""
+    if args.sim_log:
+        try:
+            with open(args.sim_log, errors="replace") as sim:
+                sim_text = sim.read()
+        except OSError as error:
+            problems.append(f"cannot read the simulation log: {error}")
+        if "TEST PASSED" not in sim_text:
+            problems.append("the simulation did not end with TEST PASSED")
+    if args.expect:
+        try:
+            with open(args.core_log, errors="replace") as log:
+                core_text = log.read()
+        except OSError:
+            core_text = ""
+        for pattern in args.expect:
+            if not re.search(pattern, core_text, re.MULTILINE) and not re.search(pattern, sim_text, re.MULTILINE):
+                problems.append(f"no line matches '{pattern}'")
+
+    index = 0
+    commits = 0
+    guest = 0
+    native_instructions = 0
+    for event in core:
+        if event[0] == "guest":
+            _, priv, pc, writes, number = event
+            if index >= len(reference):
+                problems.append(f"the core retired more than the reference's {len(reference)} instructions")
+                break
+            expected = reference[index]
+            if (priv, pc, writes) != expected[:3]:
+                problems.append(f"guest instruction {index} (core log line {number}) differs")
+                print(f"compare: reference line {expected[4]}: priv {expected[0]} pc {expected[1]:#x} "
+                      f"{' '.join(f'{n}=0x{v:x}' for n, v in expected[2])}")
+                print(f"compare: core      line {number}: priv {priv} pc {pc:#x} "
+                      f"{' '.join(f'{n}=0x{v:x}' for n, v in writes)}")
+                break
+            index += 1
+            guest += 1
+            continue
+        _, native_pc, count, guest_pc, state, number = event
+        commits += 1
+        native_instructions += count
+        if args.self_checked:
+            continue
+        index += count
+        if index > len(reference):
+            problems.append(f"native commit at core log line {number} passes the reference's end")
+            break
+        expected_state = reference[index - 1][3] if index else None
+        expected_pc = reference[index][1] if index < len(reference) else None
+        wrong = []
+        if expected_pc is not None and guest_pc != expected_pc:
+            wrong.append(f"guest pc 0x{guest_pc:x}, reference 0x{expected_pc:x}")
+        if expected_state:
+            for name, value in state.items():
+                if name in expected_state and expected_state[name] != value:
+                    wrong.append(f"{name} 0x{value:x}, reference 0x{expected_state[name]:x}")
+        if wrong:
+            problems.append(f"native commit {commits} at 0x{native_pc:x} (core log line {number}, "
+                            f"after {index} guest instructions) differs")
+            for item in wrong[:8]:
+                print(f"compare: {item}")
+            break
+
+    if commits < args.min_native_commits:
+        problems.append(f"{commits} native commits, fewer than {args.min_native_commits}")
+    print(f"compare: {guest} guest records and {commits} native commits covering {native_instructions} "
+          f"guest instructions checked against {len(reference)} reference records")
+    for problem in problems:
+        print(f"compare: {problem}")
+    verdict = "TEST FAILED" if problems else "TEST PASSED"
+    print(f"{verdict} {args.name}".rstrip())
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
