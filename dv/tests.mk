@@ -37,6 +37,10 @@ TOP_FIGURE_TESTS := ipc branch_nfp branch_btb runahead_64 runahead_4k
 TOP_SPIKE_TESTS += held_drain held_drain_backpressure pte_store_walk sfence_walk synonym \
   forward_late writeback_refill trap_retry
 TOP_SELF_TESTS += device_runahead store_refill_error tc_range runahead_bundles
+
+# Feature tests: runahead corner cases, profiling, alias checks, code
+# modification and translation cache protection
+TOP_SELF_TESTS += runahead_interrupt
 TOP_TESTS := $(TOP_SPIKE_TESTS) $(TOP_SELF_TESTS) $(TOP_FIGURE_TESTS)
 
 TOP_PROGRAM_sort_slow_memory := sort
@@ -74,6 +78,9 @@ TOP_ARGS_trap_retry := +l2_latency=100 +dram_latency=200
 TOP_ARGS_device_runahead := +l2_latency=150 +dram_latency=250
 TOP_ARGS_store_refill_error := +slverr_low=80900000 +slverr_high=809000ff +dram_latency=150
 TOP_ARGS_runahead_bundles := +l2_latency=150 +dram_latency=150 +ready_percent=100 +valid_percent=100
+
+TOP_ARGS_runahead_interrupt := +l2_latency=150 +dram_latency=150 +ready_percent=100 +valid_percent=100
+TOP_EXPECT_runahead_interrupt := monitor: [1-9][0-9]* interrupts taken that ended runahead
 
 TOP_CHECK_ipc := ipc
 TOP_ARGS_ipc := +ready_percent=100 +valid_percent=100

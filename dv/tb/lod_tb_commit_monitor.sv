@@ -15,7 +15,8 @@ module lod_tb_commit_monitor
   input  w_bundle_t      issue_commit_w,
   input  commit_ctrl_t   commit_issue_ctrl,
   input  retire_t        commit_retire,
-  input  runahead_ctrl_t runahead_ctrl
+  input  runahead_ctrl_t runahead_ctrl,
+  input  commit_runahead_t commit_runahead
 );
 
   typedef struct {
@@ -39,6 +40,9 @@ module lod_tb_commit_monitor
   longint      retired = 0;
   longint      traps = 0;
   longint      runahead_episodes = 0;
+  longint      runahead_interrupts = 0;
+  bit          runahead_interrupted = 0;
+  logic        runahead_interrupt_taken;
   logic [63:0] previous_pc_next = '1;
   written_t    last_written;
   bit          in_reset = 1'b0;
@@ -50,6 +54,7 @@ module lod_tb_commit_monitor
     void'($value$plusargs("window_begin=%h", window_begin_pc));
     void'($value$plusargs("window_end=%h", window_end_pc));
     last_written.valid = 0;
+    runahead_interrupt_taken = 1'b0;
   end
 
   function automatic written_t capture();
@@ -113,6 +118,20 @@ module lod_tb_commit_monitor
         if (log_file != 0) begin
           $fdisplay(log_file, "# runahead enter at cycle %0d", cycle);
         end
+      end
+
+      // An interrupt that ends runahead is taken after the exit's rollback,
+      // as the first retirement that is not the rollback itself
+      runahead_interrupt_taken <= 1'b0;
+      if (runahead_ctrl.active && commit_runahead.interrupt_pending) begin
+        runahead_interrupted = 1;
+      end
+      if (commit_retire.valid && !commit_retire.rollback && !runahead_ctrl.active) begin
+        if (runahead_interrupted && commit_retire.trap && commit_retire.is_interrupt) begin
+          runahead_interrupts++;
+          runahead_interrupt_taken <= 1'b1;
+        end
+        runahead_interrupted = 0;
       end
 
       if (commit_retire.valid) begin
@@ -220,12 +239,13 @@ module lod_tb_commit_monitor
     commit_retire.valid && commit_issue_ctrl.csr_rd_valid);
   c_runahead: cover property (@(posedge clk) disable iff (!rst_n) runahead_ctrl.enter);
   c_runahead_interrupt: cover property (@(posedge clk) disable iff (!rst_n)
-    runahead_ctrl.active && commit_retire.valid && commit_retire.is_interrupt);
+    runahead_interrupt_taken);
 
   // Called by the bench at the end of the test
   function automatic void report();
     $display("monitor: %0d guest instructions retired, %0d traps, %0d runahead episodes",
              retired, traps, runahead_episodes);
+    $display("monitor: %0d interrupts taken that ended runahead", runahead_interrupts);
     if (window_done) begin
       $display("window: instructions %0d cycles %0d taken %0d", window_instructions,
                window_cycle, window_taken);
@@ -251,5 +271,6 @@ bind lod_commit lod_tb_commit_monitor u_commit_monitor (
   .issue_commit_w    (issue_commit_w),
   .commit_issue_ctrl (commit_issue_ctrl),
   .commit_retire     (commit_retire),
-  .runahead_ctrl     (runahead_ctrl)
+  .runahead_ctrl     (runahead_ctrl),
+  .commit_runahead   (commit_runahead)
 );

@@ -8,6 +8,8 @@ module lod_tb_device
   input  logic        clk,
   input  logic        rst_n,
   input  logic [63:0] time_value,
+  input  logic        runahead_enter,
+  input  logic        runahead_active,
 
   input  logic        dev_read_valid,
   input  logic [11:0] dev_read_offset,
@@ -33,6 +35,18 @@ module lod_tb_device
   logic [63:0] scratch [32];
   int unsigned random_period = 400;
   string       console_line = "";
+
+  // Raise in runahead
+  logic [63:0] runahead_delay;
+  logic [2:0]  runahead_mask;
+  logic        runahead_counting;
+  logic [63:0] runahead_count;
+  logic [63:0] runahead_episode;
+  logic [63:0] runahead_length;
+  logic        runahead_raised;
+  logic        runahead_tracking;
+  logic [31:0] runahead_remain;
+  logic [1:0]  runahead_flags;
 
   initial begin
     void'($value$plusargs("irq_period=%d", random_period));
@@ -64,6 +78,10 @@ module lod_tb_device
       DEV_TIME: dev_read_data = time_value;
       DEV_RANDOM_MASK: dev_read_data = {61'd0, random_mask};
       DEV_CYCLE: dev_read_data = cycle;
+      DEV_RUNAHEAD_DELAY: dev_read_data = runahead_delay;
+      DEV_RUNAHEAD_MASK: dev_read_data = {61'd0, runahead_mask};
+      DEV_RUNAHEAD_LENGTH: dev_read_data = runahead_length;
+      DEV_RUNAHEAD_STATUS: dev_read_data = {runahead_remain, 30'd0, runahead_flags};
       default: begin
         if (dev_read_offset >= DEV_SCRATCH) begin
           dev_read_data = scratch[dev_read_offset[7:3]];
@@ -86,6 +104,16 @@ module lod_tb_device
       cycle <= '0;
       exit_valid <= 1'b0;
       exit_code <= '0;
+      runahead_delay <= '0;
+      runahead_mask <= '0;
+      runahead_counting <= 1'b0;
+      runahead_count <= '0;
+      runahead_episode <= '0;
+      runahead_length <= '0;
+      runahead_raised <= 1'b0;
+      runahead_tracking <= 1'b0;
+      runahead_remain <= '0;
+      runahead_flags <= '0;
       for (int i = 0; i < 32; i++) begin
         scratch[i] <= '0;
       end
@@ -104,6 +132,54 @@ module lod_tb_device
           delay_mask <= '0;
         end else begin
           delay_cycles <= delay_cycles - 1;
+        end
+      end
+
+      // Episode length in active cycles, for the program to place its delays
+      if (runahead_active) begin
+        runahead_episode <= runahead_episode + 1;
+      end else if (runahead_episode != 0) begin
+        runahead_length <= runahead_episode;
+        runahead_episode <= '0;
+      end
+
+      // Raise in runahead. The lines rise at the end of the cycle that is
+      // the delay after the enter pulse, so a delay of 0 makes them high in
+      // the first cycle after entry.
+      if (runahead_mask != '0) begin
+        if (!runahead_counting && runahead_enter) begin
+          if (runahead_delay == 0) begin
+            lines <= lines | runahead_mask;
+            runahead_mask <= '0;
+            runahead_raised <= 1'b1;
+          end else begin
+            runahead_counting <= 1'b1;
+            runahead_count <= 64'd1;
+          end
+        end else if (runahead_counting) begin
+          if (runahead_count >= runahead_delay) begin
+            lines <= lines | runahead_mask;
+            runahead_mask <= '0;
+            runahead_counting <= 1'b0;
+            runahead_raised <= 1'b1;
+          end else begin
+            runahead_count <= runahead_count + 1;
+          end
+        end
+      end
+
+      // Status of the raise: bit 0 raised, bit 1 runahead active in the first
+      // cycle the lines were high, bits 63:32 active cycles from then on
+      if (runahead_raised) begin
+        runahead_raised <= 1'b0;
+        runahead_flags <= {runahead_active, 1'b1};
+        runahead_tracking <= runahead_active;
+        runahead_remain <= runahead_active ? 32'd1 : 32'd0;
+      end else if (runahead_tracking) begin
+        if (runahead_active) begin
+          runahead_remain <= runahead_remain + 1;
+        end else begin
+          runahead_tracking <= 1'b0;
         end
       end
 
@@ -140,6 +216,13 @@ module lod_tb_device
           DEV_DELAY: delay_cycles <= dev_write_data;
           DEV_DELAY_MASK: delay_mask <= dev_write_data[2:0];
           DEV_RANDOM_MASK: random_mask <= dev_write_data[2:0];
+          DEV_RUNAHEAD_DELAY: runahead_delay <= dev_write_data;
+          DEV_RUNAHEAD_MASK: begin
+            runahead_mask <= dev_write_data[2:0];
+            runahead_counting <= 1'b0;
+            runahead_flags <= '0;
+            runahead_remain <= '0;
+          end
           default: begin
             if (dev_write_offset >= DEV_SCRATCH) begin
               scratch[dev_write_offset[7:3]] <= merge(scratch[dev_write_offset[7:3]],

@@ -119,6 +119,8 @@ module lod_tb_mem_selftest;
     .clk              (clk),
     .rst_n            (rst_n),
     .time_value       (64'd0),
+    .runahead_enter   (1'b0),
+    .runahead_active  (1'b0),
     .dev_read_valid   (dev_read_valid),
     .dev_read_offset  (dev_read_offset),
     .dev_read_data    (dev_read_data),

@@ -17,6 +17,10 @@ package lod_tb_pkg;
   localparam logic [11:0] DEV_TIME = 12'h040;
   localparam logic [11:0] DEV_RANDOM_MASK = 12'h048;
   localparam logic [11:0] DEV_CYCLE = 12'h050;
+  localparam logic [11:0] DEV_RUNAHEAD_DELAY = 12'h058;
+  localparam logic [11:0] DEV_RUNAHEAD_MASK = 12'h060;
+  localparam logic [11:0] DEV_RUNAHEAD_LENGTH = 12'h068;
+  localparam logic [11:0] DEV_RUNAHEAD_STATUS = 12'h070;
   localparam logic [11:0] DEV_SCRATCH = 12'h100;
 
   // Interrupt line bits in the delay and random masks

@@ -230,6 +230,8 @@ module lod_tb_top;
     .clk              (clk),
     .rst_n            (rst_n),
     .time_value       (time_value),
+    .runahead_enter   (rst_n && u_core.runahead_ctrl.enter),
+    .runahead_active  (rst_n && u_core.runahead_ctrl.active),
     .dev_read_valid   (dev_read_valid),
     .dev_read_offset  (dev_read_offset),
     .dev_read_data    (dev_read_data),
