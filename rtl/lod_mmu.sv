@@ -1,22 +1,24 @@
 // Sv39 page walker with two walks in flight and the shared L2 TLB
 //
 // The ITLB and the two DTLB ports hold their miss requests until we take them.
-// A request whose VPN and ASID match a walk in flight joins that walk, and one
-// new walk a cycle is started for the others, in round-robin order. Walks share
-// the L2 TLB port, the page-table read port to the D-cache and the fill
-// outputs. SFENCE.VMA and the firmware TLB flush go out to the L1 TLBs, sweep
-// the L2 TLB and restart the walks in flight.
+// A request whose VPN matches a walk in flight under the current ASID joins
+// that walk, and one new walk a cycle is started for the others, in
+// round-robin order. Walks share the L2 TLB port, the page-table and bitmap
+// read port to the D-cache and the fill outputs. SFENCE.VMA and the firmware
+// TLB flush go out to the L1 TLBs, sweep the L2 TLB and restart the walks in
+// flight.
 module lod_mmu
   import lod_pkg::*;
 (
   input  logic            clk,
   input  logic            rst_n,
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the ASID, root, translation cache range and generation are used here
+  // Only the ASID, root, translation cache range, bitmap and generation are used here
   input  csr_cfg_t        csr_cfg,
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */
-  // A walk restarts by itself on a generation change, so the requests' generation is not needed
+  // Walks take the current ASID and restart by themselves on a generation
+  // change, so the requests' ASID and generation are not needed
   input  tlb_req_t        fetch_mmu_itlb_req,
   output logic            mmu_fetch_itlb_ready,
   output tlb_fill_t       mmu_fetch_itlb_fill,
@@ -46,6 +48,8 @@ module lod_mmu
   logic [PADDR_W-1:0]                       tc_base_q;
   logic [PADDR_W-1:0]                       tc_limit_q;
   logic [GENERATION_W-1:0]                  generation_q;
+  logic                                     bitmap_enable_q;
+  logic [PADDR_W-1:0]                       bitmap_base_q;
   logic                                     generation_change;
 
   // Flush
@@ -61,7 +65,6 @@ module lod_mmu
   // Requests
   logic [NUM_REQUESTERS-1:0]                request_valid;
   logic [NUM_REQUESTERS-1:0][VPN_W-1:0]     request_vpn;
-  logic [NUM_REQUESTERS-1:0][ASID_W-1:0]    request_asid;
   logic [NUM_REQUESTERS-1:0][NUM_WALKS-1:0] request_match;
   logic [NUM_REQUESTERS-1:0]                request_joins;
   logic [NUM_REQUESTERS-1:0]                request_new;
@@ -70,7 +73,6 @@ module lod_mmu
   logic [REQUESTER_W-1:0]                   round_robin_q;
   logic [NUM_REQUESTERS-1:0]                winner;
   logic [VPN_W-1:0]                         winner_vpn;
-  logic [ASID_W-1:0]                        winner_asid;
   logic                                     winner_found;
   logic                                     allocate;
   logic [NUM_WALKS-1:0]                     walk_start;
@@ -79,6 +81,11 @@ module lod_mmu
   logic [NUM_WALKS-1:0]                     walk_busy;
   logic [NUM_WALKS-1:0][VPN_W-1:0]          walk_vpn;
   logic [NUM_WALKS-1:0][ASID_W-1:0]         walk_asid;
+  logic [NUM_WALKS-1:0][ASID_W-1:0]         walk_key_asid;
+  logic [NUM_WALKS-1:0]                     walk_restarting;
+  logic [NUM_WALKS-1:0]                     walk_handover;
+  logic [NUM_WALKS-1:0]                     walk_requester_itlb;
+  logic [NUM_WALKS-1:0]                     walk_requester_dtlb;
   logic [NUM_WALKS-1:0]                     walk_merge_itlb;
   logic [NUM_WALKS-1:0]                     walk_merge_dtlb;
   logic [NUM_WALKS-1:0]                     walk_lookup_request;
@@ -89,12 +96,15 @@ module lod_mmu
   logic [NUM_WALKS-1:0]                     walk_pte_request;
   logic [NUM_WALKS-1:0]                     walk_pte_grant;
   logic [NUM_WALKS-1:0][PADDR_W-1:0]        walk_pte_address;
+  logic [NUM_WALKS-1:0]                     walk_pte_bitmap;
   logic [NUM_WALKS-1:0]                     walk_pte_response;
   logic [NUM_WALKS-1:0]                     walk_fill_request;
   logic [NUM_WALKS-1:0]                     walk_fill_grant;
   tlb_fill_t [NUM_WALKS-1:0]                walk_fill;
   logic [NUM_WALKS-1:0]                     walk_fill_itlb;
   logic [NUM_WALKS-1:0]                     walk_fill_dtlb;
+  logic [NUM_WALKS-1:0]                     walk_fill_bitmap_error;
+  tlb_fill_t                                dtlb_fill;
 
   // Shared ports; each priority bit names the walk that goes first next time
   logic                                     lookup_priority_q;
@@ -131,11 +141,15 @@ module lod_mmu
       tc_base_q <= '0;
       tc_limit_q <= '0;
       generation_q <= '0;
+      bitmap_enable_q <= 1'b0;
+      bitmap_base_q <= '0;
     end else begin
       tc_enable_q <= |csr_cfg.tc_mask;
       tc_base_q <= csr_cfg.tc_base;
       tc_limit_q <= csr_cfg.tc_base | ~csr_cfg.tc_mask;
       generation_q <= csr_cfg.generation;
+      bitmap_enable_q <= csr_cfg.native_enable && |csr_cfg.bitmap_base;
+      bitmap_base_q <= csr_cfg.bitmap_base;
     end
   end
 
@@ -177,18 +191,33 @@ module lod_mmu
   assign request_vpn[REQ_ITLB] = fetch_mmu_itlb_req.vpn;
   assign request_vpn[REQ_DTLB0] = lsu_mmu_dtlb_req[0].vpn;
   assign request_vpn[REQ_DTLB1] = lsu_mmu_dtlb_req[1].vpn;
-  assign request_asid[REQ_ITLB] = fetch_mmu_itlb_req.asid;
-  assign request_asid[REQ_DTLB0] = lsu_mmu_dtlb_req[0].asid;
-  assign request_asid[REQ_DTLB1] = lsu_mmu_dtlb_req[1].asid;
 
-  // Join a walk in flight
+  // A restarting walk takes the current ASID, and it hands its requesters to
+  // the other walk when that one already holds the same VPN and ASID. When
+  // both restart together, walk 1 hands over to walk 0.
+  always_comb begin
+    for (int walk = 0; walk < NUM_WALKS; walk++) begin
+      walk_key_asid[walk] = walk_restarting[walk] ? csr_cfg.asid : walk_asid[walk];
+    end
+    for (int walk = 0; walk < NUM_WALKS; walk++) begin
+      walk_handover[walk] = walk_restarting[walk]
+                         && walk_busy[1-walk]
+                         && walk_vpn[1-walk] == walk_vpn[walk]
+                         && walk_key_asid[1-walk] == csr_cfg.asid
+                         && (!walk_restarting[1-walk] || walk == 1);
+    end
+  end
+
+  // Join a walk in flight; a new walk would take the current ASID, so that
+  // is the key, whatever ASID the request was made under
   always_comb begin
     for (int requester = 0; requester < NUM_REQUESTERS; requester++) begin
       for (int walk = 0; walk < NUM_WALKS; walk++) begin
         request_match[requester][walk] = request_valid[requester]
                                       && walk_busy[walk]
+                                      && !walk_handover[walk]
                                       && walk_vpn[walk] == request_vpn[requester]
-                                      && walk_asid[walk] == request_asid[requester];
+                                      && walk_key_asid[walk] == csr_cfg.asid;
       end
       request_joins[requester] = |request_match[requester];
       request_new[requester] = request_valid[requester] && !request_joins[requester];
@@ -212,10 +241,8 @@ module lod_mmu
 
   always_comb begin
     winner_vpn = '0;
-    winner_asid = '0;
     for (int requester = 0; requester < NUM_REQUESTERS; requester++) begin
       winner_vpn = winner_vpn | ({VPN_W{winner[requester]}} & request_vpn[requester]);
-      winner_asid = winner_asid | ({ASID_W{winner[requester]}} & request_asid[requester]);
     end
   end
 
@@ -228,8 +255,7 @@ module lod_mmu
   always_comb begin
     for (int requester = 0; requester < NUM_REQUESTERS; requester++) begin
       request_same_key[requester] = request_new[requester]
-                                 && request_vpn[requester] == winner_vpn
-                                 && request_asid[requester] == winner_asid;
+                                 && request_vpn[requester] == winner_vpn;
       request_accept[requester] = request_joins[requester]
                                || (allocate && request_same_key[requester]);
     end
@@ -249,8 +275,10 @@ module lod_mmu
 
   always_comb begin
     for (int walk = 0; walk < NUM_WALKS; walk++) begin
-      walk_merge_itlb[walk] = request_match[REQ_ITLB][walk];
-      walk_merge_dtlb[walk] = request_match[REQ_DTLB0][walk] || request_match[REQ_DTLB1][walk];
+      walk_merge_itlb[walk] = request_match[REQ_ITLB][walk]
+                           || (walk_handover[1-walk] && walk_requester_itlb[1-walk]);
+      walk_merge_dtlb[walk] = request_match[REQ_DTLB0][walk] || request_match[REQ_DTLB1][walk]
+                           || (walk_handover[1-walk] && walk_requester_dtlb[1-walk]);
     end
   end
 
@@ -271,11 +299,17 @@ module lod_mmu
       .busy             (walk_busy[walk]),
       .walk_vpn         (walk_vpn[walk]),
       .walk_asid        (walk_asid[walk]),
+      .restarting       (walk_restarting[walk]),
+      .handover         (walk_handover[walk]),
+      .requester_itlb   (walk_requester_itlb[walk]),
+      .requester_dtlb   (walk_requester_dtlb[walk]),
       .cfg_asid         (csr_cfg.asid),
       .cfg_root_ppn     (csr_cfg.root_ppn),
       .tc_enable        (tc_enable_q),
       .tc_base          (tc_base_q),
       .tc_limit         (tc_limit_q),
+      .bitmap_enable    (bitmap_enable_q),
+      .bitmap_base      (bitmap_base_q),
       .flush_event      (flush_event),
       .lookup_request   (walk_lookup_request[walk]),
       .lookup_grant     (walk_lookup_grant[walk]),
@@ -287,6 +321,7 @@ module lod_mmu
       .pte_request      (walk_pte_request[walk]),
       .pte_grant        (walk_pte_grant[walk]),
       .pte_address      (walk_pte_address[walk]),
+      .pte_bitmap       (walk_pte_bitmap[walk]),
       .pte_response     (walk_pte_response[walk]),
       .pte_data         (lsu_mmu_ptw_resp.data),
       .pte_access_fault (lsu_mmu_ptw_resp.access_fault),
@@ -294,7 +329,8 @@ module lod_mmu
       .fill_grant       (walk_fill_grant[walk]),
       .fill             (walk_fill[walk]),
       .fill_itlb        (walk_fill_itlb[walk]),
-      .fill_dtlb        (walk_fill_dtlb[walk])
+      .fill_dtlb        (walk_fill_dtlb[walk]),
+      .fill_bitmap_error(walk_fill_bitmap_error[walk])
     );
   end
 
@@ -342,7 +378,7 @@ module lod_mmu
     end else if (pte_load) begin
       mmu_lsu_ptw_req.valid <= |walk_pte_request;
       mmu_lsu_ptw_req.walk_id <= pte_pick;
-      mmu_lsu_ptw_req.bitmap <= 1'b0;
+      mmu_lsu_ptw_req.bitmap <= walk_pte_bitmap[pte_pick];
       mmu_lsu_ptw_req.paddr <= walk_pte_address[pte_pick];
     end
   end
@@ -357,6 +393,17 @@ module lod_mmu
     end
   end
 
+  // An error on the bitmap read faults the DTLB fill only
+  always_comb begin
+    dtlb_fill = walk_fill[fill_pick];
+    if (walk_fill_bitmap_error[fill_pick]) begin
+      dtlb_fill.entry = '0;
+      dtlb_fill.entry.vpn = walk_fill[fill_pick].vpn;
+      dtlb_fill.entry.asid = walk_fill[fill_pick].entry.asid;
+      dtlb_fill.access_fault = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mmu_fetch_itlb_fill <= '0;
@@ -364,7 +411,7 @@ module lod_mmu
     end else begin
       if (|walk_fill_grant) begin
         mmu_fetch_itlb_fill <= walk_fill[fill_pick];
-        mmu_lsu_dtlb_fill <= walk_fill[fill_pick];
+        mmu_lsu_dtlb_fill <= dtlb_fill;
       end
       mmu_fetch_itlb_fill.valid <= |walk_fill_grant && walk_fill_itlb[fill_pick];
       mmu_lsu_dtlb_fill.valid <= |walk_fill_grant && walk_fill_dtlb[fill_pick];

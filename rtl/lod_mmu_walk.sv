@@ -1,11 +1,14 @@
 // One Sv39 table walk of the page walker
 //
 // A walk first looks its VPN up in the L2 TLB. On a miss it reads one PTE per
-// level through the D-cache until it reaches a leaf or a fault, writes a good
-// leaf into the L2 TLB as its 4 KB granule and then asks for the fill port. A
-// flush or a generation change marks the walk stale: it lets a PTE read that it
-// has already sent come back, drops whatever it found and starts over with the
-// lookup, so no fill from before the flush ever reaches an L1 TLB.
+// level through the D-cache until it reaches a leaf or a fault, and writes a
+// good leaf into the L2 TLB as its 4 KB granule. Before a good leaf fills a
+// DTLB it reads the page's translated bit from the bitmap, then it asks for
+// the fill port. A flush or a generation change marks the walk stale: it lets
+// a read that it has already sent come back, drops whatever it found and
+// starts over with the lookup, so no fill from before the flush ever reaches
+// an L1 TLB. A restarting walk that would repeat the other walk's VPN and ASID
+// hands its requesters over and ends.
 module lod_mmu_walk
   import lod_pkg::*;
 (
@@ -22,6 +25,10 @@ module lod_mmu_walk
   output logic                   busy,
   output logic [VPN_W-1:0]       walk_vpn,
   output logic [ASID_W-1:0]      walk_asid,
+  output logic                   restarting,
+  input  logic                   handover,
+  output logic                   requester_itlb,
+  output logic                   requester_dtlb,
 
   // Configuration
   input  logic [ASID_W-1:0]      cfg_asid,
@@ -29,6 +36,8 @@ module lod_mmu_walk
   input  logic                   tc_enable,
   input  logic [PADDR_W-1:0]     tc_base,
   input  logic [PADDR_W-1:0]     tc_limit,
+  input  logic                   bitmap_enable,
+  input  logic [PADDR_W-1:0]     bitmap_base,
   input  logic                   flush_event,
 
   // L2 TLB
@@ -44,6 +53,7 @@ module lod_mmu_walk
   output logic                   pte_request,
   input  logic                   pte_grant,
   output logic [PADDR_W-1:0]     pte_address,
+  output logic                   pte_bitmap,
   input  logic                   pte_response,
   input  logic [XLEN-1:0]        pte_data,
   input  logic                   pte_access_fault,
@@ -53,7 +63,8 @@ module lod_mmu_walk
   input  logic                   fill_grant,
   output tlb_fill_t              fill,
   output logic                   fill_itlb,
-  output logic                   fill_dtlb
+  output logic                   fill_dtlb,
+  output logic                   fill_bitmap_error
 );
 
   localparam int unsigned LEVEL_W = 2;
@@ -61,16 +72,20 @@ module lod_mmu_walk
   localparam int unsigned PTE_PPN_W = 44;
   localparam int unsigned PTE_PPN_LSB = 10;
   localparam int unsigned PTE_RESERVED_LSB = 54;
+  localparam int unsigned BYTE_SELECT_W = 3;
+  localparam int unsigned BITMAP_BIT_W = 6;
 
-  typedef enum logic [2:0] {
-    WALK_IDLE        = 3'd0,
-    WALK_LOOKUP      = 3'd1,
-    WALK_COMPARE     = 3'd2,
-    WALK_PTE_REQUEST = 3'd3,
-    WALK_PTE_WAIT    = 3'd4,
-    WALK_PTE_CHECK   = 3'd5,
-    WALK_WRITE       = 3'd6,
-    WALK_FILL        = 3'd7
+  typedef enum logic [3:0] {
+    WALK_IDLE           = 4'd0,
+    WALK_LOOKUP         = 4'd1,
+    WALK_COMPARE        = 4'd2,
+    WALK_PTE_REQUEST    = 4'd3,
+    WALK_PTE_WAIT       = 4'd4,
+    WALK_PTE_CHECK      = 4'd5,
+    WALK_WRITE          = 4'd6,
+    WALK_FILL           = 4'd7,
+    WALK_BITMAP_REQUEST = 4'd8,
+    WALK_BITMAP_WAIT    = 4'd9
   } walk_state_e;
 
   typedef struct packed {
@@ -89,6 +104,8 @@ module lod_mmu_walk
   walk_state_e             state_d;
   logic [VPN_W-1:0]        vpn_q;
   logic [ASID_W-1:0]       asid_q;
+  logic [PPN_W-1:0]        root_q;
+  logic                    root_high_q;
   logic [LEVEL_W-1:0]      level_q;
   logic [LEVEL_W-1:0]      level_d;
   logic                    global_q;
@@ -109,8 +126,14 @@ module lod_mmu_walk
   logic                    page_fault_d;
   logic                    access_fault_q;
   logic                    access_fault_d;
+  logic                    bitmap_done_q;
+  logic                    bitmap_error_q;
+  logic [BITMAP_BIT_W-1:0] bitmap_bit_q;
+  logic [BITMAP_BIT_W-1:0] bitmap_bit_d;
 
   logic                    restart;
+  logic                    leave;
+  logic                    bitmap_needed;
 
   // PTE fields
   pte_flags_t              pte_flags;
@@ -123,9 +146,9 @@ module lod_mmu_walk
   logic [VPN_PART_W-1:0]   next_index;
   logic [PADDR_W-1:0]      next_address;
   logic [PADDR_W-1:0]      root_address;
-  logic                    root_ppn_high;
-  logic                    next_in_tc;
-  logic                    root_in_tc;
+  logic                    address_in_tc;
+  logic [PADDR_W-1:0]      bitmap_byte;
+  logic [PADDR_W-1:0]      bitmap_word;
   tlb_entry_t              leaf_entry;
   tlb_entry_t              fault_entry;
 
@@ -172,12 +195,15 @@ module lod_mmu_walk
   assign next_index = (level_q == 2'd2) ? vpn_q[VPN_PART_W+:VPN_PART_W]
                                         : vpn_q[VPN_PART_W-1:0];
   assign next_address = {pte_ppn[PPN_W-1:0], next_index, 3'b000};
-  assign root_address = {cfg_root_ppn[PPN_W-1:0], vpn_q[2*VPN_PART_W+:VPN_PART_W], 3'b000};
-  assign root_ppn_high = |cfg_root_ppn[PTE_PPN_W-1:PPN_W];
+  assign root_address = {root_q, vpn_q[2*VPN_PART_W+:VPN_PART_W], 3'b000};
 
-  // Translation cache range check on page-table reads
-  assign next_in_tc = tc_enable && (next_address >= tc_base) && (next_address <= tc_limit);
-  assign root_in_tc = tc_enable && (root_address >= tc_base) && (root_address <= tc_limit);
+  // Translation cache range, checked as each PTE read goes out
+  assign address_in_tc = tc_enable && (address_q >= tc_base) && (address_q <= tc_limit);
+
+  // Bitmap doubleword and bit of the leaf's page
+  assign bitmap_byte = bitmap_base + PADDR_W'(entry_q.ppn[PPN_W-1:BYTE_SELECT_W]);
+  assign bitmap_word = {bitmap_byte[PADDR_W-1:BYTE_SELECT_W], {BYTE_SELECT_W{1'b0}}};
+  assign bitmap_bit_d = {bitmap_byte[BYTE_SELECT_W-1:0], entry_q.ppn[BYTE_SELECT_W-1:0]};
 
   always_comb begin
     leaf_entry = '0;
@@ -203,6 +229,14 @@ module lod_mmu_walk
 
   // A stale walk restarts at the first point where nothing of it is in flight
   assign restart = stale_q || flush_event;
+  assign restarting = restart && (state_q == WALK_COMPARE || state_q == WALK_PTE_CHECK
+                                  || state_q == WALK_WRITE || state_q == WALK_FILL);
+  assign leave = restarting && handover;
+
+  // A good leaf for a DTLB waits for its bitmap bit, also for a DTLB request
+  // that joins in the fill cycle
+  assign bitmap_needed = bitmap_enable && !bitmap_done_q && !page_fault_q && !access_fault_q
+                      && (dtlb_q || merge_dtlb);
 
   // Next state
   always_comb begin
@@ -233,13 +267,15 @@ module lod_mmu_walk
         address_d = root_address;
         page_fault_d = 1'b0;
         access_fault_d = 1'b0;
-        if (restart) begin
+        if (leave) begin
+          state_d = WALK_IDLE;
+        end else if (restart) begin
           state_d = WALK_LOOKUP;
         end else if (lookup_hit) begin
           state_d = WALK_FILL;
           entry_d = lookup_entry;
           entry_d.vpn = vpn_q;
-        end else if (root_ppn_high || root_in_tc) begin
+        end else if (root_high_q) begin
           state_d = WALK_FILL;
           entry_d = fault_entry;
           access_fault_d = 1'b1;
@@ -249,7 +285,11 @@ module lod_mmu_walk
       end
 
       WALK_PTE_REQUEST: begin
-        if (pte_grant) begin
+        if (address_in_tc) begin
+          state_d = WALK_FILL;
+          entry_d = fault_entry;
+          access_fault_d = 1'b1;
+        end else if (pte_grant) begin
           state_d = WALK_PTE_WAIT;
         end
       end
@@ -261,7 +301,9 @@ module lod_mmu_walk
       end
 
       WALK_PTE_CHECK: begin
-        if (restart) begin
+        if (leave) begin
+          state_d = WALK_IDLE;
+        end else if (restart) begin
           state_d = WALK_LOOKUP;
         end else if (pte_fault_q) begin
           state_d = WALK_FILL;
@@ -288,7 +330,7 @@ module lod_mmu_walk
           state_d = WALK_FILL;
           entry_d = fault_entry;
           page_fault_d = 1'b1;
-        end else if (pte_ppn_high || next_in_tc) begin
+        end else if (pte_ppn_high) begin
           state_d = WALK_FILL;
           entry_d = fault_entry;
           access_fault_d = 1'b1;
@@ -301,7 +343,9 @@ module lod_mmu_walk
       end
 
       WALK_WRITE: begin
-        if (restart) begin
+        if (leave) begin
+          state_d = WALK_IDLE;
+        end else if (restart) begin
           state_d = WALK_LOOKUP;
         end else if (write_grant) begin
           state_d = WALK_FILL;
@@ -309,10 +353,27 @@ module lod_mmu_walk
       end
 
       WALK_FILL: begin
-        if (restart) begin
+        if (leave) begin
+          state_d = WALK_IDLE;
+        end else if (restart) begin
           state_d = WALK_LOOKUP;
+        end else if (bitmap_needed) begin
+          state_d = WALK_BITMAP_REQUEST;
+          address_d = bitmap_word;
         end else if (fill_grant) begin
           state_d = WALK_IDLE;
+        end
+      end
+
+      WALK_BITMAP_REQUEST: begin
+        if (pte_grant) begin
+          state_d = WALK_BITMAP_WAIT;
+        end
+      end
+
+      WALK_BITMAP_WAIT: begin
+        if (pte_response) begin
+          state_d = WALK_FILL;
         end
       end
 
@@ -333,6 +394,8 @@ module lod_mmu_walk
       global_q <= 1'b0;
       page_fault_q <= 1'b0;
       access_fault_q <= 1'b0;
+      bitmap_done_q <= 1'b0;
+      bitmap_error_q <= 1'b0;
     end else begin
       state_q <= state_d;
       level_q <= level_d;
@@ -341,14 +404,24 @@ module lod_mmu_walk
       access_fault_q <= access_fault_d;
 
       // A lookup granted in the cycle of a flush still saw old contents
-      if (start || state_q != WALK_IDLE) begin
+      if (leave) begin
+        stale_q <= 1'b0;
+      end else if (start || state_q != WALK_IDLE) begin
         stale_q <= flush_event || (stale_q && !(state_q == WALK_LOOKUP && lookup_grant));
+      end
+
+      // Each lookup is followed by a bitmap read of its own
+      if (state_q == WALK_LOOKUP) begin
+        bitmap_done_q <= 1'b0;
+      end else if (state_q == WALK_BITMAP_WAIT && pte_response) begin
+        bitmap_done_q <= 1'b1;
+        bitmap_error_q <= pte_access_fault;
       end
 
       if (start) begin
         itlb_q <= start_itlb;
         dtlb_q <= start_dtlb;
-      end else if (state_q == WALK_FILL && fill_grant) begin
+      end else if (leave || (state_q == WALK_FILL && fill_grant)) begin
         itlb_q <= 1'b0;
         dtlb_q <= 1'b0;
       end else begin
@@ -364,17 +437,25 @@ module lod_mmu_walk
       vpn_q <= start_vpn;
     end
 
-    // The ASID is taken again on every restart, so a restarted walk uses the new one
-    if (start || (restart && state_d == WALK_LOOKUP)) begin
+    // ASID and root are taken together at the start and again on every
+    // restart, so a restarted walk uses the current satp for both
+    if (start || restarting) begin
       asid_q <= cfg_asid;
+      root_q <= cfg_root_ppn[PPN_W-1:0];
+      root_high_q <= |cfg_root_ppn[PTE_PPN_W-1:PPN_W];
     end
 
-    if (state_q == WALK_COMPARE || state_q == WALK_PTE_CHECK) begin
-      address_q <= address_d;
+    if (state_q == WALK_COMPARE || state_q == WALK_PTE_CHECK || state_q == WALK_PTE_REQUEST) begin
       entry_q <= entry_d;
     end
+    if (state_q == WALK_COMPARE || state_q == WALK_PTE_CHECK || state_q == WALK_FILL) begin
+      address_q <= address_d;
+    end
+    if (state_q == WALK_FILL) begin
+      bitmap_bit_q <= bitmap_bit_d;
+    end
 
-    if (state_q == WALK_PTE_WAIT && pte_response) begin
+    if ((state_q == WALK_PTE_WAIT || state_q == WALK_BITMAP_WAIT) && pte_response) begin
       pte_q <= pte_data;
       pte_fault_q <= pte_access_fault;
     end
@@ -389,18 +470,25 @@ module lod_mmu_walk
   assign write_request = (state_q == WALK_WRITE) && !restart;
   assign write_entry = entry_q;
 
-  assign pte_request = (state_q == WALK_PTE_REQUEST);
+  assign pte_request = (state_q == WALK_PTE_REQUEST && !address_in_tc)
+                    || state_q == WALK_BITMAP_REQUEST;
   assign pte_address = address_q;
+  assign pte_bitmap = (state_q == WALK_BITMAP_REQUEST);
 
-  assign fill_request = (state_q == WALK_FILL) && !restart;
+  assign requester_itlb = itlb_q;
+  assign requester_dtlb = dtlb_q;
+
+  assign fill_request = (state_q == WALK_FILL) && !restart && !bitmap_needed;
   assign fill_itlb = itlb_q || merge_itlb;
   assign fill_dtlb = dtlb_q || merge_dtlb;
+  assign fill_bitmap_error = bitmap_done_q && bitmap_error_q;
 
   always_comb begin
     fill = '0;
     fill.valid = 1'b1;
     fill.vpn = vpn_q;
     fill.entry = entry_q;
+    fill.entry.translated = bitmap_done_q && !bitmap_error_q && pte_q[bitmap_bit_q];
     fill.page_fault = page_fault_q;
     fill.access_fault = access_fault_q;
   end
