@@ -10,11 +10,14 @@ module lod_mmu_walk_formal
   input  logic                   start_dtlb,
   input  logic                   merge_itlb,
   input  logic                   merge_dtlb,
+  input  logic                   handover,
   input  logic [ASID_W-1:0]      cfg_asid,
   input  logic [PPN_W+15:0]      cfg_root_ppn,
   input  logic                   tc_enable,
   input  logic [PADDR_W-1:0]     tc_base,
   input  logic [PADDR_W-1:0]     tc_limit,
+  input  logic                   bitmap_enable,
+  input  logic [PADDR_W-1:0]     bitmap_base,
   input  logic                   flush_event,
   input  logic                   lookup_grant,
   input  logic                   lookup_hit,
@@ -28,12 +31,18 @@ module lod_mmu_walk_formal
 );
 
   localparam int unsigned AGE_W = 5;
-  // Start, lookup, compare, three PTE reads of three cycles, write and fill
-  localparam int unsigned WALK_BOUND = 13;
+  // Start, lookup, compare, three PTE reads of three cycles, write, a bitmap
+  // read of three cycles and fill
+  localparam int unsigned WALK_BOUND = 16;
 
   logic                   busy;
   logic [VPN_W-1:0]       walk_vpn;
   logic [ASID_W-1:0]      walk_asid;
+  logic                   restarting;
+  logic                   requester_itlb;
+  logic                   requester_dtlb;
+  logic                   pte_bitmap;
+  logic                   fill_bitmap_error;
   logic                   lookup_request;
   logic                   write_request;
   tlb_entry_t             write_entry;
@@ -77,6 +86,7 @@ module lod_mmu_walk_formal
   always_comb begin
     if (rst_n) begin
       assume (!flush_event);
+      assume (!handover);
       assume (lookup_grant == lookup_request);
       assume (pte_grant == pte_request);
       assume (write_grant == write_request);
@@ -91,17 +101,25 @@ module lod_mmu_walk_formal
   logic [AGE_W-1:0]  age_q;
   logic              stale_q;
   logic              fill_done;
+  logic              walk_end;
   logic [VPN_W-1:0]  start_vpn_q;
+  logic              bitmap_open_q;
+  logic              bitmap_sent_fresh_q;
+  logic              bitmap_fresh_q;
 
   assign fill_done = fill_request && fill_grant;
+  assign walk_end = fill_done || (restarting && handover);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_walks_q <= '0;
       age_q <= '0;
       stale_q <= 1'b0;
+      bitmap_open_q <= 1'b0;
+      bitmap_sent_fresh_q <= 1'b0;
+      bitmap_fresh_q <= 1'b0;
     end else begin
-      open_walks_q <= open_walks_q + 2'(start) - 2'(fill_done);
+      open_walks_q <= open_walks_q + 2'(start) - 2'(walk_end);
       if (start) begin
         age_q <= '0;
       end else if (busy && age_q != '1) begin
@@ -114,6 +132,20 @@ module lod_mmu_walk_formal
       end else if (lookup_request && lookup_grant) begin
         stale_q <= 1'b0;
       end
+
+      // A bitmap bit counts only when its read was sent after the last lookup
+      // and flush and came back before the next ones
+      if (pte_request && pte_grant) begin
+        bitmap_open_q <= pte_bitmap;
+        bitmap_sent_fresh_q <= !stale_q && !flush_event;
+      end else if (flush_event) begin
+        bitmap_sent_fresh_q <= 1'b0;
+      end
+      if (flush_event || (lookup_request && lookup_grant)) begin
+        bitmap_fresh_q <= 1'b0;
+      end else if (pte_response && bitmap_open_q) begin
+        bitmap_fresh_q <= bitmap_sent_fresh_q;
+      end
     end
   end
 
@@ -125,9 +157,9 @@ module lod_mmu_walk_formal
 
   always_comb begin
     if (rst_n) begin
-      // Every accepted request gets exactly one fill
+      // Every accepted request gets exactly one fill, or is handed over
       walk_one_fill: assert (open_walks_q <= 2'd1 && busy == (open_walks_q == 2'd1)
-                             && !(fill_done && open_walks_q == 2'd0));
+                             && !(walk_end && open_walks_q == 2'd0));
       if (busy) begin
         walk_vpn_kept: assert (walk_vpn == start_vpn_q && fill.vpn == start_vpn_q);
       end
@@ -138,6 +170,19 @@ module lod_mmu_walk_formal
       end
       if (write_request) begin
         walk_no_stale_write: assert (!stale_q && !flush_event);
+      end
+
+      // A good DTLB fill carries a bitmap bit read after the last lookup and flush
+      if (fill_request && fill_dtlb && bitmap_enable && !fill.page_fault && !fill.access_fault) begin
+        walk_bitmap_fresh: assert (bitmap_fresh_q);
+      end
+      if (fill_request && fill.entry.translated) begin
+        walk_translated_read: assert (bitmap_fresh_q && !fill_bitmap_error);
+      end
+
+      // No PTE read inside the translation cache range
+      if (pte_request && !pte_bitmap) begin
+        walk_no_tc_read: assert (!(tc_enable && pte_address >= tc_base && pte_address <= tc_limit));
       end
 
       // One request at a time on each port
