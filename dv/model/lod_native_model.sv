@@ -84,6 +84,15 @@ package lod_native_model_pkg;
     int unsigned         commits;
     int unsigned         rollbacks;
 
+    // Beside the core: bytes the model has not seen written are learned from the
+    // core's load results, and operations it does not model take the core's value
+    bit                  learn_loads;
+    bit                  given_valid[NUM_SLOTS];
+    logic [63:0]         given_value[NUM_SLOTS];
+    reg_update_t         last_updates[$];
+    int unsigned         learned_loads;
+    int unsigned         given_results;
+
     function new();
       reset();
     endfunction
@@ -107,6 +116,10 @@ package lod_native_model_pkg;
       bundles = 0;
       commits = 0;
       rollbacks = 0;
+      learn_loads = 1'b0;
+      foreach (given_valid[i]) given_valid[i] = 1'b0;
+      learned_loads = 0;
+      given_results = 0;
       take_checkpoint('0, '0);
     endfunction
 
@@ -284,6 +297,18 @@ package lod_native_model_pkg;
       return 1'b1;
     endfunction
 
+    function bit known(logic [XLEN-1:0] address, int unsigned size);
+      for (int i = 0; i < int'(size); i++) begin
+        if (!memory.exists(address[PADDR_W-1:0] + PADDR_W'(i))) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function bit gated_overlap(logic [XLEN-1:0] address, int unsigned size);
+      foreach (gated[i]) if (overlaps(address, size, gated[i].address, gated[i].size)) return 1'b1;
+      return 1'b0;
+    endfunction
+
     static function logic [63:0] alu(uop_t uop, logic [63:0] a, logic [63:0] b, logic [XLEN-1:0] pc);
       logic [63:0] result;
       logic [5:0] shift;
@@ -422,6 +447,7 @@ package lod_native_model_pkg;
 
       result = no_event();
       bundles++;
+      last_updates.delete();
       old_x = x;
       old_f = f;
       next_pc = bundle.pc_next;
@@ -473,6 +499,15 @@ package lod_native_model_pkg;
         if (!read_data(address[pipe], size[pipe], value)) begin
           return fault(EVT_NO_FORWARD, address[pipe], "load partly overlaps a gated store");
         end
+        if (learn_loads && !known(address[pipe], size[pipe]) && !gated_overlap(address[pipe], size[pipe])) begin
+          if (given_valid[pipe]) begin
+            value = given_value[pipe];
+            for (int i = 0; i < int'(size[pipe]); i++) begin
+              write_byte(address[pipe][PADDR_W-1:0] + PADDR_W'(i), value[8*i +: 8]);
+            end
+            learned_loads++;
+          end
+        end
         value = extend(value, size[pipe], uop.mem.is_unsigned);
         if (uop.rd_type == RT_FP && size[pipe] == 4) value[63:32] = '1;
         load_value[pipe] = value;
@@ -520,15 +555,23 @@ package lod_native_model_pkg;
           UNIT_MD: value = muldiv(uop, a, b);
           UNIT_FPU: begin
             if (!fp_execute(uop, a, b, value)) begin
-              result.kind = MODEL_UNSUPPORTED;
-              result.detail = $sformatf("FP operation %0d not modelled", uop.op);
-              return result;
+              if (!given_valid[slot]) begin
+                result.kind = MODEL_UNSUPPORTED;
+                result.detail = $sformatf("FP operation %0d not modelled", uop.op);
+                return result;
+              end
+              value = given_value[slot];
+              given_results++;
             end
           end
           default: begin
-            result.kind = MODEL_UNSUPPORTED;
-            result.detail = "firmware operation not modelled";
-            return result;
+            if (!given_valid[slot] && uop.rd_type != RT_NONE) begin
+              result.kind = MODEL_UNSUPPORTED;
+              result.detail = "firmware operation not modelled";
+              return result;
+            end
+            value = given_value[slot];
+            given_results++;
           end
         endcase
         if (uop.rd_type != RT_NONE) updates.push_back('{uop.rd_type, uop.rd, value});
@@ -568,6 +611,7 @@ package lod_native_model_pkg;
       end
 
       // Write-back
+      last_updates = updates;
       foreach (updates[i]) begin
         if (updates[i].kind == RT_INT && updates[i].rd != 0) x[updates[i].rd] = updates[i].value;
         if (updates[i].kind == RT_FP) f[updates[i].rd] = updates[i].value;

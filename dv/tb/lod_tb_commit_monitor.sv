@@ -9,6 +9,8 @@
 /* verilator lint_off UNUSEDSIGNAL */ // models read only the fields they check
 module lod_tb_commit_monitor
   import lod_pkg::*;
+  import lod_native_pkg::*;
+  import lod_native_model_pkg::*;
 (
   input  logic           clk,
   input  logic           rst_n,
@@ -17,7 +19,8 @@ module lod_tb_commit_monitor
   input  retire_t        commit_retire,
   input  runahead_ctrl_t runahead_ctrl,
   input  logic [NUM_ARCH_REGS-1:0][XLEN-1:0] commit_issue_shadow_x,
-  input  logic [NUM_ARCH_REGS-1:0][FLEN-1:0] commit_issue_shadow_f
+  input  logic [NUM_ARCH_REGS-1:0][FLEN-1:0] commit_issue_shadow_f,
+  input  csr_cfg_t       csr_cfg
 );
 
   typedef struct {
@@ -27,6 +30,11 @@ module lod_tb_commit_monitor
     logic [XLEN-1:0]  pc_next;
     logic             native;
     logic [XLEN-1:0]  commit_guest_pc;
+    logic             has_commit;
+    logic             fault;
+    logic [CAUSE_W-1:0] cause;
+    logic [XLEN-1:0]  next_pc;
+    logic             taken;
     bit               applied;
     reg_write_t [NUM_SLOTS-1:0] writes;
   } written_t;
@@ -61,6 +69,19 @@ module lod_tb_commit_monitor
   longint      rollback_errors = 0;
   bit          native_trace = 0;
 
+  // Reference model beside the core, fed with the routine words of the
+  // translation cache image and with each native bundle as it writes at W
+  lod_native_model model;
+  logic [31:0] native_words [logic [PADDR_W-1:0]];
+  bit          model_on = 0;
+  bit          model_fault_pending = 0;
+  bit          guest_next_known = 0;
+  logic [63:0] guest_next_pc = '0;
+  longint      model_bundles = 0;
+  longint      model_errors = 0;
+  longint      model_rollbacks = 0;
+  longint      model_slots = 0;
+
   initial begin
     if ($value$plusargs("commit_log=%s", log_name)) begin
       log_file = $fopen(log_name, "w");
@@ -68,6 +89,9 @@ module lod_tb_commit_monitor
     void'($value$plusargs("window_begin=%h", window_begin_pc));
     void'($value$plusargs("window_end=%h", window_end_pc));
     void'($value$plusargs("native_trace=%d", native_trace));
+    load_native_image();
+    model = new();
+    model.learn_loads = 1'b1;
     last_written.valid = 0;
     foreach (mirror_x[i]) begin
       mirror_x[i] = '0;
@@ -113,6 +137,195 @@ module lod_tb_commit_monitor
     return text;
   endfunction
 
+  // Routine words from the translation cache image, 16-byte words from the memory base
+  function automatic void load_native_image();
+    string file_name;
+    string line;
+    int file;
+    logic [PADDR_W-1:0] address;
+    if (!$value$plusargs("native_image=%s", file_name)) begin
+      return;
+    end
+    file = $fopen(file_name, "r");
+    if (file == 0) begin
+      $error("monitor: cannot open %s", file_name);
+      return;
+    end
+    model_on = 1;
+    address = MEMORY_BASE;
+    while ($fgets(line, file) > 0) begin
+      logic [127:0] value;
+      logic [63:0] index;
+      if (line.len() > 0 && line[0] == "@") begin
+        if ($sscanf(line, "@%h", index) == 1) begin
+          address = MEMORY_BASE + PADDR_W'(index << 4);
+        end
+      end else if ($sscanf(line, "%h", value) == 1) begin
+        for (int i = 0; i < 4; i++) begin
+          native_words[(address + PADDR_W'(4 * i)) >> 2] = value[32*i +: 32];
+        end
+        address += 16;
+      end
+    end
+    $fclose(file);
+  endfunction
+
+  function automatic logic [31:0] native_word(logic [PADDR_W-1:0] address);
+    if (native_words.exists(address >> 2)) begin
+      return native_words[address >> 2];
+    end
+    return '0;
+  endfunction
+
+  function automatic void model_error(string text);
+    model_errors++;
+    $error("model: %s", text);
+  endfunction
+
+  // One native bundle at W: execute it in the model and compare the writes
+  function automatic void model_step(written_t bundle);
+    logic [31:0] words[$];
+    model_result_t result;
+    bundle_t decoded;
+    decode_info_t info;
+    if (!model_on) begin
+      return;
+    end
+    if (!model.native_mode) begin
+      for (int i = 0; i < NUM_WORK_REGS; i++) begin
+        model.x[i] = mirror_x[i];
+        model.f[i] = mirror_f[i];
+      end
+      model.frm = csr_cfg.frm;
+      model.memory.delete();
+      model.gated.delete();
+      model.enter_native(bundle.pc, guest_next_known ? guest_next_pc : '1);
+      model_fault_pending = 0;
+    end
+    model.firmware = csr_cfg.firmware;
+    model.frm = csr_cfg.frm;
+    model.tc_base = csr_cfg.tc_base;
+    model.tc_mask = csr_cfg.tc_mask;
+    for (int i = 0; i < MAX_BUNDLE_WORDS; i++) begin
+      words.push_back(native_word(bundle.pc[PADDR_W-1:0] + PADDR_W'(4 * i)));
+    end
+    decoded = decode_bundle(words, bundle.pc, model.firmware, model.frm, info);
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      model.given_valid[s] = 1'b0;
+      model.given_value[s] = '0;
+      model_slots += decoded.slot[s].valid;
+      for (int w = 0; w < NUM_SLOTS; w++) begin
+        if (bundle.writes[w].valid && decoded.slot[s].valid && decoded.slot[s].rd_type != RT_NONE
+            && bundle.writes[w].rd_type == decoded.slot[s].rd_type && bundle.writes[w].rd == decoded.slot[s].rd) begin
+          model.given_valid[s] = 1'b1;
+          model.given_value[s] = bundle.writes[w].data;
+        end
+      end
+    end
+    model.native_pc = bundle.pc;
+    model_bundles++;
+    result = model.execute_words(words, bundle.pc);
+
+    if (result.kind == MODEL_ROLLBACK || result.kind == MODEL_FIRMWARE_EXCEPTION) begin
+      model_rollbacks++;
+      if (!bundle.fault) begin
+        model_error($sformatf("bundle 0x%h should fault with cause %0d (%s); the core completed it",
+                              bundle.pc, result.cause, result.detail));
+      end else if (bundle.cause != result.cause) begin
+        model_error($sformatf("bundle 0x%h faults with cause %0d; the model gives %0d (%s)", bundle.pc,
+                              bundle.cause, result.cause, result.detail));
+      end
+      model_fault_pending = 1;
+      return;
+    end
+    if (bundle.fault) begin
+      // Translation faults and bus errors are outside the model: follow the core
+      if (bundle.cause inside {EXC_LOAD_PAGE_FAULT, EXC_STORE_PAGE_FAULT, EXC_LOAD_ACCESS, EXC_STORE_ACCESS,
+                               EXC_INST_PAGE_FAULT, EXC_INST_ACCESS, EVT_CODE_MODIFIED}) begin
+        void'(model.fault(cause_e'(bundle.cause), bundle.pc, "fault outside the model"));
+        model_rollbacks++;
+        model_fault_pending = 1;
+        return;
+      end
+      model_error($sformatf("bundle 0x%h faults with cause %0d; the model completes it", bundle.pc, bundle.cause));
+      void'(model.fault(cause_e'(bundle.cause), bundle.pc, "fault the model does not expect"));
+      model_fault_pending = 1;
+      return;
+    end
+    if (result.kind == MODEL_UNSUPPORTED) begin
+      model_error($sformatf("bundle 0x%h: %s", bundle.pc, result.detail));
+      return;
+    end
+
+    // Register writes, both ways
+    foreach (model.last_updates[i]) begin
+      reg_update_t update;
+      bit found;
+      update = model.last_updates[i];
+      if (update.kind == RT_INT && update.rd == 0) continue;
+      found = 0;
+      for (int w = 0; w < NUM_SLOTS; w++) begin
+        if (bundle.writes[w].valid && bundle.writes[w].rd_type == update.kind && bundle.writes[w].rd == update.rd) begin
+          found = 1;
+          if (bundle.writes[w].data !== update.value) begin
+            model_error($sformatf("bundle 0x%h writes %s%0d = 0x%h; the model gives 0x%h", bundle.pc,
+                                  update.kind == RT_FP ? "f" : "x", update.rd, bundle.writes[w].data, update.value));
+          end
+        end
+      end
+      if (!found) begin
+        model_error($sformatf("bundle 0x%h does not write %s%0d", bundle.pc, update.kind == RT_FP ? "f" : "x",
+                              update.rd));
+      end
+    end
+    for (int w = 0; w < NUM_SLOTS; w++) begin
+      if (bundle.writes[w].valid && !(bundle.writes[w].rd_type == RT_INT && bundle.writes[w].rd == 0)) begin
+        bit expected = 0;
+        foreach (model.last_updates[i]) begin
+          if (model.last_updates[i].kind == bundle.writes[w].rd_type && model.last_updates[i].rd == bundle.writes[w].rd) begin
+            expected = 1;
+          end
+        end
+        if (!expected) begin
+          model_error($sformatf("bundle 0x%h writes %s%0d, which the model does not", bundle.pc,
+                                bundle.writes[w].rd_type == RT_FP ? "f" : "x", bundle.writes[w].rd));
+        end
+      end
+    end
+
+    // Commit attribute and the guest PC it names
+    if ((result.kind == MODEL_COMMIT || result.kind == MODEL_EXIT) != (bundle.has_commit || model.firmware)) begin
+      model_error($sformatf("bundle 0x%h: commit %0d, the model %0d", bundle.pc, bundle.has_commit,
+                            result.kind == MODEL_COMMIT || result.kind == MODEL_EXIT));
+    end
+    if (bundle.has_commit && !model.firmware && bundle.commit_guest_pc !== model.checkpoint_guest_pc) begin
+      model_error($sformatf("bundle 0x%h commits guest pc 0x%h; the model 0x%h", bundle.pc, bundle.commit_guest_pc,
+                            model.checkpoint_guest_pc));
+    end
+    if (model.native_mode && bundle.next_pc !== model.native_pc) begin
+      model_error($sformatf("bundle 0x%h goes to 0x%h; the model to 0x%h", bundle.pc, bundle.next_pc,
+                            model.native_pc));
+    end
+  endfunction
+
+  // A rollback the core reports: the model's own fault, or an interrupt
+  function automatic void model_rollback();
+    logic [63:0] expected;
+    if (!model_on || !model.native_mode && !model_fault_pending) begin
+      return;
+    end
+    if (!model_fault_pending) begin
+      void'(model.interrupt());
+      model_rollbacks++;
+    end
+    expected = model.checkpoint_guest_pc;
+    if (expected != '1 && commit_retire.pc !== expected) begin
+      model_error($sformatf("rollback to 0x%h; the last commit left guest pc 0x%h", commit_retire.pc, expected));
+    end
+    model.native_mode = 1'b0;
+    model_fault_pending = 0;
+  endfunction
+
   // The shadow copy that a rollback restores must equal the state at the last commit
   function automatic void check_restore();
     for (int i = 1; i < NUM_ARCH_REGS; i++) begin
@@ -144,6 +357,11 @@ module lod_tb_commit_monitor
     result.pc_next = issue_commit_w.pc_next;
     result.native = issue_commit_w.native;
     result.commit_guest_pc = issue_commit_w.commit_guest_pc;
+    result.has_commit = issue_commit_w.commit.valid;
+    result.fault = issue_commit_w.fault.valid;
+    result.cause = issue_commit_w.fault.cause;
+    result.taken = issue_commit_w.has_ctrl && issue_commit_w.ctrl_taken;
+    result.next_pc = result.taken ? issue_commit_w.ctrl_target : issue_commit_w.pc_next;
     result.applied = 0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       result.writes[s] = issue_commit_w.writes[s];
@@ -192,12 +410,21 @@ module lod_tb_commit_monitor
       current.valid = 0;
       if (w_writes) begin
         current = capture();
+        // The retire report of the bundle before comes no later than this cycle
+        if (last_written.valid && last_written.pc != current.pc) begin
+          apply_writes(last_written);
+        end
         if (current.native) begin
           native_bundles++;
           if (native_trace && log_file != 0) begin
             $fdisplay(log_file, "# native bundle 0x%016h%s%s", current.pc, write_text(current, 1'b0),
                       issue_commit_w.fault.valid ? $sformatf(" fault %0d", issue_commit_w.fault.cause) : "");
           end
+          model_step(current);
+        end else begin
+          model.native_mode = 1'b0;
+          guest_next_known = current.taken;
+          guest_next_pc = current.next_pc;
         end
       end
 
@@ -243,6 +470,7 @@ module lod_tb_commit_monitor
           end
           // The bundle that rolls back writes nothing, and nothing younger survives
           apply_writes(last_written);
+          model_rollback();
           check_restore();
           current.applied = 1;
         end
@@ -355,6 +583,11 @@ module lod_tb_commit_monitor
              retired, traps, runahead_episodes);
     $display("monitor: %0d native bundles, %0d native commits, %0d rollbacks, %0d rollback state errors",
              native_bundles, native_commits, rollbacks, rollback_errors);
+    if (model_on) begin
+      $display("model: %0d bundles, %0d micro-ops, %0d rollbacks, %0d loads learned, %0d results taken, %0d errors",
+               model_bundles, model_slots, model_rollbacks, model.learned_loads, model.given_results,
+               model_errors);
+    end
     if (window_done) begin
       $display("window: instructions %0d cycles %0d taken %0d", window_instructions,
                window_cycle, window_taken);
@@ -382,5 +615,6 @@ bind lod_commit lod_tb_commit_monitor u_commit_monitor (
   .commit_retire     (commit_retire),
   .runahead_ctrl     (runahead_ctrl),
   .commit_issue_shadow_x (commit_issue_shadow_x),
-  .commit_issue_shadow_f (commit_issue_shadow_f)
+  .commit_issue_shadow_f (commit_issue_shadow_f),
+  .csr_cfg               (csr_cfg)
 );

@@ -1,4 +1,6 @@
 dv/tb/lod_tb_pkg.sv
+dv/model/lod_native_pkg.sv
+dv/model/lod_native_model.sv
 dv/tb/lod_tb_device.sv
 dv/tb/lod_tb_axi_mem.sv
 dv/tb/lod_tb_commit_monitor.sv
