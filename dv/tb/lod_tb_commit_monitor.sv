@@ -20,6 +20,7 @@ module lod_tb_commit_monitor
   input  runahead_ctrl_t runahead_ctrl,
   input  logic [NUM_ARCH_REGS-1:0][XLEN-1:0] commit_issue_shadow_x,
   input  logic [NUM_ARCH_REGS-1:0][FLEN-1:0] commit_issue_shadow_f,
+  input  commit_runahead_t commit_runahead,
   input  csr_cfg_t       csr_cfg
 );
 
@@ -52,6 +53,9 @@ module lod_tb_commit_monitor
   longint      retired = 0;
   longint      traps = 0;
   longint      runahead_episodes = 0;
+  longint      runahead_interrupts = 0;
+  bit          runahead_interrupted = 0;
+  logic        runahead_interrupt_taken;
   logic [63:0] previous_pc_next = '1;
   written_t    last_written;
   bit          in_reset = 1'b0;
@@ -101,6 +105,7 @@ module lod_tb_commit_monitor
       checkpoint_x[i] = '0;
       checkpoint_f[i] = '0;
     end
+    runahead_interrupt_taken = 1'b0;
   end
 
   function automatic void apply_writes(ref written_t bundle);
@@ -435,6 +440,20 @@ module lod_tb_commit_monitor
         end
       end
 
+      // An interrupt that ends runahead is taken after the exit's rollback,
+      // as the first retirement that is not the rollback itself
+      runahead_interrupt_taken <= 1'b0;
+      if (runahead_ctrl.active && commit_runahead.interrupt_pending) begin
+        runahead_interrupted = 1;
+      end
+      if (commit_retire.valid && !commit_retire.rollback && !runahead_ctrl.active) begin
+        if (runahead_interrupted && commit_retire.trap && commit_retire.is_interrupt) begin
+          runahead_interrupts++;
+          runahead_interrupt_taken <= 1'b1;
+        end
+        runahead_interrupted = 0;
+      end
+
       if (commit_retire.valid) begin
         written_t bundle;
         bit same_cycle;
@@ -575,7 +594,7 @@ module lod_tb_commit_monitor
     commit_retire.valid && commit_issue_ctrl.csr_rd_valid);
   c_runahead: cover property (@(posedge clk) disable iff (!rst_n) runahead_ctrl.enter);
   c_runahead_interrupt: cover property (@(posedge clk) disable iff (!rst_n)
-    runahead_ctrl.active && commit_retire.valid && commit_retire.is_interrupt);
+    runahead_interrupt_taken);
 
   // Called by the bench at the end of the test
   function automatic void report();
@@ -583,6 +602,7 @@ module lod_tb_commit_monitor
              retired, traps, runahead_episodes);
     $display("monitor: %0d native bundles, %0d native commits, %0d rollbacks, %0d rollback state errors",
              native_bundles, native_commits, rollbacks, rollback_errors);
+    $display("monitor: %0d interrupts taken that ended runahead", runahead_interrupts);
     if (model_on) begin
       $display("model: %0d bundles, %0d micro-ops, %0d rollbacks, %0d loads learned, %0d results taken, %0d errors",
                model_bundles, model_slots, model_rollbacks, model.learned_loads, model.given_results,
@@ -616,5 +636,6 @@ bind lod_commit lod_tb_commit_monitor u_commit_monitor (
   .runahead_ctrl     (runahead_ctrl),
   .commit_issue_shadow_x (commit_issue_shadow_x),
   .commit_issue_shadow_f (commit_issue_shadow_f),
+  .commit_runahead   (commit_runahead),
   .csr_cfg               (csr_cfg)
 );
