@@ -206,9 +206,22 @@ NATIVE_CFLAGS := $(subst -march=rv64gc,-march=rv64g,$(RISCV_CFLAGS))
 NATIVE_SPIKE_TESTS := native_basic
 NATIVE_SELF_TESTS :=
 NATIVE_FIGURE_TESTS :=
-NATIVE_TESTS := $(NATIVE_SPIKE_TESTS) $(NATIVE_SELF_TESTS) $(NATIVE_FIGURE_TESTS)
+NATIVE_TESTS = $(NATIVE_SPIKE_TESTS) $(NATIVE_SELF_TESTS) $(NATIVE_FIGURE_TESTS)
 
 NATIVE_XLATE_native_basic := --function mix --function fill --function checksum --function move --function blend
+
+# Rollback causes, each in the middle of a region and on its commit bundle
+NATIVE_SPIKE_TESTS += native_device native_misaligned native_illegal native_no_forward native_sb_full \
+  native_alias
+NATIVE_EXPECT_native_device := --expect-rollback xlate_device_mid:36 --expect-rollback xlate_device_last:36
+NATIVE_XLATE_native_illegal := --illegal xlate_device_mid=2 --illegal xlate_device_last=-1
+NATIVE_PROGRAM_native_illegal := native_device
+NATIVE_EXPECT_native_illegal := --expect-rollback xlate_device_mid:33 --expect-rollback xlate_device_last:33
+NATIVE_EXPECT_native_misaligned := --expect-rollback xlate_misaligned_mid:4 --expect-rollback xlate_misaligned_last:6
+NATIVE_EXPECT_native_no_forward := --expect-rollback xlate_forward_mid:35 --expect-rollback xlate_forward_last:35
+NATIVE_EXPECT_native_sb_full := --expect-rollback xlate_stores_mid:34 --expect-rollback xlate_stores_last:34
+NATIVE_XLATE_native_alias := --hoist-loads
+NATIVE_EXPECT_native_alias := --expect-rollback xlate_alias_mid:32 --expect-rollback xlate_alias_last:32
 
 native_program = $(or $(NATIVE_PROGRAM_$(1)),$(1))
 native_check = $(or $(NATIVE_CHECK_$(1)),$(if $(filter $(1),$(NATIVE_SELF_TESTS)),nself,nspike))
@@ -225,6 +238,9 @@ $(NATIVE_PROG)/%.elf: $(TOP_CASES)/%.c $(TOP_RUNTIME) $(TOP_CASES)/native.h | $(
 $(NATIVE_PROG)/%.elf: $(TOP_CASES)/%.S $(TOP_RUNTIME) $(TOP_CASES)/native.h | $(NATIVE_PROG)
 	$(RISCV_CC) $(NATIVE_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
 
+$(NATIVE_PROG)/%.syms: $(NATIVE_PROG)/%.elf
+	$(RISCV_NM) $< > $@
+
 # PC ranges of the DBT CSR setup, which the reference simulator does not have
 $(NATIVE_PROG)/%.skip: $(NATIVE_PROG)/%.elf
 	$(RISCV_NM) -S $< | $(PYTHON) -c 'import sys; print(" ".join("--skip %x:%x" % (int(f[0], 16), \
@@ -236,7 +252,7 @@ $(NATIVE_PROG)/$(1).tc.hex: $(NATIVE_PROG)/$(call native_program,$(1)).elf $(TOP
 	$(PYTHON) $(TOP_SCRIPTS)/translate.py $$< $$@ --map $(NATIVE_PROG)/$(1).map $(NATIVE_XLATE_$(1)) > /dev/null
 
 $(TOP_RUN)/$(1).result: $(NATIVE_PROG)/$(call native_program,$(1)).hex $(NATIVE_PROG)/$(1).tc.hex \
-  $(NATIVE_PROG)/$(call native_program,$(1)).skip \
+  $(NATIVE_PROG)/$(call native_program,$(1)).skip $(NATIVE_PROG)/$(call native_program,$(1)).syms \
   $(if $(filter nspike,$(call native_check,$(1))),$(NATIVE_PROG)/$(call native_program,$(1)).spike) \
   $(TOP_SOURCES) $(TOP_SCRIPTS)/native_compare.py | $(TOP_RUN)
 	@$$(call sim_run,$(call native_sim_args,$(1)),lod_tb_top,$(or $(NATIVE_SEED_$(1)),1)) > $(TOP_RUN)/$(1).log 2>&1; \
@@ -246,9 +262,11 @@ $(TOP_RUN)/$(1).result: $(NATIVE_PROG)/$(call native_program,$(1)).hex $(NATIVE_
 	          $(NATIVE_PROG)/$(call native_program,$(1)).spike $$$$(cat $(NATIVE_PROG)/$(call native_program,$(1)).skip) \
 	          --sim-log $(TOP_RUN)/$(1).log --sim-status $$$$status \
 	          --reference-status $$$$(cat $(NATIVE_PROG)/$(call native_program,$(1)).spike.status) \
+	          --symbols $(NATIVE_PROG)/$(call native_program,$(1)).syms \
 	          $(NATIVE_EXPECT_$(1)) --name top.$(1) > $$@ ;; \
 	nself) $(PYTHON) $(TOP_SCRIPTS)/native_compare.py $(TOP_RUN)/$(1).commit /dev/null \
 	          --sim-log $(TOP_RUN)/$(1).log --sim-status $$$$status --self-checked \
+	          --symbols $(NATIVE_PROG)/$(call native_program,$(1)).syms \
 	          $(NATIVE_EXPECT_$(1)) --name top.$(1) > $$@ ;; \
 	*) $(PYTHON) $(TOP_SCRIPTS)/figures.py $(call native_check,$(1)) $(TOP_RUN)/$(1).log \
 	     --sim-status $$$$status --name top.$(1) > $$@ ;; \
@@ -256,7 +274,7 @@ $(TOP_RUN)/$(1).result: $(NATIVE_PROG)/$(call native_program,$(1)).hex $(NATIVE_
 endef
 $(foreach test,$(NATIVE_TESTS),$(eval $(call native_test_rule,$(test))))
 
-.PRECIOUS: $(NATIVE_PROG)/%.elf $(NATIVE_PROG)/%.hex $(NATIVE_PROG)/%.spike $(NATIVE_PROG)/%.skip \
+.PRECIOUS: $(NATIVE_PROG)/%.elf $(NATIVE_PROG)/%.hex $(NATIVE_PROG)/%.spike $(NATIVE_PROG)/%.skip $(NATIVE_PROG)/%.syms \
   $(NATIVE_PROG)/%.tc.hex
 
 .PHONY: test-native native-figure lookup-figure

@@ -110,6 +110,9 @@ def main():
     parser.add_argument("--min-native-commits", type=int, default=1)
     parser.add_argument("--expect", action="append", default=[],
                         help="regular expression that some line of the core's log must match")
+    parser.add_argument("--symbols", help="the program's symbol table (nm output)")
+    parser.add_argument("--expect-rollback", action="append", default=[],
+                        help="SYMBOL:CAUSE, a rollback to the guest address of SYMBOL with that cause")
     parser.add_argument("--self-checked", action="store_true",
                         help="the program judges itself; count native commits only")
     parser.add_argument("--name", default="")
@@ -140,6 +143,22 @@ def main():
             problems.append(f"cannot read the simulation log: {error}")
         if "TEST PASSED" not in sim_text:
             problems.append("the simulation did not end with TEST PASSED")
+    if args.expect_rollback:
+        symbols = {}
+        try:
+            with open(args.symbols or "", errors="replace") as table:
+                for line in table:
+                    parts = line.split()
+                    if len(parts) >= 3:
+                        symbols[parts[-1]] = int(parts[0], 16)
+        except OSError as error:
+            problems.append(f"cannot read the symbol table: {error}")
+        for item in args.expect_rollback:
+            symbol, cause = item.rsplit(":", 1)
+            if symbol not in symbols:
+                problems.append(f"no symbol {symbol}")
+                continue
+            args.expect.append(f"^# rollback to 0x{symbols[symbol]:016x} cause {int(cause)} ")
     if args.expect:
         try:
             with open(args.core_log, errors="replace") as log:

@@ -73,6 +73,18 @@ class Op:
         self.ctrl = ctrl            # (kind, label) for branches and jumps inside the routine
         self.auipc_target = None    # guest address an AUIPC must produce
         self.text = text
+        self.addr_reads = {("x", rs1)} - {("x", 0)} if mem else set()
+        self.hoisted = False
+
+    def set_alias(self, index=None, mask=None, offset=0):
+        """Protected load (alias entry index) or checking store (check mask), offset in the extension."""
+        self.m = 1
+        if self.mem == "store":
+            self.rd = 0
+        else:
+            self.rs2 = 0
+        self.f = 0
+        self.ext = ((offset & 0xFFFF) << 16) | (mask if self.mem == "store" else index)
 
     def words(self):
         word = (self.f << 26) | (self.rs2 << 20) | (self.rs1 << 14) | (self.rd << 8) | (self.opc << 2) \
@@ -310,19 +322,36 @@ class Bundle:
     def writes(self):
         return set().union(*(o.writes for o in self.ops.values())) if self.ops else set()
 
-    def accepts(self, ops, mode):
+    def forwarded(self, op, register, trial):
+        """The contract's same-bundle results: a load feeds ALU, MD, FP and store data; an ALU store data."""
+        for writer in trial.values():
+            if register not in writer.writes:
+                continue
+            data_read = op.mem == "store" and register not in op.addr_reads
+            if writer.mem == "load" and (op.group in ("alu", "md", "fp") or data_read):
+                return True
+            if writer.group == "alu" and data_read:
+                return True
+        return False
+
+    def accepts(self, ops, mode, forward=False):
         """All micro-ops of one guest instruction fit without a same-bundle dependence."""
         trial = dict(self.ops)
         reads, writes = self.reads(), self.writes()
+        if any(o.hoisted for o in self.ops.values()):
+            return False
         has_store = any(o.mem == "store" for o in self.ops.values())
         has_ctrl = any(o.group == "alu" and o.opc in (0x10, 0x11, 0x12, 0x13, 0x14, 0x15, 0x16, 0x17, 0x18)
                        for o in self.ops.values())
         if mode == "single" and self.guest_pcs:
             return False
         for op in ops:
-            if op.reads & writes or op.writes & (reads | writes):
+            if op.writes & (reads | writes):
                 return False
-            if op.mem == "load" and has_store:
+            for register in op.reads & writes:
+                if not (forward and self.forwarded(op, register, trial)):
+                    return False
+            if op.mem == "load" and has_store and not forward:
                 return False
             if has_ctrl:
                 return False
@@ -399,6 +428,24 @@ def translate_block(name, entry, code, priv, options):
             break
     if not insns or (end == ("stop",) and not any(i.ops for i in insns)):
         return None
+    if options.hoist_loads:
+        alias_index = 0
+        position = 0
+        while position + 1 < len(insns):
+            first, second = insns[position], insns[position + 1]
+            if len(first.ops) == 1 and len(second.ops) == 1 and first.ops[0].mem == "store" \
+                    and second.ops[0].mem == "load" and not (second.ops[0].writes & first.ops[0].reads):
+                store, load = first.ops[0], second.ops[0]
+                store_offset = sext(((first.word >> 25) << 5) | ((first.word >> 7) & 0x1F), 12)
+                load_offset = sext(second.word >> 20, 12)
+                load.set_alias(index=alias_index, offset=load_offset)
+                store.set_alias(mask=1 << alias_index, offset=store_offset)
+                load.hoisted = True
+                alias_index = (alias_index + 1) % 16
+                insns[position], insns[position + 1] = second, first
+                position += 2
+            else:
+                position += 1
     routine = Routine(name, entry, priv)
     routine.guest_count = len(insns)
     next_pc = pc
@@ -429,7 +476,7 @@ def translate_block(name, entry, code, priv, options):
         if not insn.ops:
             continue
         current = bundles[-1]
-        if not current.accepts(insn.ops, options.mode):
+        if not current.accepts(insn.ops, options.mode, options.same_bundle):
             current = Bundle()
             bundles.append(current)
         for op in insn.ops:
@@ -437,7 +484,8 @@ def translate_block(name, entry, code, priv, options):
         current.guest_pcs.append(insn.pc)
         since_commit += 1
         is_last_body = index == len(insns) - 1 or (index == len(insns) - 2 and not insns[-1].ops)
-        if options.commit_every and since_commit >= options.commit_every and not is_last_body:
+        if options.commit_every and since_commit >= options.commit_every and not is_last_body \
+                and not any(op.hoisted for op in insn.ops):
             # commit point after this instruction: its guest PC comes from a register
             # written in an earlier bundle, since the header reads it at W
             register = R_COMMIT_PC[commit_register % 2]
@@ -510,6 +558,130 @@ def translate_block(name, entry, code, priv, options):
             bundles.append(exit_bundle(R_FALL, count))
     routine.bundles = bundles
     return routine
+
+
+# Hand-written native routines, one line each:
+#   routine NAME at ADDRESS [entry GUEST_SYMBOL_OR_ADDRESS] [priv M|S|U]
+#   bundle [commit xN COUNT] [label NAME] [illegal]
+#   SLOT OPERATION OPERANDS        (slot: ls0 ls1 alu0 alu1 md fp0 fp1)
+SLOT_NAMES = {"ls0": LS0, "ls1": LS1, "alu0": ALU0, "alu1": ALU1, "md": MD, "fp0": FP0, "fp1": FP1}
+LOADS = {"lb": (0, 0), "lh": (1, 0), "lw": (2, 0), "ld": (3, 0), "lbu": (0, 1), "lhu": (1, 1), "lwu": (2, 1)}
+STORES = {"sb": 0, "sh": 1, "sw": 2, "sd": 3}
+FIRMWARE = {"uint_return": 0x3B, "tlc_inval": 0x3C, "tlb_flush": 0x3D, "icache_inval": 0x3E, "dcache_clean": 0x3F}
+CSR_OPS = {"csrrw": 0x38, "csrrs": 0x39, "csrrc": 0x3A}
+MD_OPS = ["mul", "mulh", "mulhsu", "mulhu", "div", "divu", "rem", "remu"]
+
+
+def register(text):
+    text = text.strip()
+    if not re.fullmatch(r"[xf]\d+", text) or int(text[1:]) > 63:
+        raise ValueError(f"bad register {text}")
+    return int(text[1:])
+
+
+def number(text, symbols):
+    text = text.strip()
+    if text in symbols:
+        return symbols[text]
+    return int(text, 0)
+
+
+def native_op(slot_name, operation, operands, symbols):
+    """One micro-op of a hand-written bundle."""
+    args = [a.strip() for a in operands.split(",")] if operands.strip() else []
+    store_like = operation.split(".")[0]
+    native_class = operation.endswith(".n")
+    if store_like in LOADS or store_like in ("flw", "fld"):
+        fp = store_like in ("flw", "fld")
+        size, unsigned = (2, 0) if store_like == "flw" else (3, 0) if fp else LOADS[store_like]
+        offset, base = re.fullmatch(r"(.*)\((.*)\)", args[1]).groups()
+        op = mem_op(0, size, unsigned, int(fp), register(args[0]), register(base), number(offset or "0", symbols))
+        op.opc |= native_class << 4
+        return op
+    if store_like in STORES or store_like in ("fsw", "fsd"):
+        fp = store_like in ("fsw", "fsd")
+        size = 2 if store_like == "fsw" else 3 if fp else STORES[store_like]
+        offset, base = re.fullmatch(r"(.*)\((.*)\)", args[1]).groups()
+        op = mem_op(1, size, 0, int(fp), register(args[0]), register(base), number(offset or "0", symbols))
+        op.opc |= native_class << 4
+        return op
+    if operation in CSR_OPS:
+        csr = number(args[1], symbols)
+        op = Op("alu", CSR_OPS[operation], rd=register(args[0]), rs1=register(args[2]), rs2=csr & 0x3F,
+                f=csr >> 6, reads=[("x", register(args[2]))], writes=[("x", register(args[0]))])
+        return op
+    if operation in FIRMWARE:
+        rs1 = register(args[0]) if args else 0
+        return Op("alu", FIRMWARE[operation], rs1=rs1, reads=[("x", rs1)])
+    if operation in MD_OPS or operation.rstrip("w") in MD_OPS and operation.endswith("w"):
+        word = operation.endswith("w") and operation not in MD_OPS
+        kind = MD_OPS.index(operation[:-1] if word else operation)
+        return Op("md", (0x20 if word else 0) | kind, rd=register(args[0]), rs1=register(args[1]),
+                  rs2=register(args[2]), reads=[("x", register(args[1])), ("x", register(args[2]))],
+                  writes=[("x", register(args[0]))])
+    if operation in ("beq", "bne", "blt", "bge", "bltu", "bgeu"):
+        op = Op("alu", ALU[operation], rs1=register(args[0]), rs2=register(args[1]), ext=0,
+                reads=[("x", register(args[0])), ("x", register(args[1]))])
+        op.ctrl = args[2]
+        return op
+    if operation == "jal":
+        op = Op("alu", ALU["jal"], rd=register(args[0]) if len(args) > 1 else 0, ext=0)
+        op.ctrl = args[-1]
+        return op
+    if operation == "exit":
+        return Op("alu", ALU["exit"], rs1=register(args[0]), reads=[("x", register(args[0]))])
+    if operation == "li":
+        return alu_imm("add", register(args[0]), 0, sext(number(args[1], symbols), 32), "li")
+    if operation in ("lui", "auipc"):
+        return alu_imm(operation, register(args[0]), 0, sext(number(args[1], symbols), 32))
+    if operation == "mv":
+        return Op("alu", ALU["pass"], rd=register(args[0]), rs1=register(args[1]),
+                  reads=[("x", register(args[1]))], writes=[("x", register(args[0]))])
+    name = operation[:-1] if operation.endswith("i") and operation[:-1] in ALU else operation
+    if name.endswith("iw") and name[:-2] + "w" in ALU:
+        name = name[:-2] + "w"
+    if name in ALU and len(args) == 3:
+        if re.fullmatch(r"[xf]\d+", args[2]):
+            return alu_reg(name, register(args[0]), register(args[1]), register(args[2]))
+        return alu_imm(name, register(args[0]), register(args[1]), sext(number(args[2], symbols), 32))
+    raise ValueError(f"unknown native operation {operation}")
+
+
+def read_native(path, symbols):
+    routines = []
+    for number_, raw in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
+        line = raw.split("#")[0].strip()
+        if not line:
+            continue
+        words = line.split()
+        try:
+            if words[0] == "routine":
+                fields = dict(zip(words[2::2], words[3::2]))
+                routine = Routine(words[1], None, PRIV[fields.get("priv", "M")])
+                routine.fixed = number(fields["at"], symbols)
+                routine.entry_symbol = fields.get("entry")
+                routines.append(routine)
+            elif words[0] == "bundle":
+                bundle = Bundle()
+                if "commit" in words:
+                    at = words.index("commit")
+                    bundle.commit = True
+                    bundle.gpc = register(words[at + 1])
+                    bundle.gcount = int(words[at + 2], 0)
+                if "label" in words:
+                    bundle.label = words[words.index("label") + 1]
+                    bundle.target = True
+                if "illegal" in words:
+                    bundle.illegal = "rsv"
+                routines[-1].bundles.append(bundle)
+            else:
+                slot = SLOT_NAMES[words[0]]
+                operation = words[1]
+                op = native_op(words[0], operation, " ".join(words[2:]), symbols)
+                routines[-1].bundles[-1].ops[slot] = op
+        except (ValueError, KeyError, IndexError, AttributeError) as error:
+            sys.exit(f"translate: {path}:{number_}: {error}")
+    return routines
 
 
 def layout(routine, base):
@@ -616,6 +788,12 @@ def main():
                         help="SYMBOL=N: bundle N of that routine gets a reserved header bit set")
     parser.add_argument("--prologue-words", action="append", default=[],
                         help="SYMBOL=N: N empty bundles at the routine entry, which shift the alignment of the rest")
+    parser.add_argument("--same-bundle", action="store_true",
+                        help="use the contract's same-bundle results, and pair a store with a later load")
+    parser.add_argument("--hoist-loads", action="store_true",
+                        help="move a load above the store before it, as a protected load and checking store")
+    parser.add_argument("--native", action="append", default=[],
+                        help="hand-written native routines (see dv/tests/cases/*.nat)")
     parser.add_argument("--selftest", action="store_true")
     options = parser.parse_args()
     if options.selftest:
@@ -668,6 +846,14 @@ def main():
         routine.base = position
         position = layout(routine, position)
         routines.append(routine)
+    for path in options.native:
+        for routine in read_native(path, symbols):
+            routine.base = routine.fixed
+            layout(routine, routine.fixed)
+            if routine.entry_symbol:
+                routine.va = number(routine.entry_symbol, symbols)
+                routine.ppn = ppns.get(routine.name, routine.va >> 12)
+            routines.append(routine)
     if position > TC_BASE + ((~TC_MASK) & 0xFF_FFFF_FFFF):
         sys.exit("translate: routines overflow the translation cache")
 
@@ -691,6 +877,8 @@ def main():
                 put32(bundle.address + 4 * i, word)
         entry_native = routine.bundles[0].address
         routine.entry_native = entry_native
+        if getattr(routine, "fixed", None) is not None and not routine.entry_symbol:
+            continue
         bucket = hash_bucket(routine.va)
         buckets.setdefault(bucket, [])
         if any(e[0] == routine.va and e[1] == routine.priv for e in buckets[bucket]):
@@ -704,6 +892,8 @@ def main():
             put64(bucket + 16 * slot, word0)
             put64(bucket + 16 * slot + 8, word1)
     for routine in routines:
+        if getattr(routine, "fixed", None) is not None and not routine.entry_symbol:
+            continue
         byte = BITMAP_BASE + (routine.ppn >> 3)
         memory[byte] = memory.get(byte, 0) | (1 << (routine.ppn & 7))
 
@@ -724,6 +914,12 @@ def main():
         text = [f"layout tc_base {TC_BASE:x} tc_mask {TC_MASK:x} hash_base {HASH_BASE:x} "
                 f"hash_size {HASH_SIZE_LOG2} bitmap {BITMAP_BASE:x}"]
         for routine in routines:
+            if getattr(routine, "fixed", None) is not None and not routine.entry_symbol:
+                text.append(f"firmware {routine.name} native {routine.bundles[0].address:x}")
+                text += [f"bundle {b.address:x} slots {len(b.ops)}"
+                         f"{f' commit gpc x{b.gpc} count {b.gcount}' if b.commit else ''} words "
+                         + " ".join(f"{w:08x}" for w in b.encode()) for b in routine.bundles]
+                continue
             text.append(f"routine {routine.name} guest {routine.va:x} priv {routine.priv} native "
                         f"{routine.entry_native:x} ppn {routine.ppn:x} bucket {hash_bucket(routine.va):x} "
                         f"guest_count {routine.guest_count} loop {int(routine.loop)}")

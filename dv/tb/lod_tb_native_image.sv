@@ -14,6 +14,7 @@ module lod_tb_native_image;
   int errors = 0;
   int bundles = 0;
   int routines = 0;
+  bit in_firmware = 0;
 
   function automatic logic [31:0] word_at(logic [PADDR_W-1:0] address);
     bit [127:0] line;
@@ -66,7 +67,9 @@ module lod_tb_native_image;
       int loop;
       int slots;
       if ($sscanf(line, "%s", kind) != 1) continue;
-      if (kind == "routine") begin
+      if (kind == "firmware") begin
+        in_firmware = 1;
+      end else if (kind == "routine") begin
         logic [63:0] word0;
         logic [63:0] word1;
         bit found;
@@ -76,6 +79,7 @@ module lod_tb_native_image;
           continue;
         end
         routines++;
+        in_firmware = 0;
         if (hash_bucket(HASH_BASE, HASH_SIZE_LOG2, guest[39:0]) != bucket[39:0]) begin
           fail($sformatf("%s: bucket %h, the package gives %h", name, bucket,
                          hash_bucket(HASH_BASE, HASH_SIZE_LOG2, guest[39:0])));
@@ -108,7 +112,7 @@ module lod_tb_native_image;
         bundles++;
         words.delete();
         for (int i = 0; i < MAX_BUNDLE_WORDS; i++) words.push_back(word_at(address[39:0] + 40'(4 * i)));
-        decoded = decode_bundle(words, address, 1'b0, 3'd0, info);
+        decoded = decode_bundle(words, address, in_firmware, 3'd0, info);
         has_commit = $sscanf(line, "bundle %h slots %d commit gpc x%d count %d", address, slots, gpc, gcount) == 4;
         if (info.illegal) begin
           if (!(words[0][31:26] != 0)) fail($sformatf("bundle %h illegal: %s", address, info.reason));
