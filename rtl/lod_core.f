@@ -5,6 +5,8 @@ rtl/lod_ram_sp.sv
 rtl/lod_fetch_itlb.sv
 rtl/lod_fetch_icache.sv
 rtl/lod_fetch_queue.sv
+rtl/lod_fetch_tlc.sv
+rtl/lod_fetch_refill.sv
 rtl/lod_fetch.sv
 rtl/lod_bpu_pkg.sv
 rtl/lod_bpu_ras.sv

@@ -140,6 +140,10 @@ module lod_core
   logic                          biu_lsu_w_ready;
   axi_b_t                        biu_lsu_b;
   logic                          biu_commit_bus_error;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by commit once dbtstatus holds LOOKUPERR
+  logic                          fetch_commit_lookup_error;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   lod_fetch u_fetch (
     .clk                  (clk),
@@ -164,7 +168,8 @@ module lod_core
     .mmu_tlb_flush        (mmu_tlb_flush),
     .fetch_biu_ar         (fetch_biu_ar),
     .biu_fetch_ar_ready   (biu_fetch_ar_ready),
-    .biu_fetch_r          (biu_fetch_r)
+    .biu_fetch_r          (biu_fetch_r),
+    .fetch_commit_lookup_error (fetch_commit_lookup_error)
   );
 
   lod_bpu u_bpu (

@@ -7,7 +7,9 @@
 // prediction with the next-fetch guess; on a difference it redirects F1. A TLB
 // or cache miss sends the block back to F1, which waits for the fill and then
 // fetches it again. A fault travels with its block and stops fetch until the
-// next redirect.
+// next redirect. A guest block at a redirect target also reads the
+// translation lookup cache in F1; a hit in F2 sends F1 to the native routine
+// instead, and a miss starts a bucket refill that fetch never waits for.
 module lod_fetch
   import lod_pkg::*;
 (
@@ -26,14 +28,18 @@ module lod_fetch
   input  redirect_t issue_fetch_redirect,
   input  commit_fetch_t commit_fetch_ctrl,
   output logic fetch_commit_done,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only guest retirements at the held rollback PC are of interest
   input  retire_t commit_retire,
+  /* verilator lint_on UNUSEDSIGNAL */
   output tlb_req_t fetch_mmu_itlb_req,
   input  logic mmu_fetch_itlb_ready,
   input  tlb_fill_t mmu_fetch_itlb_fill,
   input  tlb_flush_t mmu_tlb_flush,
   output axi_ar_t fetch_biu_ar,
   input  logic biu_fetch_ar_ready,
-  input  axi_r_t biu_fetch_r
+  input  axi_r_t biu_fetch_r,
+  output logic fetch_commit_lookup_error
 );
 
   localparam int unsigned QUEUE_DEPTH = 8;
@@ -47,13 +53,6 @@ module lod_fetch
     F1_WAIT_BUFFER = 3'd4,
     F1_STOP        = 3'd5
   } f1_state_e;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Retirement drives the lookup cache, which comes with native mode
-  retire_t unused_retire;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign unused_retire = commit_retire;
 
   // Redirects from issue and the decoders
   logic         redirect_valid;
@@ -69,6 +68,7 @@ module lod_fetch
   f1_state_e                  state_f1_q;
   logic [XLEN-1:0]            pc_f1_q;
   logic                       native_f1_q;
+  logic                       lookup_f1_q;
   logic                       wait_id_f1_q;
   logic                       wait_half_f1_q;
   logic                       fire_f1;
@@ -82,6 +82,7 @@ module lod_fetch
   logic                       valid_f2_q;
   logic [XLEN-1:0]            pc_f2_q;
   logic                       native_f2_q;
+  logic                       lookup_f2_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // A next-fetch hit is always a taken guess
   nfp_pred_t                  nfp_f2_q;
@@ -112,6 +113,40 @@ module lod_fetch
                                                     : pc_f1_q[XLEN-1:XLEN/2];
   assign next_f1 = (bpu_fetch_nfp.hit && bpu_fetch_nfp.taken) ? bpu_fetch_nfp.target
                                                               : sequential_f1;
+
+  // Lookup of guest redirect targets. After a rollback the checkpoint PC is
+  // not looked up until an instruction there retires in guest mode, so a
+  // region that keeps rolling back still makes progress.
+  logic                       lookup_enabled;
+  logic                       redirect_lookup;
+  logic                       rollback_redirect;
+  logic                       blocked_release;
+  logic                       blocked_valid_q;
+  logic [XLEN-1:0]            blocked_pc_q;
+  logic                       blocked_f1;
+  logic                       tlc_read_f1;
+
+  assign lookup_enabled = csr_cfg.lookup_enable && csr_cfg.native_enable;
+  assign redirect_lookup = !redirect.native && !redirect.no_lookup
+                           && redirect.cause != RD_ROLLBACK;
+  assign rollback_redirect = redirect_valid && redirect.cause == RD_ROLLBACK && !redirect.native;
+  assign blocked_release = commit_retire.valid && !commit_retire.native && !commit_retire.rollback
+                           && commit_retire.guest_count != 2'd0
+                           && commit_retire.pc == blocked_pc_q;
+  assign blocked_f1 = blocked_valid_q && pc_f1_q == blocked_pc_q;
+  assign tlc_read_f1 = fire_f1 && lookup_f1_q && !native_f1_q && lookup_enabled && !blocked_f1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blocked_valid_q <= 1'b0;
+      blocked_pc_q <= '0;
+    end else if (rollback_redirect) begin
+      blocked_valid_q <= 1'b1;
+      blocked_pc_q <= redirect.pc;
+    end else if (blocked_release) begin
+      blocked_valid_q <= 1'b0;
+    end
+  end
 
   // Translation and address checks in F2
   logic                       live_f2;
@@ -224,6 +259,80 @@ module lod_fetch
   logic                       invalidate_line;
 
   assign live_f2 = valid_f2_q && !redirect_valid;
+
+  // Lookup hit: an entry for the target and privilege whose guest page is the
+  // one the target translates to now, so a remapped page never hits
+  logic                       tlc_match_f2;
+  logic                       tlc_negative_f2;
+  logic [PADDR_W-1:0]         tlc_native_f2;
+  logic [PPN_W-1:0]           tlc_ppn_f2;
+  logic                       tlc_hit_f2;
+  logic                       tlc_redirect_f2;
+  logic                       tlc_invalidate;
+  logic                       tlc_invalidate_all;
+  logic                       tlc_invalidate_line;
+  logic                       refill_idle;
+  logic                       refill_start;
+  logic                       install_request;
+  logic [TLC_GUEST_W-1:0]     install_guest;
+  tlc_entry_t                 install_entry;
+  logic                       install_done;
+  axi_ar_t                    line_ar;
+  logic                       line_ar_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Refill state, watched by the bound checker
+  logic                       refill_stale;
+  logic                       refill_in_flight;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign tlc_hit_f2 = lookup_f2_q && tlc_match_f2 && !tlc_negative_f2 && !fault_f2 && !need_tlb_f2
+                      && tlc_ppn_f2 == paddr_f2[PADDR_W-1:PAGE_OFFSET_W];
+  assign tlc_redirect_f2 = live_f2 && tlc_hit_f2;
+  assign tlc_invalidate = tlc_invalidate_all || tlc_invalidate_line;
+  assign refill_start = live_f2 && lookup_f2_q && !tlc_match_f2 && refill_idle && !tlc_invalidate;
+
+  lod_fetch_tlc u_tlc (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .read_valid_f1      (tlc_read_f1),
+    .read_guest_f1      (pc_f1_q[TLC_GUEST_W:1]),
+    .lookup_guest_f2    (pc_f2_q[TLC_GUEST_W:1]),
+    .lookup_priv_f2     (csr_cfg.priv),
+    .lookup_match_f2    (tlc_match_f2),
+    .lookup_negative_f2 (tlc_negative_f2),
+    .lookup_native_f2   (tlc_native_f2),
+    .lookup_ppn_f2      (tlc_ppn_f2),
+    .install_request    (install_request),
+    .install_guest      (install_guest),
+    .install_entry      (install_entry),
+    .install_done       (install_done),
+    .invalidate_all     (tlc_invalidate_all),
+    .invalidate_line    (tlc_invalidate_line),
+    .invalidate_guest   (commit_fetch_ctrl.address[TLC_GUEST_W:1])
+  );
+
+  lod_fetch_refill u_refill (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .csr_cfg            (csr_cfg),
+    .start_valid        (refill_start),
+    .start_guest        (pc_f2_q[TLC_GUEST_W:1]),
+    .start_priv         (csr_cfg.priv),
+    .idle               (refill_idle),
+    .install_request    (install_request),
+    .install_guest      (install_guest),
+    .install_entry      (install_entry),
+    .install_done       (install_done),
+    .invalidate         (tlc_invalidate),
+    .line_ar            (line_ar),
+    .line_ar_ready      (line_ar_ready),
+    .fetch_biu_ar       (fetch_biu_ar),
+    .biu_fetch_ar_ready (biu_fetch_ar_ready),
+    .biu_fetch_r        (biu_fetch_r),
+    .lookup_error       (fetch_commit_lookup_error),
+    .stale              (refill_stale),
+    .in_flight          (refill_in_flight)
+  );
   assign lookup_f2 = !fault_f2 && !need_tlb_f2;
   assign data_ready_f2 = lookup_f2 && (cache_hit_f2 || (buffer_match_f2 && buffer_ready_f2
                                                         && !buffer_error_f2));
@@ -231,7 +340,7 @@ module lod_fetch
                            && buffer_error_f2;
   assign line_wait_f2 = lookup_f2 && !cache_hit_f2 && buffer_match_f2 && !buffer_ready_f2;
   assign line_miss_f2 = lookup_f2 && !cache_hit_f2 && !buffer_match_f2;
-  assign allocate_f2 = live_f2 && line_miss_f2 && buffer_free;
+  assign allocate_f2 = live_f2 && line_miss_f2 && buffer_free && !tlc_hit_f2;
 
   lod_fetch_icache u_icache (
     .clk                  (clk),
@@ -262,8 +371,8 @@ module lod_fetch
     .invalidate_all       (invalidate_all),
     .invalidate_line      (invalidate_line),
     .invalidate_address   (commit_fetch_ctrl.address),
-    .fetch_biu_ar         (fetch_biu_ar),
-    .biu_fetch_ar_ready   (biu_fetch_ar_ready),
+    .fetch_biu_ar         (line_ar),
+    .biu_fetch_ar_ready   (line_ar_ready),
     .biu_fetch_r          (biu_fetch_r)
   );
 
@@ -277,9 +386,9 @@ module lod_fetch
   logic [XLEN-1:0]            correct_target_f2;
   f1_state_e                  replay_state_f2;
 
-  assign accept_f2 = live_f2 && data_ready_f2;
-  assign fault_block_f2 = live_f2 && (fault_f2 || buffer_fault_f2);
-  assign replay_f2 = live_f2 && (need_tlb_f2 || line_wait_f2 || line_miss_f2);
+  assign accept_f2 = live_f2 && data_ready_f2 && !tlc_hit_f2;
+  assign fault_block_f2 = live_f2 && !tlc_hit_f2 && (fault_f2 || buffer_fault_f2);
+  assign replay_f2 = live_f2 && !tlc_hit_f2 && (need_tlb_f2 || line_wait_f2 || line_miss_f2);
   assign block_base_f2 = {pc_f2_q[XLEN-1:FETCH_OFFSET_W], FETCH_OFFSET_W'(0)};
 
   assign mismatch_f2 = bpu_fetch_pred.taken != nfp_f2_q.taken
@@ -318,6 +427,7 @@ module lod_fetch
       state_f1_q <= F1_BOOT;
       pc_f1_q <= '0;
       native_f1_q <= 1'b0;
+      lookup_f1_q <= 1'b0;
       wait_id_f1_q <= 1'b0;
       wait_half_f1_q <= 1'b0;
     end else if (state_f1_q == F1_BOOT) begin
@@ -330,17 +440,25 @@ module lod_fetch
       state_f1_q <= F1_RUN;
       pc_f1_q <= redirect.pc;
       native_f1_q <= redirect.native;
+      lookup_f1_q <= redirect_lookup;
+    end else if (tlc_redirect_f2) begin
+      pc_f1_q <= XLEN'(tlc_native_f2);
+      native_f1_q <= 1'b1;
+      lookup_f1_q <= 1'b0;
     end else if (replay_f2) begin
       state_f1_q <= replay_state_f2;
       pc_f1_q <= pc_f2_q;
+      lookup_f1_q <= lookup_f2_q;
       wait_id_f1_q <= allocate_f2 ? buffer_allocate_id : buffer_id_f2;
       wait_half_f1_q <= pc_f2_q[FETCH_OFFSET_W];
     end else if (fault_block_f2) begin
       state_f1_q <= F1_STOP;
     end else if (correct_f2) begin
       pc_f1_q <= correct_target_f2;
+      lookup_f1_q <= bpu_fetch_pred.taken && !native_f2_q;
     end else if (fire_f1) begin
       pc_f1_q <= next_f1;
+      lookup_f1_q <= bpu_fetch_nfp.hit && bpu_fetch_nfp.taken && !native_f1_q;
     end else if (wake_f1) begin
       state_f1_q <= F1_RUN;
     end
@@ -351,7 +469,8 @@ module lod_fetch
     if (!rst_n) begin
       valid_f2_q <= 1'b0;
     end else begin
-      valid_f2_q <= fire_f1 && !redirect_valid && !replay_f2 && !fault_block_f2 && !correct_f2;
+      valid_f2_q <= fire_f1 && !redirect_valid && !replay_f2 && !fault_block_f2 && !correct_f2
+                    && !tlc_redirect_f2;
     end
   end
 
@@ -359,6 +478,7 @@ module lod_fetch
     if (fire_f1) begin
       pc_f2_q <= pc_f1_q;
       native_f2_q <= native_f1_q;
+      lookup_f2_q <= tlc_read_f1;
       nfp_f2_q <= bpu_fetch_nfp;
     end
   end
@@ -514,7 +634,7 @@ module lod_fetch
       dec_correct_pc: dec_correct_pc
   };
 
-  // Cache maintenance from commit; lookup cache invalidates only answer
+  // Cache and lookup cache maintenance from commit
   logic                       maintenance_request;
   logic                       maintenance_act;
   logic                       maintenance_done_q;
@@ -526,6 +646,8 @@ module lod_fetch
   assign maintenance_act = maintenance_request && !maintenance_done_q;
   assign invalidate_all = maintenance_act && commit_fetch_ctrl.icache_invalidate_all;
   assign invalidate_line = maintenance_act && commit_fetch_ctrl.icache_invalidate_line;
+  assign tlc_invalidate_all = maintenance_act && commit_fetch_ctrl.tlc_invalidate_all;
+  assign tlc_invalidate_line = maintenance_act && commit_fetch_ctrl.tlc_invalidate_line;
   assign fetch_commit_done = maintenance_done_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

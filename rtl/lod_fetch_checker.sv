@@ -1,4 +1,4 @@
-// Fetch queue, bus handshake and refill bookkeeping checks
+// Fetch queue, bus handshake, line refill and lookup refill checks
 /* verilator lint_off UNUSEDSIGNAL */
 // A checker watches only part of each struct it is given
 module lod_fetch_checker
@@ -36,6 +36,19 @@ module lod_fetch_checker
 
   // Commit handshake
   input  logic                        fetch_commit_done,
+
+  // Lookup cache and its refill engine
+  input  csr_cfg_t                    csr_cfg,
+  input  logic                        tlc_read_f1,
+  input  logic                        tlc_redirect_f2,
+  input  logic                        native_f2,
+  input  logic                        blocked_f1,
+  input  logic                        refill_start,
+  input  logic                        refill_in_flight,
+  input  logic                        install_done,
+  input  logic                        tlc_invalidate,
+  input  logic                        lookup_error,
+  input  logic                        lookup_f1,
 
   // Predictor handshake and the redirect fetch took
   input  fetch_bpu_t                  fetch_bpu,
@@ -84,10 +97,13 @@ module lod_fetch_checker
   ar_held: assert property (@(posedge clk) disable iff (!rst_n)
     fetch_biu_ar.valid && !biu_fetch_ar_ready |=> fetch_biu_ar.valid && $stable(fetch_biu_ar));
   ar_shape: assert property (@(posedge clk) disable iff (!rst_n)
-    fetch_biu_ar.valid |-> (fetch_biu_ar.id == AXI_ID_IFETCH0 || fetch_biu_ar.id == AXI_ID_IFETCH1)
-                           && fetch_biu_ar.len == 8'd3 && fetch_biu_ar.size == 3'd4
-                           && fetch_biu_ar.addr[LINE_OFFSET_W-1:0] == '0
-                           && fetch_biu_ar.addr >= MEMORY_BASE);
+    fetch_biu_ar.valid |-> fetch_biu_ar.len == 8'd3 && fetch_biu_ar.size == 3'd4
+                           && fetch_biu_ar.addr[LINE_OFFSET_W-1:0] == '0);
+  ar_ids: assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_biu_ar.valid |-> fetch_biu_ar.id == AXI_ID_IFETCH0 || fetch_biu_ar.id == AXI_ID_IFETCH1
+                           || fetch_biu_ar.id == AXI_ID_TLC);
+  ar_line_memory: assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_biu_ar.valid && fetch_biu_ar.id != AXI_ID_TLC |-> fetch_biu_ar.addr >= MEMORY_BASE);
   ar_reset: assert property (@(posedge clk) !rst_n |-> !fetch_biu_ar.valid);
   itlb_request_held: assert property (@(posedge clk) disable iff (!rst_n)
     fetch_mmu_itlb_req.valid && !mmu_fetch_itlb_ready
@@ -97,7 +113,8 @@ module lod_fetch_checker
   refill_one_address: assert property (@(posedge clk) disable iff (!rst_n)
     !(buffer_state[0] == BUFFER_ADDRESS && buffer_state[1] == BUFFER_ADDRESS));
   refill_ar_owner: assert property (@(posedge clk) disable iff (!rst_n)
-    fetch_biu_ar.valid |-> buffer_state[fetch_biu_ar.id[0]] == BUFFER_ADDRESS
+    fetch_biu_ar.valid && fetch_biu_ar.id != AXI_ID_TLC
+    |-> buffer_state[fetch_biu_ar.id[0]] == BUFFER_ADDRESS
                            && fetch_biu_ar.addr[PADDR_W-1:LINE_OFFSET_W] == buffer_line[fetch_biu_ar.id[0]]);
   refill_beat_owner: assert property (@(posedge clk) disable iff (!rst_n)
     beat_fetch |-> buffer_state[beat_id] == BUFFER_DATA);
@@ -119,6 +136,80 @@ module lod_fetch_checker
     fetch_bpu.dec_correct_valid |=> !fetch_bpu.dec_correct_valid);
   correct_f1_idle: assert property (@(posedge clk) disable iff (!rst_n)
     fetch_bpu.dec_correct_valid |-> !fetch_bpu.f1_valid);
+
+  // Lookup refill: one bucket burst at a time, four beats, nothing installed
+  // after a generation change, an invalidate or an error, and the install
+  // never takes an F1 read
+  logic       tlc_ar_fire;
+  logic       tlc_beat;
+  logic       tlc_beat_error;
+  logic       tlc_outstanding_q;
+  logic [2:0] tlc_beats_q;
+  logic       tlc_moved_q;
+  logic       tlc_error_q;
+  logic [GENERATION_W-1:0] tlc_generation_q;
+
+  assign tlc_ar_fire = fetch_biu_ar.valid && biu_fetch_ar_ready && fetch_biu_ar.id == AXI_ID_TLC;
+  assign tlc_beat = biu_fetch_r.valid && biu_fetch_r.id == AXI_ID_TLC;
+  assign tlc_beat_error = biu_fetch_r.resp == AXI_RESP_SLVERR || biu_fetch_r.resp == AXI_RESP_DECERR;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tlc_outstanding_q <= 1'b0;
+      tlc_beats_q <= '0;
+      tlc_moved_q <= 1'b0;
+      tlc_error_q <= 1'b0;
+      tlc_generation_q <= '0;
+    end else begin
+      if (tlc_ar_fire) begin
+        tlc_outstanding_q <= 1'b1;
+      end else if (tlc_beat && biu_fetch_r.last) begin
+        tlc_outstanding_q <= 1'b0;
+      end
+      if (tlc_beat) begin
+        tlc_beats_q <= biu_fetch_r.last ? 3'd0 : tlc_beats_q + 3'd1;
+      end
+      if (refill_start) begin
+        tlc_moved_q <= 1'b0;
+        tlc_error_q <= 1'b0;
+        tlc_generation_q <= csr_cfg.generation;
+      end else begin
+        if (csr_cfg.generation != tlc_generation_q || tlc_invalidate) begin
+          tlc_moved_q <= 1'b1;
+        end
+        if (tlc_beat && tlc_beat_error) begin
+          tlc_error_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  refill_single: assert property (@(posedge clk) disable iff (!rst_n)
+    tlc_ar_fire |-> !tlc_outstanding_q);
+  refill_start_idle: assert property (@(posedge clk) disable iff (!rst_n)
+    refill_start |-> !tlc_outstanding_q && !refill_in_flight);
+  refill_beat_owned: assert property (@(posedge clk) disable iff (!rst_n)
+    tlc_beat |-> tlc_outstanding_q && refill_in_flight);
+  refill_beat_count: assert property (@(posedge clk) disable iff (!rst_n)
+    tlc_beat |-> biu_fetch_r.last == (tlc_beats_q == 3'd3));
+  refill_generation_drop: assert property (@(posedge clk) disable iff (!rst_n)
+    install_done |-> !tlc_moved_q && csr_cfg.generation == tlc_generation_q && !tlc_invalidate);
+  refill_error_drop: assert property (@(posedge clk) disable iff (!rst_n)
+    install_done |-> !tlc_error_q);
+  refill_error_report: assert property (@(posedge clk) disable iff (!rst_n)
+    tlc_beat && biu_fetch_r.last && (tlc_error_q || tlc_beat_error) |=> lookup_error);
+  refill_error_pulse: assert property (@(posedge clk) disable iff (!rst_n)
+    lookup_error |-> tlc_error_q && !tlc_outstanding_q);
+  install_no_read_lost: assert property (@(posedge clk) disable iff (!rst_n)
+    install_done |-> !tlc_read_f1);
+
+  // Lookups only in guest mode, never at a blocked rollback PC or a rollback target
+  lookup_guest_only: assert property (@(posedge clk) disable iff (!rst_n)
+    tlc_redirect_f2 |-> !native_f2 && csr_cfg.lookup_enable && csr_cfg.native_enable);
+  lookup_not_blocked: assert property (@(posedge clk) disable iff (!rst_n)
+    tlc_read_f1 |-> !blocked_f1);
+  lookup_not_rollback: assert property (@(posedge clk) disable iff (!rst_n)
+    redirect.valid && redirect.cause == RD_ROLLBACK |=> !lookup_f1);
 
   // Maintenance answers with a single-cycle pulse
   commit_done_pulse: assert property (@(posedge clk) disable iff (!rst_n)
@@ -151,6 +242,17 @@ bind lod_fetch lod_fetch_checker #(
   .install_valid        (buffer_install_valid),
   .install_id           (buffer_install_id),
   .fetch_commit_done    (fetch_commit_done),
+  .csr_cfg              (csr_cfg),
+  .tlc_read_f1          (tlc_read_f1),
+  .tlc_redirect_f2      (tlc_redirect_f2),
+  .native_f2            (native_f2_q),
+  .blocked_f1           (blocked_f1),
+  .refill_start         (refill_start),
+  .refill_in_flight     (refill_in_flight),
+  .install_done         (install_done),
+  .tlc_invalidate       (tlc_invalidate),
+  .lookup_error         (fetch_commit_lookup_error),
+  .lookup_f1            (lookup_f1_q),
   .fetch_bpu            (fetch_bpu),
   .redirect             (redirect),
   .issue_redirect       (issue_fetch_redirect.valid)

@@ -697,6 +697,27 @@ package lod_pkg;
     tlb_flush_t            flush;
   } commit_mmu_t;
 
+  // Translation lookup cache entry; guest address bits 39:1, native bits 39:4
+  localparam int unsigned TLC_SETS = 256;
+  localparam int unsigned TLC_WAYS = 4;
+  localparam int unsigned TLC_SET_W = 8;
+  localparam int unsigned TLC_GUEST_W = 39;
+  localparam int unsigned TLC_NATIVE_W = 36;
+
+  typedef struct packed {
+    logic [TLC_GUEST_W-1:0]   guest;
+    priv_e                    priv;
+    logic                     negative;
+    logic [TLC_NATIVE_W-1:0]  native;
+    logic [PPN_W-1:0]         guest_ppn;
+  } tlc_entry_t;
+
+  // Hash fold of a guest address, shared by the TLC index and the bucket address
+  // (guest is address bits 39:1)
+  function automatic logic [15:0] tlc_fold(input logic [TLC_GUEST_W-1:0] guest);
+    return guest[15:0] ^ guest[31:16] ^ {9'b0, guest[38:32]};
+  endfunction
+
   typedef struct packed {
     logic                  icache_invalidate_all;
     logic                  icache_invalidate_line;
