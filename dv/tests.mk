@@ -37,6 +37,9 @@ TOP_FIGURE_TESTS := ipc branch_nfp branch_btb runahead_64 runahead_4k
 TOP_SPIKE_TESTS += held_drain held_drain_backpressure pte_store_walk sfence_walk synonym \
   forward_late writeback_refill trap_retry
 TOP_SELF_TESTS += device_runahead store_refill_error tc_range runahead_bundles
+
+# Lookup refills of the front end in guest mode
+TOP_SELF_TESTS += native_fetch_refill native_fetch_lookup_error
 TOP_TESTS := $(TOP_SPIKE_TESTS) $(TOP_SELF_TESTS) $(TOP_FIGURE_TESTS)
 
 TOP_PROGRAM_sort_slow_memory := sort
@@ -73,6 +76,8 @@ TOP_ARGS_writeback_refill := +dram_latency=150 +device_latency=120 +ready_percen
 TOP_ARGS_trap_retry := +l2_latency=100 +dram_latency=200
 TOP_ARGS_device_runahead := +l2_latency=150 +dram_latency=250
 TOP_ARGS_store_refill_error := +slverr_low=80900000 +slverr_high=809000ff +dram_latency=150
+TOP_ARGS_native_fetch_refill := +l2_latency=60 +dram_latency=120
+TOP_ARGS_native_fetch_lookup_error := +slverr_low=80700000 +slverr_high=807003ff
 TOP_ARGS_runahead_bundles := +l2_latency=150 +dram_latency=150 +ready_percent=100 +valid_percent=100
 
 TOP_CHECK_ipc := ipc
