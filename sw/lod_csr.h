@@ -57,8 +57,9 @@
 /* Native vectors are 4-byte aligned */
 #define LOD_DBTVEC_MASK         0xFFFFFFFFFFFFFFFCULL
 
-/* dbtstatus; software clears BUSERR by writing 0 */
+/* dbtstatus; software clears a bit by writing 0 */
 #define LOD_DBTSTATUS_BUSERR    (1ULL << 0)
+#define LOD_DBTSTATUS_LOOKUPERR (1ULL << 1)
 
 /* Bus-error interrupt: mcause code, and its bit in mip and mie */
 #define LOD_IRQ_BUSERR          16

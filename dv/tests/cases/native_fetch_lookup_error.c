@@ -7,7 +7,6 @@
 
 #define HASH_BASE  0x80700000ul
 #define HASH_LOG2  4
-#define LOOKUPERR  (1ull << 1)
 
 typedef uint64_t (*step_fn)(uint64_t, uint64_t);
 
@@ -46,7 +45,7 @@ int main(void)
   csr_write(LOD_CSR_DBTCTRL, LOD_DBTCTRL_GUEST);
 
   check(seen == expected, 3);
-  check(status == LOOKUPERR, 4);
+  check(status == LOD_DBTSTATUS_LOOKUPERR, 4);
   check((pending & LOD_MIP_BUSERR) == 0, 5);
   csr_write(LOD_CSR_DBTSTATUS, 0);
   check(csr_read(LOD_CSR_DBTSTATUS) == 0, 6);

@@ -79,6 +79,6 @@ int main(void)
   csr_write(LOD_CSR_DBTCTRL, LOD_DBTCTRL_GUEST);
   check(seen == expected, 2);
   check(again == expected, 3);
-  check((csr_read(LOD_CSR_DBTSTATUS) & 2) == 0, 4);
+  check((csr_read(LOD_CSR_DBTSTATUS) & LOD_DBTSTATUS_LOOKUPERR) == 0, 4);
   return 0;
 }
