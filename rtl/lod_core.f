@@ -43,9 +43,13 @@ rtl/lod_lsu_translate.sv
 rtl/lod_lsu_sb.sv
 rtl/lod_lsu_arrays.sv
 rtl/lod_lsu_miss.sv
+rtl/lod_lsu_victim.sv
+rtl/lod_lsu_fill_select.sv
 rtl/lod_lsu_fill.sv
 rtl/lod_lsu_rsc.sv
 rtl/lod_lsu_pending.sv
+rtl/lod_lsu_pipe.sv
+rtl/lod_lsu_write.sv
 rtl/lod_lsu.sv
 rtl/lod_mmu_walk.sv
 rtl/lod_mmu_l2tlb.sv

@@ -142,6 +142,6 @@ bind lod_lsu lod_lsu_checker u_lsu_checker (
   .mshr_line         (u_miss.line_q),
   .wb_busy           (u_miss.wb_busy),
   .wb_line           (u_miss.wb_line_q),
-  .engine_port_read  (engine_port_read),
-  .array_write       (write_port_q)
+  .engine_port_read  (u_write.engine_port_read),
+  .array_write       (u_write.write_port_q)
 );

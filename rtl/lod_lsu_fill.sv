@@ -144,8 +144,6 @@ module lod_lsu_fill
   logic                   victim_invalidate_q;
   logic                   victim_dirty_q;
   logic [WAYS-1:0][TAG_W-1:0] tags_q;
-  logic [LINE_BYTES*8-1:0] evict_data_q;
-  logic [1:0]             victim_rr_q;
   logic                   walk_pending_q;
   logic                   walk_wait_q;
   logic [INDEX_W-1:0]     walk_mshr_q;
@@ -163,61 +161,38 @@ module lod_lsu_fill
   logic                   atomic_q;
   logic [PADDR_W-1:0]     lookup_address_q;
 
-  logic [1:0]             victim_way;
 
-  // Waiting jobs
-  logic                   refill_waiting;
-  logic [INDEX_W-1:0]     refill_pick;
-  logic                   probe_waiting;
-  logic [INDEX_W-1:0]     probe_pick;
-
-  always_comb begin
-    refill_waiting = 1'b0;
-    refill_pick = '0;
-    probe_waiting = 1'b0;
-    probe_pick = '0;
-    for (int e = ENTRIES - 1; e >= 0; e--) begin
-      if (entry_filled[e]) begin
-        refill_waiting = 1'b1;
-        refill_pick = INDEX_W'(e);
-      end
-      if (entry_probe[e]) begin
-        probe_waiting = 1'b1;
-        probe_pick = INDEX_W'(e);
-      end
-    end
-  end
-
-  // Entry fields by index; the table has no power-of-two size
+  // Waiting refills and probes
+  logic                    refill_waiting;
+  logic [INDEX_W-1:0]      refill_pick;
   logic                    refill_error;
   logic [LINE_W-1:0]       refill_line;
   logic [SET_W-1:0]        refill_set;
+  logic                    probe_waiting;
+  logic [INDEX_W-1:0]      probe_pick;
   logic [LINE_W-1:0]       probe_line;
   logic [SET_W-1:0]        probe_set;
   logic [LINE_BYTES*8-1:0] fill_data;
 
-  always_comb begin
-    refill_error = 1'b0;
-    refill_line = '0;
-    refill_set = '0;
-    probe_line = '0;
-    probe_set = '0;
-    fill_data = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (refill_pick == INDEX_W'(e)) begin
-        refill_error = entry_error[e];
-        refill_line = entry_line[e];
-        refill_set = entry_set[e];
-      end
-      if (probe_pick == INDEX_W'(e)) begin
-        probe_line = entry_line[e];
-        probe_set = entry_set[e];
-      end
-      if (mshr_q == INDEX_W'(e)) begin
-        fill_data = entry_data[e];
-      end
-    end
-  end
+  lod_lsu_fill_select u_select (
+    .entry_probe    (entry_probe),
+    .entry_filled   (entry_filled),
+    .entry_error    (entry_error),
+    .entry_line     (entry_line),
+    .entry_set      (entry_set),
+    .entry_data     (entry_data),
+    .refill_waiting (refill_waiting),
+    .refill_pick    (refill_pick),
+    .refill_error   (refill_error),
+    .refill_line    (refill_line),
+    .refill_set     (refill_set),
+    .probe_waiting  (probe_waiting),
+    .probe_pick     (probe_pick),
+    .probe_line     (probe_line),
+    .probe_set      (probe_set),
+    .data_index     (mshr_q),
+    .data           (fill_data)
+  );
 
   // Read results
   logic [WAYS-1:0]  way_match;
@@ -239,16 +214,27 @@ module lod_lsu_fill
     hit_row = data_read_data[hit_way];
   end
 
-  // Victim of a refill: an invalid way, else round robin
-  logic [1:0] refill_way;
-  always_comb begin
-    refill_way = victim_rr_q;
-    for (int w = WAYS - 1; w >= 0; w--) begin
-      if (!state_valid[w]) begin
-        refill_way = 2'(w);
-      end
-    end
-  end
+  // Victim choice and eviction rows
+  logic [1:0]             refill_way;
+  logic                   victim_advance;
+  logic [LINE_BYTES*8-1:0] victim_data;
+
+  assign victim_advance = state_q == ENG_DECIDE && job_q == JOB_REFILL
+                          && (!(state_valid[refill_way] && state_dirty[refill_way])
+                              || writeback_ready);
+
+  lod_lsu_victim u_victim (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .state_valid    (state_valid),
+    .refill_way     (refill_way),
+    .advance        (victim_advance),
+    .victim         (victim_q),
+    .evict_read     (state_q == ENG_EVICT),
+    .evict_row      (row_q),
+    .data_read_data (data_read_data),
+    .victim_data    (victim_data)
+  );
 
   // Merge of a drained store into its row
   logic [ROW_W-1:0] drain_row;
@@ -434,8 +420,7 @@ module lod_lsu_fill
     ptw_resp.data = hit_row[int'(walk_q.paddr[3]) * 64 +: 64];
     writeback_valid = 1'b0;
     writeback_line = victim_line_q;
-    writeback_data = evict_data_q;
-    writeback_data[3 * ROW_W +: ROW_W] = data_read_data[victim_way];
+    writeback_data = victim_data;
     evict_valid = 1'b0;
     evict_line = victim_line_q;
 
@@ -513,7 +498,6 @@ module lod_lsu_fill
       clean_all_seen_q <= 1'b0;
       clean_line_seen_q <= 1'b0;
       sweep_q <= '0;
-      victim_rr_q <= '0;
       victim_dirty_q <= 1'b0;
       victim_invalidate_q <= 1'b0;
       atomic_q <= 1'b0;
@@ -625,9 +609,6 @@ module lod_lsu_fill
                   state_q <= ENG_WRITE_LINE;
                   victim_line_q <= {tag_read_data[refill_way], set_q[SET_W-3:0]};
                 end
-                if (!(state_valid[refill_way] && state_dirty[refill_way]) || writeback_ready) begin
-                  victim_rr_q <= victim_rr_q + 2'd1;
-                end
               end
               JOB_PROBE, JOB_CLEAN_LINE: begin
                 if (read_hit) begin
@@ -726,33 +707,7 @@ module lod_lsu_fill
     end
   end
 
-  // Eviction rows: the read issued in one cycle returns in the next
-  logic       evict_capture_q;
-  logic [1:0] evict_row_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      evict_capture_q <= 1'b0;
-      evict_row_q <= '0;
-    end else begin
-      evict_capture_q <= (state_q == ENG_EVICT);
-      evict_row_q <= row_q;
-    end
-  end
-
-  always_comb begin
-    victim_way = '0;
-    for (int w = WAYS - 1; w >= 0; w--) begin
-      if (victim_q[w]) begin
-        victim_way = 2'(w);
-      end
-    end
-  end
-
   always_ff @(posedge clk) begin
-    if (evict_capture_q) begin
-      evict_data_q[int'(evict_row_q) * ROW_W +: ROW_W] <= data_read_data[victim_way];
-    end
     if (ptw_req.valid && ptw_ready) begin
       walk_q <= ptw_req;
     end

@@ -43,4 +43,25 @@ package lod_lsu_pkg;
     excp_t                         fault;
   } pend_t;
 
+  // Byte mask of an aligned access within its doubleword
+  function automatic logic [7:0] access_mask(mem_size_e size, logic [2:0] offset);
+    logic [7:0] base;
+    case (size)
+      SIZE_B: base = 8'h01;
+      SIZE_H: base = 8'h03;
+      SIZE_W: base = 8'h0f;
+      default: base = 8'hff;
+    endcase
+    return base << offset;
+  endfunction
+
+  function automatic logic [2:0] first_byte(logic [7:0] mask);
+    first_byte = '0;
+    for (int b = 7; b >= 0; b--) begin
+      if (mask[b]) begin
+        first_byte = 3'(b);
+      end
+    end
+  endfunction
+
 endpackage
