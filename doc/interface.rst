@@ -545,6 +545,18 @@ wherever two requests meet on one address or resource.
      - the guest decoder never pairs a store with a later load
    * - load then store in one bundle
      - the load returns the value from before the store
+   * - protected load, then a checking store naming its entry, overlapping
+     - alias fault on the store's bundle (rollback), whether the load is in the table, in flight between the store's bundle and W, or in ``LS1`` of the store's own bundle; an alias fault on the last store before a commit point rolls back to the previous commit point and no store of the region reaches the D-cache or the bus
+   * - commit of region R, against alias entries
+     - clears the entries of region R only; entries of younger regions stay; a rollback or runahead exit clears every entry
+   * - two protected loads of one bundle with the same entry index
+     - the ``LS1`` load's range is the entry's range
+   * - guest-class access touching the translation cache range
+     - load access fault (load, LR) or store access fault (store, AMO, SC), precise in guest mode, rollback and then the precise fault in native mode; native-class accesses are not checked
+   * - guest-class store, AMO or SC to a page whose translated bit is set
+     - code-modification event before the store is written to the store buffer: the micro-interrupt in guest mode, a rollback in native mode; not checked in firmware context
+   * - native-class access in a guest bundle
+     - illegal instruction exception
    * - two loads in one bundle
      - independent; LS0 is older
    * - two stores in one bundle

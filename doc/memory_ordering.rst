@@ -248,8 +248,8 @@ in the unit's tests.
 Not modelled
 ------------
 
-The alias table comes with native mode and is not built yet: the ``mem_attr_t``
-fields ``protect``, ``alias_index``, ``check`` and ``check_mask`` are unused,
-and the message model holds only a single entry. Device accesses, atomics,
+The alias table is modelled with a single entry only. The 16-entry table of
+the design, written when a protected load leaves W and checked against the
+loads still in flight, is checked by the assertions of the LSU checker. Device accesses, atomics,
 LR/SC reservations, DTLB misses during runahead and the runahead store cache
 contents are not in either model and are left to directed tests.

@@ -450,6 +450,176 @@ memory ordering protocol that these tables keep is model-checked, and the
 models, what they leave out and what they found are described in the memory
 ordering document.
 
+=========================  ==========================================================
+Block                      Holds
+=========================  ==========================================================
+``lod_lsu_pipe``           E1 to E3 of both pipes: address, array reads, store
+                           buffer pick, hit, forwarding, allocation and the outcome
+``lod_lsu_translate``      DTLB lookup and every exception and rollback cause found
+                           in E2
+``lod_lsu_alias``          alias table and the checks of checking stores
+``lod_lsu_sb``             gated store buffer
+``lod_lsu_pending``        stage registers E3 to W of loads that did not finish in E3
+``lod_lsu_fill``           fill engine, with ``lod_lsu_fill_select`` (which MSHR it
+                           serves) and ``lod_lsu_victim`` (victim way and evicted rows)
+``lod_lsu_write``          array write stage, port arbitration and store drain
+``lod_lsu_miss``           MSHRs, writeback buffer and the bus channels
+``lod_lsu_rsc``            runahead store cache
+``lod_lsu_arrays``         tag and data RAMs of both copies, valid and dirty bits
+=========================  ==========================================================
+
+Store buffer regions
+^^^^^^^^^^^^^^^^^^^^
+
+Every store buffer entry records the region number of its bundle
+(``issue_pipe.region`` in E3) and whether it is a guest-class store. A commit
+(``commit_lsu_ctrl.commit`` with ``commit_region``) marks committed exactly the
+gated entries whose region equals ``commit_region``. A rollback
+(``discard_gated``) drops every entry still gated after that cycle's commit.
+A kill cuts the tail back to the oldest store of a killed bundle, so the gated
+entries always form the tail of the buffer, in program order.
+
+The store buffer trusts the region numbers it is given. Because a native
+region spans many bundles, a region number must stay the same for every
+bundle from one commit point to the next, whatever is killed in between. For
+example, when a mispredicted branch in region 5 kills a younger commit point
+in E2, the bundles fetched after the redirect still belong to region 5, and
+the next commit point commits them together with the stores before the
+branch. The issue unit therefore numbers the next bundle after a kill from the
+youngest bundle that survives (its region, plus one if it is a commit point),
+and never resets the count while a gated store or alias entry may hold an
+older number. The LSU checker asserts the consequence: when region R commits,
+no gated entry of another region is older than an entry of R.
+
+Access classes and modes
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every request carries the mode of its own bundle (``ls_req_t.native_mode``),
+and the LSU keeps it with the access up to W. ``csr_cfg.native_mode`` is not
+used for a request, because bundles of both modes can be in the pipeline
+together. Firmware context is taken from ``csr_cfg.firmware``, which is
+stable for every bundle in flight because entry and return flush the pipeline.
+Below, a native region bundle is a native bundle outside firmware context.
+
+A guest-class access is translated and checked exactly as the same access in
+guest mode, with ``csr_cfg.data_priv``, ``sum`` and ``mxr``. A native-class
+access uses its address as a physical address, with no translation and no
+translation cache protection. A native-class access in a guest bundle raises
+an illegal instruction exception with ``tval`` 0. The guest decoder never
+produces one, so this is a guard only.
+
+Rollback causes
+^^^^^^^^^^^^^^^
+
+The LSU reports every rollback cause as a fault of the access
+(``ls_resp_t.fault`` in E3 or ``ls_return_t.fault``), with the internal cause
+codes of the package. Only native region bundles raise them. In guest mode and
+in firmware context every bundle is a commit point, so the same situations
+simply wait, as the last column says.
+
+===========================================  ======================  ===========================
+Condition                                    Cause                   Guest mode and firmware
+===========================================  ======================  ===========================
+store finds the store buffer full and no     ``EVT_SB_FULL_GATED``   E3 stalls until an entry
+committed entry to drain                                             drains
+load overlaps a gated store it cannot        ``EVT_NO_FORWARD``      the load waits for the
+forward from (partial overlap, or more                               overlapping stores to drain
+than one store)
+load or store to device memory (below        ``EVT_DEVICE_NATIVE``   performed at W in order
+``MEMORY_BASE``)
+load in ``LS1`` overlapping the store in     ``EVT_ILLEGAL_BUNDLE``  never paired by the guest
+``LS0`` of its own bundle                                            decoder
+checking store overlapping an entry of its   ``EVT_ALIAS_FAULT``     no alias attributes
+check mask
+guest-class store, AMO or SC to a page       ``EVT_CODE_MODIFIED``   guest mode: the same cause,
+whose DTLB entry has ``translated`` set                              taken as the micro-interrupt;
+                                                                     firmware: no check
+===========================================  ======================  ===========================
+
+A load that overlaps only committed stores waits for them to drain, also in
+native mode. In runahead none of these causes is raised: the access is dropped
+or returns invalid as before. A fault found in E2 (an exception, a protection
+fault, code modification or a device access) and a rollback cause of a load
+in ``LS0`` keep the ``LS1`` access of the same bundle out of the store buffer.
+An alias fault does not: the stores of that bundle are written to the store
+buffer and discarded by the rollback, so the alias check stays off the store
+buffer allocation path.
+
+Alias table
+^^^^^^^^^^^
+
+The table has 16 entries, each holding a valid bit, a region number and the
+physical doubleword and byte mask of one protected load. An entry is written
+when its load's bundle leaves W, with the region of that bundle. A store that
+checks therefore compares against two sources in E3: the table, and the
+protected loads still in flight from its own bundle to W. For each entry
+named in its check mask, the youngest older-or-same-bundle protected load with
+that index is used, and the table only when there is none in flight. Within one
+bundle the protected loads of both pipes count before the checking stores of
+both pipes, so a store in ``LS0`` is checked against a protected load in
+``LS1`` of the same bundle, and when both pipes protect the same index, ``LS1``
+wins. Writing the table at W keeps loads of killed bundles out of it, and the
+in-flight comparison covers the bundle ahead and every other bundle that has
+not reached the table yet.
+
+An overlap (same doubleword, at least one common byte) raises
+``EVT_ALIAS_FAULT`` on the store in E3. The check is done in the store's first
+E3 cycle beside the store buffer check and adds no stall.
+
+============================================  ===========================================
+Event                                         Entries cleared
+============================================  ===========================================
+commit of region R                            the entries of region R; a protected load
+                                              of region R leaving W in that cycle is not
+                                              written
+rollback (``clear_alias``)                    every entry
+runahead exit (``clear_runahead``)            every entry
+============================================  ===========================================
+
+Entries of a younger region survive an older region's commit. Because a load
+is written only when its bundle has retired, and a commit of its region clears
+it, the table only ever holds loads of retired bundles in regions that have not
+committed yet. Clearing every entry on a rollback or runahead exit is
+therefore the same as clearing the current region's entries. Protected loads
+and checking stores in firmware context, in guest bundles and in runahead
+record and check nothing.
+
+When the faulting store is the last store before a commit point, the fault
+travels with the store's bundle and reaches W before the commit point does, or
+with it when both are the same bundle. Commit then rolls back instead of
+committing, so the region's stores, which are still gated, are discarded and
+none reaches the D-cache or the bus.
+
+Translation cache protection
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A guest-class load, store, AMO, LR or SC whose bytes touch the range
+``[dbttcbase, dbttcbase | ~dbttcmask]`` raises an access fault in E2: a load
+or LR raises ``EXC_LOAD_ACCESS``, a store, AMO or SC ``EXC_STORE_ACCESS``, with
+the virtual address in ``tval``. A mask of 0 disables the range. The test
+uses the first and the last byte of the access, so an access that straddles
+either end of the range faults. In a native region bundle the fault rolls the
+region back and recurs precisely in guest mode. Native-class accesses are not
+checked, so the firmware writes the range with native-class stores.
+
+The checker asserts at the store drain that no guest-class store enters the
+D-cache arrays or the bus inside the range. It watches the store buffer entry
+that the fill engine merges into its row (the array write one cycle later is a
+plain copy of that row), the atomic write, and the device store on the bus.
+
+Code modification
+^^^^^^^^^^^^^^^^^
+
+The memory unit fills each DTLB entry with the ``translated`` bit of its
+physical page, read from the translated-page bitmap. A guest-class store, AMO
+or SC whose DTLB entry has ``translated`` set raises ``EVT_CODE_MODIFIED`` in
+E2, with the store's virtual address in ``tval``, after every exception and
+protection check. The store is not written to the store buffer. In guest mode
+commit takes the code-modification micro-interrupt precisely at the store, and
+in a native region bundle the region rolls back and the store raises the
+micro-interrupt on replay. Firmware context is not checked. With data
+translation off there is no DTLB entry and no check.
+
 Translation
 -----------
 
