@@ -128,8 +128,9 @@ module lod_biu_formal
   assign w_word = {axi_wdata, axi_wstrb, axi_wlast};
 
   // Requester side: IDs and burst shapes as the units send them, at most
-  // DEPTH writes whose data has not finished on the bus, and W data only
-  // for a burst whose address was taken, ending on its last beat
+  // DEPTH writes whose data has not finished on the bus, and W data only for
+  // a burst whose address was taken or is on offer (held until taken), ending
+  // on its last beat; one write is offered at a time
   logic [COUNT_W-1:0]                aw_in_count_q;
   logic [COUNT_W-1:0]                aw_out_count_q;
   logic [COUNT_W-1:0]                w_in_bursts_q;
@@ -147,6 +148,29 @@ module lod_biu_formal
   assign aw_send = axi_awvalid && axi_awready;
   assign w_send = axi_wvalid && axi_wready;
 
+  // An AW on offer stays until taken; W before its AW takes the length on offer
+  logic                   aw_offered_q;
+  logic [$bits(request_t)-1:0] lsu_aw_word;
+  logic [$bits(request_t)-1:0] last_lsu_aw_word_q;
+
+  assign lsu_aw_word = {lsu_biu_aw.id, lsu_biu_aw.addr, lsu_biu_aw.len, lsu_biu_aw.size};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_offered_q <= 1'b0;
+    end else begin
+      aw_offered_q <= lsu_biu_aw.valid && !biu_lsu_aw_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    last_lsu_aw_word_q <= lsu_aw_word;
+  end
+
+  function automatic logic [AXI_LEN_W-1:0] burst_len(input logic [COUNT_W-1:0] burst);
+    return burst != aw_in_count_q ? aw_record_q[burst[DEPTH_W-1:0]].len : lsu_biu_aw.len;
+  endfunction
+
   always_comb begin
     if (rst_n) begin
       if (fetch_biu_ar.valid) assume (fetch_read_id(fetch_biu_ar.id));
@@ -157,9 +181,11 @@ module lod_biu_formal
       end
       if (aw_in_count_q - w_out_bursts_q == COUNT_W'(DEPTH)) assume (!aw_take);
       if (lsu_biu_w.valid) begin
-        assume (w_in_bursts_q != aw_in_count_q);
-        assume (lsu_biu_w.last == (w_in_beat_q == aw_record_q[w_in_bursts_q[DEPTH_W-1:0]].len));
+        assume (w_in_bursts_q != aw_in_count_q + 1'b1 && (w_in_bursts_q != aw_in_count_q || lsu_biu_aw.valid));
+        assume (lsu_biu_w.last == (w_in_beat_q == burst_len(w_in_bursts_q)));
       end
+      if (lsu_biu_aw.valid) assume (w_in_bursts_q == aw_in_count_q || w_in_bursts_q == aw_in_count_q + 1'b1);
+      if (aw_offered_q) assume (lsu_biu_aw.valid && lsu_aw_word == last_lsu_aw_word_q);
     end
   end
 
@@ -191,6 +217,7 @@ module lod_biu_formal
                                                    len: lsu_biu_aw.len, size: lsu_biu_aw.size};
     end
   end
+
 
   // Read requests kept per requester, in the order taken
   logic [COUNT_W-1:0]    fetch_in_q;
@@ -313,8 +340,8 @@ module lod_biu_formal
                             && aw_request == aw_record_q[aw_out_count_q[DEPTH_W-1:0]]);
     end
     if (rst_n && w_send) begin
-      biu_w_follows_aw: assert (w_out_bursts_q != aw_in_count_q);
-      biu_wlast: assert (axi_wlast == (w_out_beat_q == aw_record_q[w_out_bursts_q[DEPTH_W-1:0]].len));
+      biu_w_follows_aw: assert (w_out_bursts_q != aw_in_count_q || lsu_biu_aw.valid);
+      biu_wlast: assert (axi_wlast == (w_out_beat_q == burst_len(w_out_bursts_q)));
     end
   end
 
