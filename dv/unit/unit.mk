@@ -13,6 +13,8 @@ UNIT_RESULTS := $(BUILD)/results
 UNIT_DESIGN_FILES := $(shell cat rtl/lod_core.f rtl/lod_checkers.f 2>/dev/null)
 FPU_RTL_FILES ?= $(filter rtl/lod_pkg.sv rtl/lod_fpu%,$(UNIT_DESIGN_FILES))
 NDEC_RTL_FILES ?= $(filter rtl/lod_pkg.sv rtl/lod_ndec%,$(UNIT_DESIGN_FILES))
+MMU_RTL_FILES ?= $(filter rtl/lod_pkg.sv rtl/lod_ram_sp.sv rtl/lod_mmu%,$(UNIT_DESIGN_FILES)) \
+  formal/lod_mmu_walk_formal_checker.sv
 NATIVE_MODEL_LIST := dv/model/lod_model.f
 
 UNIT_FPU_SEEDS ?= 1 2 3
@@ -23,6 +25,7 @@ UNIT_NDEC_STREAMS ?= 1000
 UNIT_FPU_RUNS := $(addprefix unit-fpu-s,$(UNIT_FPU_SEEDS))
 UNIT_NDEC_RUNS := $(addprefix unit-ndec-s,$(UNIT_NDEC_SEEDS))
 UNIT_MODEL_RUNS := unit-model
+UNIT_MMU_RUNS := unit-mmu
 
 # PASS needs a zero exit status and TEST PASSED as the last line of the log
 unit_verdict = status=$$?; \
@@ -32,10 +35,11 @@ unit_verdict = status=$$?; \
 	  echo FAIL > $(UNIT_RESULTS)/$(1).result; echo "$(1): FAIL (see $(UNIT_RESULTS)/$(1).log)"; exit 1; \
 	fi
 
-.PHONY: test-unit test-unit-fpu test-unit-ndec test-unit-model
-.PHONY: $(UNIT_FPU_RUNS) $(UNIT_NDEC_RUNS) $(UNIT_MODEL_RUNS)
+.PHONY: test-unit test-unit-fpu test-unit-ndec test-unit-model test-unit-mmu
+.PHONY: $(UNIT_FPU_RUNS) $(UNIT_NDEC_RUNS) $(UNIT_MODEL_RUNS) $(UNIT_MMU_RUNS)
 
-test-unit: test-unit-fpu test-unit-ndec test-unit-model
+test-unit: test-unit-fpu test-unit-ndec test-unit-model test-unit-mmu
+test-unit-mmu: $(UNIT_MMU_RUNS)
 test-unit-fpu: $(UNIT_FPU_RUNS)
 test-unit-ndec: $(UNIT_NDEC_RUNS)
 test-unit-model: $(UNIT_MODEL_RUNS)
@@ -61,4 +65,10 @@ $(UNIT_NDEC_RUNS): unit-ndec-s%:
 unit-model:
 	@mkdir -p $(UNIT_RESULTS)
 	@{ $(call sim_run,-f $(NATIVE_MODEL_LIST) dv/unit/model/lod_model_tb.sv,lod_model_tb,1); \
+	} > $(UNIT_RESULTS)/$@.log 2>&1; $(call unit_verdict,$@)
+
+# Page walker: directed walks, bitmap reads, protection and restarts
+unit-mmu:
+	@mkdir -p $(UNIT_RESULTS)
+	@{ $(call sim_run,$(MMU_RTL_FILES) dv/unit/mmu/lod_mmu_tb.sv,lod_mmu_tb,1); \
 	} > $(UNIT_RESULTS)/$@.log 2>&1; $(call unit_verdict,$@)
