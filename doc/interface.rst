@@ -179,7 +179,7 @@ Error responses
      - access fault of the access that needed the walk; an error on a bitmap
        read reaches only the DTLB requesters of the walk
    * - lookup refill
-     - the bucket is ignored; no entry is installed
+     - the bucket is ignored, no entry is installed and ``dbtstatus.LOOKUPERR`` is set; no interrupt is raised and fetch goes on in guest mode
    * - device load
      - load access fault, precise
    * - writeback or device store
@@ -474,7 +474,11 @@ lock: ``dbtstatus``, so the operating system can clear a bus error, and
    * - 0x7CB
      - ``dbtstatus``
      - 0
-     - bit 0 ``BUSERR``: an error response on a store; software clears it by writing 0, and a new error in the same cycle wins
+     - bit 0 ``BUSERR``: an error response on a store; bit 1 ``LOOKUPERR``: an error response on a lookup bucket read (no entry is installed and no interrupt is raised). Software clears a bit by writing 0, and a new error in the same cycle wins
+   * - 0x7CC
+     - ``dbtswuint``
+     - 0
+     - a write raises a software micro-interrupt (cause 4) with the written value as its address; bit 0 reads 1 while it is pending
    * - 0x7D0
      - ``mtimecmp``
      - all ones
@@ -485,6 +489,26 @@ Firmware CSRs
 
 The firmware CSRs hold the micro-interrupt and firmware-exception state. They
 follow the same access rule as the DBT CSRs.
+
+A micro-interrupt is taken after a commit point retires (a guest bundle, or a
+native bundle with the commit attribute), never inside a region, in runahead or
+in firmware context, and only while ``dbtctrl`` bit 1 enables native
+execution. It saves the address of the next bundle in ``fwresumepc``, sets
+``fwresumemode`` (bit 0 native, bits 2:1 privilege), ``fwuintcause`` and
+``fwuintaddr``, enters firmware context and continues at ``dbtuintvec`` in
+native mode. A code modification in guest mode is taken at the store instead,
+which is not performed, and ``fwresumepc`` holds the store's address. The
+predictor keeps one pending request and drops a new one while it waits; a
+write of ``dbtswuint`` while one is pending replaces its address.
+
+In firmware context every bundle is a commit point and guest interrupts stay
+pending. An exception or illegal bundle there sets ``fwexccause`` (the
+exception cause, or 33 for an illegal bundle), ``fwexcpc``, ``fwexctval`` and
+``fwexcpriv`` and continues at ``dbtfwvec``, still in firmware context. The
+micro-interrupt return continues at ``fwresumepc`` in the mode of
+``fwresumemode`` bit 0 and leaves firmware context; the privilege mode is not
+changed. For the privilege check of CSR access, firmware context counts as
+M-mode.
 
 .. list-table::
    :header-rows: 1
@@ -500,7 +524,7 @@ follow the same access rule as the DBT CSRs.
      - bit 0 native, bits 2:1 privilege of the resumed code
    * - 0x7E2
      - ``fwuintcause``
-     - micro-interrupt cause: 1 hot target, 2 prediction flip, 3 code modification
+     - micro-interrupt cause: 1 hot target, 2 prediction flip, 3 code modification, 4 software
    * - 0x7E3
      - ``fwuintaddr``
      - address reported with the micro-interrupt
@@ -518,10 +542,10 @@ follow the same access rule as the DBT CSRs.
      - privilege at that exception
    * - 0x7E8
      - ``fwckptpc``
-     - guest PC of the last commit
+     - guest PC of the last commit; a write sets it
    * - 0x7E9
      - ``fwckptnative``
-     - native address of the bundle after the last commit
+     - native address of the bundle after the last commit (bit 0 set while there is none); a write sets it
 
 Translation cache protection
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -565,6 +589,99 @@ and the next access to the page walks again. The walker uses a copy of
 In native mode the fault rolls the region back and then recurs precisely at the
 guest instruction in guest mode, like any other exception.
 
+Micro-interrupts
+----------------
+
+Profiling requests
+^^^^^^^^^^^^^^^^^^
+
+The predictor raises two kinds of micro-interrupt: hot target (cause 1) and
+prediction flip (cause 2). It holds at most one request and shows it to commit
+until commit acknowledges it. Commit takes the request at the next guest
+instruction boundary or native commit point outside firmware context and
+runahead, writes the cause to ``fwuintcause`` and the reported address to
+``fwuintaddr``, and enters the firmware. The rules below decide which events
+become requests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Situation
+     - Outcome
+   * - ``dbtctrl`` bit 3 (profiling) clear
+     - nothing is counted or raised; both tables keep their contents, and a request already pending stays pending until it is taken
+   * - firmware context or runahead active
+     - nothing is counted or raised
+   * - a request is pending and a new one arrives, also in the cycle the pending one is taken
+     - the new request is dropped, and its counter is reset as if it had been reported
+   * - a hot-target and a flip request arrive in the same cycle with none pending
+     - the hot-target request is kept and the flip request is dropped (its counter is reset)
+   * - ``dbthot`` is 0
+     - hot-target counting is off
+   * - ``dbtflip`` is 0
+     - flip detection is off
+
+Hot targets
+^^^^^^^^^^^
+
+Every conditional branch, JAL and JALR (calls and returns included) that
+retires taken in guest mode counts one for its target. Trap entries, xRET and
+micro-interrupt returns do not count. The count is made in the cycle after the
+transfer retires and is skipped if firmware context or runahead is active in
+that cycle.
+
+The counters sit in a 64-entry direct-mapped table. A target uses entry
+``target[6:1] ^ target[12:7]`` with tag ``target[30:7]``, so two targets that
+agree in bits 30:1 share a counter. A target that finds its entry holding
+another tag takes the entry over with a count of 1. Otherwise its count goes up
+by one. When the new count is equal to or greater than ``dbthot``, a request is
+raised with ``fwuintaddr`` set to the full target address, and the count goes
+back to 0.
+
+The comparison uses the value of ``dbthot`` at the moment of the count, so a
+new threshold applies from the next count on. An entry whose count already
+reaches the new threshold raises at its next count. With ``dbthot = 1`` every
+counted transfer raises a request, and with ``dbthot = 0xFFFF`` the 65,535th
+transfer to a target since its last report does. The counters are cleared only
+by reset.
+
+For example, with ``dbthot = 3`` a loop whose back edge jumps to
+``0x8000_1040`` raises a request on its third taken back edge, its sixth, and
+so on, as long as each request is taken before the next one is raised.
+
+Prediction flips
+^^^^^^^^^^^^^^^^
+
+The flip detector watches the compare-and-branch micro-ops of native code
+outside firmware context and runahead. It sees each branch when it resolves at
+execution, which includes bundles that a rollback discards later. A resolution
+whose prediction record has been reused (more than 32 fetch blocks between
+fetch and execution, which the pipeline does not hold) is not seen. The
+predicted direction of a resolution is taken when fetch predicted that branch
+taken, and not taken otherwise, so a branch missing from the BTB counts as
+predicted not taken.
+
+Branches are tracked in a 32-entry direct-mapped table keyed by the native
+address of the bundle that holds the branch: entry ``address[6:2] ^
+address[11:7]``, tag ``address[30:7]``. Each entry holds the last predicted
+direction and a resolution count. For each resolution:
+
+1. If the entry holds another branch, the branch takes the entry over with its
+   predicted direction and a count of 1, and nothing is reported.
+2. Otherwise the count goes up by one, and saturates at 0xFFFF.
+3. If the predicted direction differs from the stored one and the new count is
+   equal to or greater than ``dbtflip``, a flip request is raised and the count
+   goes back to 0.
+4. The stored direction becomes this resolution's predicted direction.
+
+So two reports for one branch are at least ``dbtflip`` resolutions apart, and
+with ``dbtflip = 1`` every change of predicted direction is reported. As with
+the hot-target threshold, ``dbtflip`` is read at each resolution.
+
+The request gives the native address of the bundle that holds the branch in
+``fwuintaddr``. It does not give the guest address. The firmware finds it from
+its own record of the translation that contains that native address.
+
 Memory ordering
 ---------------
 
@@ -604,12 +721,8 @@ wherever two requests meet on one address or resource.
      - a walk reads through the D-cache and sees every store that has drained; SFENCE.VMA drains the store buffer first, so every walk after it sees every earlier store. A walk before the SFENCE.VMA may see the old or the new entry, as RISC-V permits
    * - walk in flight across SFENCE.VMA
      - its result is dropped and the walk restarts
-   * - lookup refill in flight across a lookup
-     - the refill is dropped when it returns
-   * - invalidate (or L1 TLB flush, SFENCE.VMA,
-     - 
-   * - micro-interrupt entry)
-     - 
+   * - lookup refill in flight across a TLC invalidate, L1 TLB flush, SFENCE.VMA or micro-interrupt entry
+     - the refill is dropped when it returns and installs nothing
    * - device loads and stores
      - in program order with each other; a device load is sent only when it is the oldest operation and older stores have drained, and is performed exactly once: runahead never reads a device and does not start on a bundle whose device read has been sent
    * - FENCE
