@@ -297,6 +297,10 @@ cycle, so a hit costs no bubble on a taken branch. In parallel F1 reads the
 32-byte block), the TAGE direction predictor (a bimodal base and four tagged
 tables with 8, 16, 32 and 64 history bits, banked by BTB way, with usefulness
 bits and allocation on a mispredict) and the 256-entry indirect target table.
+A tagged table keeps the four banks of one set side by side in a 52-bit row,
+and the bimodal table keeps four sets of four banks in a 32-bit row, so that
+every array is one RAM on a macro. F2 picks the bimodal set with the two low
+index bits.
 In F2 the first predicted-taken transfer at or after the fetch offset is
 chosen. Its target comes from the 32-entry return stack for returns, from the
 indirect table for other register jumps, and from the BTB otherwise. When it
@@ -307,8 +311,13 @@ Each block shifts two bits into the global history (taken, and where it was
 taken). Each accepted block keeps one of 32 prediction records, which
 ``bpu_meta_t`` names. The record restores history and return stack on a
 mispredict and drives training one cycle later. Training writes wait in a
-four-entry queue for cycles when F1 does not read the array; writes that change
-nothing are dropped, and a full queue holds F1 for one cycle. All arrays are
+four-entry queue for cycles when F1 does not read the arrays; writes that
+change nothing are dropped, and a full queue holds F1 for one cycle. The RAMs
+have no write mask, so a bimodal or tagged write reads its row in one free
+cycle and writes the merged row in the next free one, which may be the very
+next cycle. A row that the merge leaves unchanged is not written. The
+next-fetch predictor trains from the block prediction one cycle after F2, to
+keep its update off the F2 array path. All arrays are
 cleared by a sweep of 1,024 cycles after reset, so the first fetch comes after
 it. During runahead only history and the return stack move, and the runahead
 checkpoint keeps a full copy of both.

@@ -21,25 +21,20 @@ module lod_bpu
   input  bpu_update_t int_bpu_update,
   input  runahead_ctrl_t runahead_ctrl,
   input  runahead_bpu_t runahead_bpu_ctrl,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only what retired and the W bundle's control transfer are used
   input  retire_t commit_retire,
+  input  w_bundle_t issue_commit_w,
+  /* verilator lint_on UNUSEDSIGNAL */
   output uint_req_t bpu_commit_uint,
   input  logic commit_bpu_uint_ack
 );
 
-  // Profiling events come with the DBT features
-  assign bpu_commit_uint = '0;
-
   /* verilator lint_off UNUSEDSIGNAL */
-  // Used by the hot-target and flip detectors, which are not built yet
-  csr_cfg_t  unused_csr_cfg;
-  retire_t   unused_retire;
-  logic      unused_uint_ack;
+  // Fetch status and runahead pulses that the predictor does not need
   logic      unused_fetch_status;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign unused_csr_cfg = csr_cfg;
-  assign unused_retire = commit_retire;
-  assign unused_uint_ack = commit_bpu_uint_ack;
   assign unused_fetch_status = fetch_bpu.f1_stall ^ fetch_bpu.f2_kill ^ runahead_ctrl.enter
                                ^ runahead_ctrl.exit;
 
@@ -100,33 +95,50 @@ module lod_bpu
   assign probe_valid = fetch_bpu.dec_correct_valid && sweep_done;
   assign correct_busy = fetch_bpu.dec_correct_valid || probe_valid_q || invalidate_valid_q;
 
-  lod_bpu_arrays u_arrays (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .read_valid_f1 (read_valid_f1),
-    .read_hash_f1  (hash_f1),
-    .btb_f2        (btb_f2),
-    .bimodal_f2    (bimodal_f2),
-    .tage_f2       (tage_f2),
-    .ind_f2        (ind_f2),
-    .probe_valid   (probe_valid),
-    .probe_index   (probe_hash.btb_index),
-    .write_valid   (write_valid),
-    .write_request (write_request),
-    .write_done    (write_done),
-    .sweep_done    (sweep_done)
-  );
-
   /* verilator lint_off UNUSEDSIGNAL */
   // Watched by the bound checker
   logic [NFP_ENTRIES-1:0]        nfp_hit;
   logic [WRITE_QUEUE_PTR_W:0]    write_queue_count;
+  logic                          merge_read;
+  logic                          check_read_all;
+  logic                          check_update_any;
+  logic                          check_hot_count;
+  logic                          check_flip_count;
+  logic                          check_raise;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  lod_bpu_arrays u_arrays (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .read_valid_f1    (read_valid_f1),
+    .read_hash_f1     (hash_f1),
+    .btb_f2           (btb_f2),
+    .bimodal_f2       (bimodal_f2),
+    .tage_f2          (tage_f2),
+    .ind_f2           (ind_f2),
+    .probe_valid      (probe_valid),
+    .probe_index      (probe_hash.btb_index),
+    .write_valid      (write_valid),
+    .write_request    (write_request),
+    .write_done       (write_done),
+    .merge_read       (merge_read),
+    .check_read_all   (check_read_all),
+    .check_update_any (check_update_any),
+    .sweep_done       (sweep_done)
+  );
 
   logic                          write_queue_full;
 
   // Next-fetch predictor
   logic                        nfp_train_f2;
+  logic                        nfp_train_f3_q;
+  logic                        nfp_train_f3;
+  logic [XLEN-1:0]             nfp_pc_f3_q;
+  logic                        nfp_native_f3_q;
+  nfp_pred_t                   nfp_guess_f3_q;
+  logic                        nfp_taken_f3_q;
+  logic [FETCH_OFFSET_W-1:0]   nfp_last_f3_q;
+  logic [XLEN-1:0]             nfp_target_f3_q;
   logic                        taken_f2;
   logic [FETCH_OFFSET_W-1:0]   taken_last_f2;
   logic [XLEN-1:0]             taken_target_f2;
@@ -142,13 +154,13 @@ module lod_bpu
     .lookup_native_f1 (fetch_bpu.f1_native),
     .lookup_pred_f1   (bpu_fetch_nfp),
     .lookup_hit_f1    (nfp_hit),
-    .train_valid_f2   (nfp_train_f2),
-    .train_pc_f2      (pc_f2_q),
-    .train_native_f2  (native_f2_q),
-    .train_nfp_f2     (nfp_f2_q),
-    .train_taken_f2   (taken_f2),
-    .train_last_f2    (taken_last_f2),
-    .train_target_f2  (taken_target_f2),
+    .train_valid_f3   (nfp_train_f3),
+    .train_pc_f3      (nfp_pc_f3_q),
+    .train_native_f3  (nfp_native_f3_q),
+    .train_nfp_f3     (nfp_guess_f3_q),
+    .train_taken_f3   (nfp_taken_f3_q),
+    .train_last_f3    (nfp_last_f3_q),
+    .train_target_f3  (nfp_target_f3_q),
     .clear_valid      (fetch_bpu.dec_correct_valid),
     .clear_pc         (fetch_bpu.dec_correct_pc),
     .clear_native     (fetch_bpu.dec_correct_native)
@@ -375,6 +387,30 @@ module lod_bpu
   // Accepted blocks move history, the return stack and the next-fetch predictor
   assign accept_f2 = fetch_bpu.f2_accept && valid_f2_q;
   assign nfp_train_f2 = accept_f2 && !runahead_ctrl.active;
+
+  // The next-fetch predictor trains a cycle later, off the F2 array path. A
+  // decode correction in either cycle drops the training, which may hold the
+  // entry being cleared.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nfp_train_f3_q <= 1'b0;
+    end else begin
+      nfp_train_f3_q <= nfp_train_f2 && !fetch_bpu.dec_correct_valid;
+    end
+  end
+
+  assign nfp_train_f3 = nfp_train_f3_q && !fetch_bpu.dec_correct_valid;
+
+  always_ff @(posedge clk) begin
+    if (nfp_train_f2) begin
+      nfp_pc_f3_q <= pc_f2_q;
+      nfp_native_f3_q <= native_f2_q;
+      nfp_guess_f3_q <= nfp_f2_q;
+      nfp_taken_f3_q <= taken_f2;
+      nfp_last_f3_q <= taken_last_f2;
+      nfp_target_f3_q <= taken_target_f2;
+    end
+  end
   assign ghist_shift = accept_f2 && shift_f2;
 
   logic                   repair_valid;
@@ -444,26 +480,59 @@ module lod_bpu
     };
   end
 
+  // Native conditional branches at training, for the flip detector
+  logic                 branch_valid;
+  logic [XLEN-1:0]      branch_address;
+  logic                 branch_predicted_taken;
+
   lod_bpu_update u_update (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .record_write_f2    (accept_f2),
-    .record_data_f2     (record_f2),
-    .record_meta_f2     (meta_f2),
-    .int_bpu_update     (int_bpu_update),
-    .runahead_active    (runahead_ctrl.active),
-    .repair_valid       (repair_valid),
-    .repair_ghist       (repair_ghist),
-    .repair_ras_ptr     (repair_ras_ptr),
-    .repair_ras_top     (repair_ras_top),
-    .repair_ras_push    (repair_ras_push),
-    .repair_ras_pop     (repair_ras_pop),
-    .repair_ras_address (repair_ras_address),
-    .write_queue_count  (write_queue_count),
-    .write_queue_full   (write_queue_full),
-    .write_valid        (queue_write_valid),
-    .write_request      (queue_write_request),
-    .write_done         (queue_write_done)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .record_write_f2        (accept_f2),
+    .record_data_f2         (record_f2),
+    .record_meta_f2         (meta_f2),
+    .int_bpu_update         (int_bpu_update),
+    .runahead_active        (runahead_ctrl.active),
+    .repair_valid           (repair_valid),
+    .repair_ghist           (repair_ghist),
+    .repair_ras_ptr         (repair_ras_ptr),
+    .repair_ras_top         (repair_ras_top),
+    .repair_ras_push        (repair_ras_push),
+    .repair_ras_pop         (repair_ras_pop),
+    .repair_ras_address     (repair_ras_address),
+    .write_queue_count      (write_queue_count),
+    .write_queue_full       (write_queue_full),
+    .write_valid            (queue_write_valid),
+    .write_request          (queue_write_request),
+    .write_done             (queue_write_done),
+    .branch_valid           (branch_valid),
+    .branch_address         (branch_address),
+    .branch_predicted_taken (branch_predicted_taken)
+  );
+
+  // Profiling: hot targets from retirement, flips from training
+  logic                 retire_taken_valid;
+
+  // A taken transfer ends the W bundle, so the bundle's own target is the one
+  assign retire_taken_valid = commit_retire.valid && !commit_retire.trap
+                              && !commit_retire.rollback && !commit_retire.native
+                              && issue_commit_w.has_ctrl && issue_commit_w.ctrl_taken;
+
+  lod_bpu_profile u_profile (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .csr_cfg                (csr_cfg),
+    .runahead_active        (runahead_ctrl.active),
+    .retire_taken_valid     (retire_taken_valid),
+    .retire_taken_target    (issue_commit_w.ctrl_target),
+    .branch_valid           (branch_valid),
+    .branch_address         (branch_address),
+    .branch_predicted_taken (branch_predicted_taken),
+    .bpu_commit_uint        (bpu_commit_uint),
+    .commit_bpu_uint_ack    (commit_bpu_uint_ack),
+    .check_hot_count        (check_hot_count),
+    .check_flip_count       (check_flip_count),
+    .check_raise            (check_raise)
   );
 
 endmodule

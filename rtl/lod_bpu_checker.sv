@@ -14,10 +14,20 @@ module lod_bpu_checker
   input  logic [XLEN-1:0]               pc_f2,
   input  logic                          read_valid_f1,
   input  logic                          write_done,
+  input  logic                          merge_read,
+  input  logic                          check_read_all,
+  input  logic                          check_update_any,
+  input  bpu_write_t                    write_request,
   input  logic                          sweep_done,
   input  logic [NFP_ENTRIES-1:0]        nfp_hit,
   input  logic [WRITE_QUEUE_PTR_W:0]    write_queue_count,
   input  uint_req_t                     bpu_commit_uint,
+  input  logic                          commit_bpu_uint_ack,
+  input  csr_cfg_t                      csr_cfg,
+  input  runahead_ctrl_t                runahead_ctrl,
+  input  logic                          check_hot_count,
+  input  logic                          check_flip_count,
+  input  logic                          check_raise,
   input  logic                          probe_valid,
   input  logic                          probe_valid_q,
   input  logic                          invalidate_valid,
@@ -29,6 +39,17 @@ module lod_bpu_checker
     write_done |-> !read_valid_f1 && sweep_done);
   array_read_swept: assert property (@(posedge clk) disable iff (!rst_n)
     read_valid_f1 |-> sweep_done);
+  array_merge_free: assert property (@(posedge clk) disable iff (!rst_n)
+    merge_read |-> !read_valid_f1 && !probe_valid && sweep_done);
+
+  // No F1 read is lost: every RAM reads the F1 address, and nothing writes
+  array_f1_read_whole: assert property (@(posedge clk) disable iff (!rst_n)
+    read_valid_f1 |-> check_read_all && !check_update_any);
+
+  // A merged write's two tagged writes go to different tables
+  array_tage_tables_differ: assert property (@(posedge clk) disable iff (!rst_n)
+    write_done && (&write_request.tage_valid)
+    |-> write_request.tage_table[0] != write_request.tage_table[1]);
 
   // A taken block ends after its fetch offset and inside the block
   pred_finish: assert property (@(posedge clk) disable iff (!rst_n)
@@ -60,9 +81,34 @@ module lod_bpu_checker
   write_queue_bound: assert property (@(posedge clk) disable iff (!rst_n)
     write_queue_count <= (WRITE_QUEUE_PTR_W + 1)'(WRITE_QUEUE_DEPTH));
 
-  // Profiling requests are not raised yet
-  no_uint: assert property (@(posedge clk) disable iff (!rst_n)
-    !bpu_commit_uint.valid);
+  // Profiling request: held unchanged until the acknowledgment, then dropped
+  uint_held: assert property (@(posedge clk) disable iff (!rst_n)
+    bpu_commit_uint.valid && !commit_bpu_uint_ack |=> $stable(bpu_commit_uint));
+  uint_released: assert property (@(posedge clk) disable iff (!rst_n)
+    commit_bpu_uint_ack |=> !bpu_commit_uint.valid);
+  uint_ack_valid: assert property (@(posedge clk) disable iff (!rst_n)
+    commit_bpu_uint_ack |-> bpu_commit_uint.valid);
+  uint_cause: assert property (@(posedge clk) disable iff (!rst_n)
+    bpu_commit_uint.valid |-> bpu_commit_uint.cause inside {UINT_HOT, UINT_FLIP});
+
+  // Nothing is counted or raised in firmware context, in runahead or with
+  // profiling off, and a zero threshold or interval turns its source off
+  profile_count_allowed: assert property (@(posedge clk) disable iff (!rst_n)
+    check_hot_count || check_flip_count || check_raise
+    |-> csr_cfg.profile_enable && !csr_cfg.firmware && !runahead_ctrl.active);
+  profile_hot_off: assert property (@(posedge clk) disable iff (!rst_n)
+    csr_cfg.hot_threshold == '0 |-> !check_hot_count);
+  profile_flip_off: assert property (@(posedge clk) disable iff (!rst_n)
+    csr_cfg.flip_interval == '0 |-> !check_flip_count);
+  uint_raise_empty: assert property (@(posedge clk) disable iff (!rst_n)
+    check_raise |-> !bpu_commit_uint.valid);
+  uint_rise_raised: assert property (@(posedge clk) disable iff (!rst_n)
+    !bpu_commit_uint.valid ##1 bpu_commit_uint.valid |-> $past(check_raise));
+
+  // Counting has no path to the arrays, so an F1 read in a counting cycle
+  // still reaches every RAM
+  profile_f1_read: assert property (@(posedge clk) disable iff (!rst_n)
+    read_valid_f1 && (check_hot_count || check_flip_count) |-> check_read_all);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
@@ -77,10 +123,20 @@ bind lod_bpu lod_bpu_checker u_bpu_checker (
   .pc_f2             (pc_f2_q),
   .read_valid_f1     (read_valid_f1),
   .write_done        (write_done),
+  .merge_read        (merge_read),
+  .check_read_all    (check_read_all),
+  .check_update_any  (check_update_any),
+  .write_request     (write_request),
   .sweep_done        (sweep_done),
   .nfp_hit           (nfp_hit),
   .write_queue_count (write_queue_count),
   .bpu_commit_uint   (bpu_commit_uint),
+  .commit_bpu_uint_ack (commit_bpu_uint_ack),
+  .csr_cfg           (csr_cfg),
+  .runahead_ctrl     (runahead_ctrl),
+  .check_hot_count   (check_hot_count),
+  .check_flip_count  (check_flip_count),
+  .check_raise       (check_raise),
   .probe_valid       (probe_valid),
   .probe_valid_q     (probe_valid_q),
   .invalidate_valid  (invalidate_valid_q),

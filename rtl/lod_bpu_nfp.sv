@@ -3,8 +3,9 @@
 // Each entry names a 32-byte block, the offset of the last byte of its first
 // taken control transfer and the target. An entry hits when the fetch offset
 // is at or before that byte, which lets F1 choose the next fetch address in the
-// same cycle. Entries are trained from the block prediction that F2 accepts,
-// so the table mirrors the BTB for the hottest taken branches.
+// same cycle. Entries are trained one cycle after F2 accepts a block, from
+// its block prediction, so the table mirrors the BTB for the hottest taken
+// branches.
 module lod_bpu_nfp
   import lod_pkg::*;
   import lod_bpu_pkg::*;
@@ -18,17 +19,17 @@ module lod_bpu_nfp
   output nfp_pred_t                   lookup_pred_f1,
   output logic [NFP_ENTRIES-1:0]      lookup_hit_f1,
 
-  // Training in F2
-  input  logic                        train_valid_f2,
-  input  logic [XLEN-1:0]             train_pc_f2,
-  input  logic                        train_native_f2,
+  // Training in F3, the cycle after F2
+  input  logic                        train_valid_f3,
+  input  logic [XLEN-1:0]             train_pc_f3,
+  input  logic                        train_native_f3,
   /* verilator lint_off UNUSEDSIGNAL */
   // Every hit is taken, so the taken bit adds nothing
-  input  nfp_pred_t                   train_nfp_f2,
+  input  nfp_pred_t                   train_nfp_f3,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                        train_taken_f2,
-  input  logic [FETCH_OFFSET_W-1:0]   train_last_f2,
-  input  logic [XLEN-1:0]             train_target_f2,
+  input  logic                        train_taken_f3,
+  input  logic [FETCH_OFFSET_W-1:0]   train_last_f3,
+  input  logic [XLEN-1:0]             train_target_f3,
 
   // Removal of a stale entry, named by its block and last byte
   input  logic                        clear_valid,
@@ -89,7 +90,7 @@ module lod_bpu_nfp
   end
 
   // Training against the current contents, so one block never holds two entries
-  assign train_tag = nfp_tag(train_pc_f2, train_native_f2);
+  assign train_tag = nfp_tag(train_pc_f3, train_native_f3);
 
   always_comb begin
     for (int i = 0; i < NFP_ENTRIES; i++) begin
@@ -97,11 +98,11 @@ module lod_bpu_nfp
     end
   end
 
-  assign train_write = train_valid_f2 && train_taken_f2
-                       && !(train_nfp_f2.hit
-                            && train_nfp_f2.finish == {1'b0, train_last_f2} + 1'b1
-                            && train_nfp_f2.target == train_target_f2);
-  assign train_clear = train_valid_f2 && !train_taken_f2 && train_nfp_f2.hit;
+  assign train_write = train_valid_f3 && train_taken_f3
+                       && !(train_nfp_f3.hit
+                            && train_nfp_f3.finish == {1'b0, train_last_f3} + 1'b1
+                            && train_nfp_f3.target == train_target_f3);
+  assign train_clear = train_valid_f3 && !train_taken_f3 && train_nfp_f3.hit;
 
   always_comb begin
     write_index = victim_q;
@@ -132,8 +133,8 @@ module lod_bpu_nfp
   assign write_entry = '{
       valid: 1'b1,
       tag: train_tag,
-      last: train_last_f2,
-      target: target_pack(train_target_f2)
+      last: train_last_f3,
+      target: target_pack(train_target_f3)
   };
 
   always_ff @(posedge clk or negedge rst_n) begin

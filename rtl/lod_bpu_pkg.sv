@@ -23,6 +23,10 @@ package lod_bpu_pkg;
   localparam int unsigned BIMODAL_SETS = 1024;
   localparam int unsigned BIMODAL_INDEX_W = 10;
   localparam int unsigned BIMODAL_CTR_W = 2;
+  localparam int unsigned BIMODAL_ROW_SETS = 4;
+  localparam int unsigned BIMODAL_ROW_SELECT_W = 2;
+  localparam int unsigned BIMODAL_ROWS = BIMODAL_SETS / BIMODAL_ROW_SETS;
+  localparam int unsigned BIMODAL_ROW_INDEX_W = BIMODAL_INDEX_W - BIMODAL_ROW_SELECT_W;
   localparam int unsigned HIST_W = 64;
   localparam int unsigned BLOCK_HIST_W = 2;
   localparam int unsigned GHIST_W = HIST_W + BLOCK_HIST_W;
@@ -68,6 +72,11 @@ package lod_bpu_pkg;
     logic [TAGE_TAG_W-1:0]       tag;
     logic [TAGE_CTR_W-1:0]       ctr;
   } tage_entry_t;
+
+  // RAM rows: a tagged table holds the entries of all four banks of one set,
+  // and a bimodal row holds four sets of four banks
+  typedef tage_entry_t [BTB_WAYS-1:0] tage_row_t;
+  typedef logic [BIMODAL_ROW_SETS-1:0][BTB_WAYS-1:0][BIMODAL_CTR_W-1:0] bimodal_row_t;
 
   typedef struct packed {
     logic                        valid;

@@ -36,7 +36,12 @@ module lod_bpu_update
   output logic                          write_queue_full,
   output logic                          write_valid,
   output bpu_write_t                    write_request,
-  input  logic                          write_done
+  input  logic                          write_done,
+
+  // Native conditional branch at the training step, for the flip detector
+  output logic                          branch_valid,
+  output logic [XLEN-1:0]               branch_address,
+  output logic                          branch_predicted_taken
 );
 
   // Record buffer
@@ -350,6 +355,11 @@ module lod_bpu_update
       end
     end
   end
+
+  // Fetch predicted this branch taken only if the block's taken way is its own
+  assign branch_valid = train_valid_q && train_update_q.native && train_is_branch;
+  assign branch_address = train_update_q.pc;
+  assign branch_predicted_taken = train_block_ok && train_found && train_predicted_here;
 
   assign train_write_any = train_write.btb_valid || train_write.bimodal_valid
                            || (|train_write.tage_valid) || train_write.ind_valid;

@@ -11,6 +11,7 @@ rtl/lod_bpu_ras.sv
 rtl/lod_bpu_nfp.sv
 rtl/lod_bpu_arrays.sv
 rtl/lod_bpu_update.sv
+rtl/lod_bpu_profile.sv
 rtl/lod_bpu.sv
 rtl/lod_gdec_expand.sv
 rtl/lod_gdec_decode.sv

@@ -62,3 +62,14 @@ unit-model:
 	@mkdir -p $(UNIT_RESULTS)
 	@{ $(call sim_run,-f $(NATIVE_MODEL_LIST) dv/unit/model/lod_model_tb.sv,lod_model_tb,1); \
 	} > $(UNIT_RESULTS)/$@.log 2>&1; $(call unit_verdict,$@)
+
+# Profiling counters against the specification's counting rules
+UNIT_BPU_RUNS := unit-bpu-profile
+.PHONY: test-unit-bpu $(UNIT_BPU_RUNS)
+test-unit: test-unit-bpu
+test-unit-bpu: $(UNIT_BPU_RUNS)
+
+unit-bpu-profile:
+	@mkdir -p $(UNIT_RESULTS)
+	@{ $(call sim_run,rtl/lod_pkg.sv rtl/lod_bpu_pkg.sv rtl/lod_bpu_profile.sv dv/unit/bpu/lod_bpu_profile_tb.sv,lod_bpu_profile_tb,1); \
+	} > $(UNIT_RESULTS)/$@.log 2>&1; $(call unit_verdict,$@)
