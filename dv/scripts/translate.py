@@ -404,17 +404,18 @@ class Routine:
         self.loop = False
 
 
-def translate_block(name, entry, code, priv, options):
-    """Bundles for the straight-line block at entry, or None when nothing translates."""
+def translate_block(name, entry, code, priv, options, offset=0):
+    """Bundles for the straight-line block at guest address entry, or None when nothing
+    translates. The code sits offset bytes below its guest virtual address."""
     page = entry >> 12
     insns = []
     pc = entry
     end = None
     while True:
-        if pc not in code or pc >> 12 != page:
+        if pc - offset not in code or pc >> 12 != page:
             end = ("stop",)
             break
-        insn = Guest(pc, code[pc])
+        insn = Guest(pc, code[pc - offset])
         if insn.end == ("stop",):
             end = ("stop",)
             break
@@ -630,6 +631,8 @@ def native_op(slot_name, operation, operands, symbols):
         return op
     if operation == "exit":
         return Op("alu", ALU["exit"], rs1=register(args[0]), reads=[("x", register(args[0]))])
+    if operation == "la":
+        return auipc_to(register(args[0]), number(args[1], symbols), "la")
     if operation == "li":
         return alu_imm("add", register(args[0]), 0, sext(number(args[1], symbols), 32), "li")
     if operation in ("lui", "auipc"):
@@ -833,12 +836,13 @@ def main():
     position = ROUTINE_BASE
     for name, address in entries:
         priv = PRIV[privs.get(name, options.default_priv)]
-        routine = translate_block(name, address, code, priv, options)
+        va = vas.get(name, address)
+        routine = translate_block(name, va, code, priv, options, va - address)
         if routine is None:
             continue
         if name in illegal:
             routine.bundles[illegal[name]].illegal = "rsv"
-        routine.va = vas.get(name, address)
+        routine.va = va
         routine.ppn = ppns.get(name, address >> 12)
         position = (position + 15) & ~15
         for _ in range(prologue_words.get(name, 0)):
