@@ -40,7 +40,7 @@ TOP_SELF_TESTS += device_runahead store_refill_error tc_range runahead_bundles
 
 # Feature tests: runahead corner cases, profiling, alias checks, code
 # modification and translation cache protection
-TOP_SELF_TESTS += runahead_interrupt
+TOP_SELF_TESTS += runahead_interrupt runahead_mispredict runahead_mispredict_100
 TOP_TESTS := $(TOP_SPIKE_TESTS) $(TOP_SELF_TESTS) $(TOP_FIGURE_TESTS)
 
 TOP_PROGRAM_sort_slow_memory := sort
@@ -80,6 +80,9 @@ TOP_ARGS_store_refill_error := +slverr_low=80900000 +slverr_high=809000ff +dram_
 TOP_ARGS_runahead_bundles := +l2_latency=150 +dram_latency=150 +ready_percent=100 +valid_percent=100
 
 TOP_ARGS_runahead_interrupt := +l2_latency=150 +dram_latency=150 +ready_percent=100 +valid_percent=100
+TOP_ARGS_runahead_mispredict := $(TOP_ARGS_runahead_interrupt)
+TOP_PROGRAM_runahead_mispredict_100 := runahead_mispredict
+TOP_ARGS_runahead_mispredict_100 := +l2_latency=100 +dram_latency=100 +ready_percent=100 +valid_percent=100
 TOP_EXPECT_runahead_interrupt := monitor: [1-9][0-9]* interrupts taken that ended runahead
 
 TOP_CHECK_ipc := ipc

@@ -47,6 +47,7 @@ module lod_tb_device
   logic        runahead_tracking;
   logic [31:0] runahead_remain;
   logic [1:0]  runahead_flags;
+  logic [63:0] runahead_entries;
 
   initial begin
     void'($value$plusargs("irq_period=%d", random_period));
@@ -82,6 +83,7 @@ module lod_tb_device
       DEV_RUNAHEAD_MASK: dev_read_data = {61'd0, runahead_mask};
       DEV_RUNAHEAD_LENGTH: dev_read_data = runahead_length;
       DEV_RUNAHEAD_STATUS: dev_read_data = {runahead_remain, 30'd0, runahead_flags};
+      DEV_RUNAHEAD_COUNT: dev_read_data = runahead_entries;
       default: begin
         if (dev_read_offset >= DEV_SCRATCH) begin
           dev_read_data = scratch[dev_read_offset[7:3]];
@@ -114,6 +116,7 @@ module lod_tb_device
       runahead_tracking <= 1'b0;
       runahead_remain <= '0;
       runahead_flags <= '0;
+      runahead_entries <= '0;
       for (int i = 0; i < 32; i++) begin
         scratch[i] <= '0;
       end
@@ -135,7 +138,10 @@ module lod_tb_device
         end
       end
 
-      // Episode length in active cycles, for the program to place its delays
+      // Episodes and their length in active cycles
+      if (runahead_enter) begin
+        runahead_entries <= runahead_entries + 1;
+      end
       if (runahead_active) begin
         runahead_episode <= runahead_episode + 1;
       end else if (runahead_episode != 0) begin

@@ -21,6 +21,7 @@ package lod_tb_pkg;
   localparam logic [11:0] DEV_RUNAHEAD_MASK = 12'h060;
   localparam logic [11:0] DEV_RUNAHEAD_LENGTH = 12'h068;
   localparam logic [11:0] DEV_RUNAHEAD_STATUS = 12'h070;
+  localparam logic [11:0] DEV_RUNAHEAD_COUNT = 12'h078;
   localparam logic [11:0] DEV_SCRATCH = 12'h100;
 
   // Interrupt line bits in the delay and random masks
