@@ -245,10 +245,23 @@ result is pending. In that cycle ``lod_commit`` answers through
 and not held. ``commit_retire`` reports what retired; it drives the hot-target
 counters, runahead re-entry and the testbench's commit monitor.
 
-In guest mode and in firmware context every bundle is a commit point: the
-shadow copy in ``lod_commit`` takes the same writes and the bundle's stores are
-committed by region. In native mode this happens only for bundles with the
-commit attribute.
+A bundle is a commit point in guest mode, in firmware context, and in native
+mode when it carries the commit attribute. Only a commit point updates the
+checkpoint, advances ``minstret`` and commits its region's gated stores. A
+native bundle without the attribute writes the working registers and nothing
+else.
+
+``lod_issue`` numbers regions in IS. Every bundle takes the current number,
+and the number advances after a commit point has issued, so a commit point
+carries the number of the bundles before it back to the previous commit
+point. Each stage keeps its bundle's number and a commit-point bit. A
+mispredict kill sets the counter to the number of the branch bundle in E5, plus
+one if that bundle is a commit point, so the bundles fetched on the right path
+continue the region that was live and no live region is ever renumbered. A
+flush from ``lod_commit`` sets the counter to zero, which is safe because after
+that flush no gated store is left in the store buffer: the flushing bundle
+either committed its region or rolled back, and rollback discards every gated
+store.
 
 Fetch queue and decoders
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -290,6 +303,77 @@ a walk fault or an address fault travels with its block, and fetch stops until
 the next redirect. A mispredict costs the redirect cycle plus three cycles to
 reach D1.
 
+Translation lookup
+^^^^^^^^^^^^^^^^^^
+
+The translation lookup cache (TLC) maps a guest virtual address and privilege
+to the native address of its translation. It has 1,024 entries in 256 sets of
+4 ways. The set index is bits 7:0 of the hash fold of the native code contract
+(``VA[8:1] ^ VA[24:17] ^ {0, VA[39:33]}``), so loop heads that sit at the same
+page offset on different pages do not collide. Each way is a 256 x 106-bit
+single-port RAM holding guest address bits 39:1, the privilege, a negative
+flag, native address bits 39:4 and the guest physical page number of the entry
+point. The 1,024 valid bits are flops.
+
+Every guest-mode block that F1 fetches at a redirect target reads the four
+ways in F1: a redirect from issue or a decoder that is not a rollback and does
+not carry ``no_lookup``, a taken next-fetch guess, and a taken block prediction
+that corrects F1 in F2. A replayed block keeps its lookup. F2 compares the four
+tags and the held refill result (below) with the target and ``csr_cfg.priv``.
+A positive hit is used only when the guest fetch of the target translates
+without a fault and its physical page equals the entry's page (with
+translation off, the target's own page). Fetch then drops the guest block,
+sends F1 to the native address with ``native`` set, and discards the block F1
+is reading. The guest target is in F1 in cycle 0, the hit is found in F2 in
+cycle 1, and the native block is in F1 in cycle 2, so a hit costs two bubbles.
+A hit does not wait for the I-cache, so a missing guest line is not refilled.
+A target that misses, hits a negative entry or has a different physical page
+continues in guest mode.
+
+Lookups are made only while ``dbtctrl`` enables both native execution and
+translation lookup. After a rollback to guest PC P, fetch does not look up P
+until ``commit_retire`` shows a guest-mode instruction at P that retired
+without a trap. Only the last rollback's PC is held, and a rollback in native
+mode (runahead exit) holds nothing.
+
+A lookup that misses starts a refill when the refill engine is idle. The
+engine takes the target, the privilege and the generation, reads the 64-byte
+hash bucket over read ID 12 and compares each 16-byte beat with the target as
+it arrives; the first match wins. After the last beat it holds a positive entry,
+or a negative one when nothing matched, in its result register until a cycle in
+which F1 does not read the TLC, and writes it then into the first invalid way
+of the set or, with none free, the way named by a two-bit round-robin counter.
+F2 compares the result register like a fifth way, so a steady loop that reads
+the TLC every cycle still sees the entry and never loses an F1 cycle to the
+write. The engine has one refill in flight, and a miss while it is busy starts
+nothing; the target is looked up again at its next visit. Fetch never waits
+for the engine.
+
+A refill is marked stale when ``csr_cfg.generation`` changes (TLC invalidate,
+L1 TLB flush, SFENCE.VMA, micro-interrupt entry) or a TLC invalidate arrives
+while the refill is in flight or its result is held; a stale refill installs
+nothing. The burst always runs to its last beat, because AXI cannot abandon
+it. An error response on any beat installs nothing and pulses
+``fetch_commit_lookup_error`` after the last beat, which sets
+``dbtstatus.LOOKUPERR``. ``tlc_invalidate_all`` clears every valid bit.
+``tlc_invalidate_line`` clears the four ways of the set that its guest address
+indexes, in every privilege, which may drop other entries of the set as well.
+Both answer ``fetch_commit_done`` one cycle later.
+
+Native fetch
+^^^^^^^^^^^^
+
+In native mode F1 fetches physical native addresses and skips the ITLB. F2
+raises an instruction access fault on a native block outside the translation
+cache range, outside main memory or above 40 bits, and marks every block it
+writes into the queue with the mode of its address. The next-fetch predictor,
+BTB, TAGE and return stack keep native and guest blocks apart by the
+``native`` bit of their keys. An EXIT is never entered into the predictor, so
+fetch continues after a native EXIT until the exit resolves in E4 and redirects
+in guest mode with a lookup. A native JAL or JALR follows its prediction like a
+guest jump, and a direct native jump that was not predicted is redirected by
+the native decoder from D2.
+
 The predictor answers in two steps. The 16-entry fully associative next-fetch
 predictor is looked up in F1 and gives the next fetch address in the same
 cycle, so a hit costs no bubble on a taken branch. In parallel F1 reads the
@@ -312,6 +396,20 @@ nothing are dropped, and a full queue holds F1 for one cycle. All arrays are
 cleared by a sweep of 1,024 cycles after reset, so the first fetch comes after
 it. During runahead only history and the return stack move, and the runahead
 checkpoint keeps a full copy of both.
+
+Profiling sits beside the predictor in ``lod_bpu_profile`` and has its own
+tables in flops, so counting never takes an array cycle from F1. The hot-target
+count takes a retirement from ``commit_retire`` together with the taken flag
+and target of the W bundle (``issue_commit_w``), registers it, and in the next
+cycle reads, compares and writes its table entry. The flip detector takes each
+conditional branch from the training step, where the prediction record tells
+whether fetch predicted that branch taken, and does the same with its own
+table one cycle later. Both feed one request register, ``bpu_commit_uint``,
+whose valid, cause and address stay fixed until ``commit_bpu_uint_ack``. A
+request that finds the register full is dropped, while its counter is reset
+all the same, and nothing is counted while ``csr_cfg.firmware`` or runahead is
+active or ``csr_cfg.profile_enable`` is clear. The exact counting rules are in
+the interface specification, section "Micro-interrupts".
 
 Decoders
 --------
@@ -464,18 +562,45 @@ its 4 KB granule, written into the L2 TLB and filled to every requester of the
 walk. An L1 TLB can receive a fill for a page it already holds, and replaces
 the entry.
 
+A walk that fills a DTLB reads the translated-page bitmap after its leaf is
+known, through the same D-cache port as its PTE reads, and carries the bit in
+``tlb_entry_t.translated``. While native execution is enabled, a DTLB fill
+therefore costs one more D-cache read, even on an L2 hit.
+The two walk records interleave their PTE and bitmap reads on the port, so two
+walks stay in flight.
+
+Each PTE read is compared with the translation cache range when the walk sends
+it, the root PTE included. A read inside the range is not sent, and the walk
+fills its requesters with an access fault, which each L1 TLB turns into the
+access fault of the waiting fetch, load or store.
+
 A flush of every address and ASID clears the valid flops in one cycle, a flush
 of one page reads and compares that set, and a flush of one ASID sweeps all 256
 sets in about 258 cycles. A flush or a change of the generation count marks
-every walk in flight stale; a stale walk lets its page-table read return, drops
-the result and starts again from the lookup.
+every walk in flight stale; a stale walk lets its PTE or bitmap read return,
+drops the result and starts again from the lookup. No fill, L2 write or bitmap
+bit from before the change survives it.
+
+A walk takes the ASID and the root page number of ``satp`` together when it
+starts and again when it restarts, so it never tags a translation from one
+page table with the ASID of another. A miss request joins a walk whose VPN
+matches and whose ASID equals the current ``satp`` ASID, which is the ASID a
+new walk would take, and the ASID carried by the request is not used. After a
+``satp`` write without a flush, a restarting walk can take the same VPN and
+ASID as the other walk in flight. It then hands its requesters over to that
+walk and ends without a fill. When both restart in the same cycle, walk 1 hands
+over to walk 0. Two walks in flight therefore never hold the same VPN and ASID.
 
 Bus interface
 -------------
 
 Each request channel from a unit (fetch AR, load/store AR, AW and W) enters a
 two-entry skid buffer, so the ready a unit sees comes from a flop. The two read
-buffers take turns into one AR register when both hold a request. R and B are
+buffers take turns into one AR register when both hold a request. The lookup
+refill (read ID 12) shares the fetch AR port with the two I-cache fill buffers.
+Fetch takes turns between the refill and the line fills when both wait, and
+keeps a request on the port until the skid buffer takes it. Beats with ID 12
+return on the fetch R port, where only the refill engine takes them. R and B are
 registered once and routed by ID. A request reaches the bus two cycles after
 the unit's handshake at the earliest, and a response reaches the unit one
 cycle after the bus handshake.
@@ -494,13 +619,101 @@ buffer to drain. FENCE.I drains, cleans the D-cache and invalidates the
 I-cache, and SFENCE.VMA drains and then sends one TLB flush request; W holds
 through each sequence.
 
-In guest mode every bundle is a commit point. Its masked writes also go to the
-shadow registers, its stores are committed by region, and the shadow guest PC
-moves on. When the second instruction of a pair faults, the first
-instruction's writes and stores still land and ``minstret`` advances by one
-before the trap. A rollback copies the shadow registers, ``fcsr`` and the mode
-back, discards the gated stores and redirects to the checkpoint without a
-lookup.
+When the second instruction of a guest pair faults, the first instruction's
+writes and stores still land and ``minstret`` advances by one before the trap.
+
+Checkpoint
+^^^^^^^^^^
+
+The checkpoint is the guest state at the last commit point: the shadow copy of
+x1 to x31, f0 to f31 and ``fcsr``, the guest PC, the privilege mode, and the
+native address of the bundle after the commit point. The small fields are
+taken at the commit point itself. The registers are copied one cycle later,
+all 63 at once, from the working register file, which by then holds the commit
+point's own writes and every write of the region before it. The copy is flop to
+flop, so it adds nothing to the W decision. When a rollback comes in the copy
+cycle, the restore reads the working registers instead of the shadow copy,
+which gives the same values.
+
+==================  ==========================================================
+Commit point        Guest PC taken                    Native address taken
+==================  ==========================================================
+guest bundle        next PC (branch target if taken)  none (marked invalid)
+native bundle       register ``GPC`` after the        next bundle (branch
+                    bundle's own writes               target if taken), none
+                                                      for an EXIT
+firmware bundle     unchanged                         unchanged
+==================  ==========================================================
+
+``minstret`` advances by the number of guest instructions of a guest bundle
+and by ``GCOUNT`` at a native commit point. Firmware bundles count nothing.
+``commit_retire.native_count`` gives ``GCOUNT`` at a native commit point and
+is zero otherwise. ``commit_lsu_ctrl.commit`` is sent with the W bundle's
+region only for a commit point. ``csr_cfg.native_mode`` is 1 while the code at
+W is a native translation outside firmware context, and ``csr_cfg.firmware``
+is 1 in firmware context; both are registered and follow the bundle at W or the
+redirect of a flush.
+
+Rollback
+^^^^^^^^
+
+A native bundle outside firmware context rolls back when it reaches W with any
+fault (an exception of one of its accesses, an illegal bundle, or one of the
+internal events: alias fault, store buffer full of gated stores, a load that
+cannot forward from a gated store, a device access, code modification), and
+when an interrupt is pending and enabled. Every older bundle has already left
+W, so the rollback acts at once. It writes nothing of the W bundle, restores
+the checkpoint registers, ``fcsr`` and the privilege mode, sends
+``discard_gated`` and ``clear_alias``, flushes IS to W and redirects fetch with
+``RD_ROLLBACK`` to the checkpoint guest PC in guest mode and without a lookup.
+``commit_retire`` reports it with ``rollback`` set and the internal cause or
+the exception or interrupt cause. The guest replay then reaches the fault
+precisely, or takes the interrupt at its first bundle, so ``mepc`` or ``sepc``
+holds the checkpoint PC.
+
+Micro-interrupts and firmware context
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Three requests can be pending: a code modification reported by a guest store,
+a write of ``dbtswuint``, and the predictor's ``bpu_commit_uint`` (hot target
+or prediction flip), in that order of priority. The last two are taken only
+after a commit point retires at W with no flush of its own, outside firmware
+context and runahead, while native execution is enabled in ``dbtctrl`` and no
+interrupt is taken. The commit point retires normally and the micro-interrupt
+replaces its redirect: ``fwresumepc`` gets the address of the next bundle (the
+next guest PC after a guest bundle, the next native address after a native
+commit point), ``fwresumemode`` gets the privilege and the mode, and
+``fwuintcause`` and ``fwuintaddr`` get the request. The predictor's request is
+acknowledged with ``commit_bpu_uint_ack`` in that cycle.
+
+A guest-class store to a translated page arrives as ``EVT_CODE_MODIFIED`` on
+its bundle. In guest mode it is taken at the store: the store's bundle does
+not retire (the first instruction of a pair does), its gated store is
+discarded and ``fwresumepc`` is the address of the store. In native mode the
+region rolls back first and the store raises the event again in guest mode.
+
+Entry flushes the pipeline, redirects with ``RD_TRAP`` to ``dbtuintvec`` in
+native mode, sets firmware context and advances the generation count. In
+firmware context every bundle is a commit point, interrupts stay pending and no
+micro-interrupt is taken. An exception or illegal bundle there never rolls
+back. It writes ``fwexccause`` (the cause code, or the internal code
+``EVT_ILLEGAL_BUNDLE`` = 33), ``fwexcpc`` (the bundle address), ``fwexctval``
+and ``fwexcpriv``, discards the bundle's stores and redirects with ``RD_TRAP``
+to ``dbtfwvec``, still in firmware context. ``SYS_UINT_RETURN`` retires,
+leaves firmware context and redirects with ``RD_RETURN`` to ``fwresumepc`` in
+the mode of ``fwresumemode`` bit 0. A return to guest mode also sets the
+checkpoint guest PC to ``fwresumepc``, and a return to native mode sets the
+checkpoint native address to it. The privilege mode is not changed by entry or
+return.
+
+The firmware operations are performed at W. CSR access follows the guest
+instructions, with firmware context counted as M-mode for the privilege check.
+The TLC invalidate, L1 TLB flush, I-cache invalidate and D-cache clean run as
+W sequences like FENCE.I: each waits for the store buffer to drain, sends its
+request (``commit_fetch_ctrl``, ``commit_mmu_ctrl`` or ``commit_lsu_ctrl``
+with the ``rs1`` value as the address, or the whole structure when ``RS1`` is
+register 0) and retires when the unit answers done. The TLC invalidate and the
+TLB flush advance the generation count.
 
 Runahead
 --------
@@ -512,5 +725,20 @@ pending loads, and the predictor to save its history and return stack. While
 runahead is active, bundles pass W without committing, trapping or counting,
 and their writes reach only the working registers. The returning miss or an
 enabled interrupt causes a registered ``exit`` pulse, which ``lod_commit``
-performs as a rollback to the held bundle. Runahead then stays off until the
+performs as a rollback to the checkpoint. Runahead then stays off until the
 next commit point, so the re-executed load always makes progress.
+
+In guest mode the checkpoint is the state just before the held bundle. In
+native mode it is the last commit point, and runahead starts only when that
+commit point was a native one, so that the checkpoint has a native address; a
+region entered from guest code waits for its miss until its first commit
+point. Invalid bits cover all 64 registers of both files and every slot. The
+exit in native mode redirects with ``RD_ROLLBACK`` in native mode to the
+checkpoint native address, restores x1 to x31, f0 to f31 and ``fcsr``, and
+discards the gated stores and alias entries of the uncommitted region; the
+runahead store cache is cleared and the predictor restores its history and
+return stack. An exit caused by an interrupt (``runahead_ctrl.exit_interrupt``)
+instead rolls back to the checkpoint guest PC in guest mode, where the
+interrupt is taken at the first bundle. When a mispredict in E5 meets the exit
+in one cycle, the exit wins: the E5 bundle is killed, and ``lod_int`` drops
+its redirect and its predictor update.
