@@ -226,6 +226,14 @@ NATIVE_EXPECT_native_sb_full := --expect-rollback xlate_stores_mid:34 --expect-r
 NATIVE_XLATE_native_alias := --hoist-loads
 NATIVE_EXPECT_native_alias := --expect-rollback xlate_alias_mid:32 --expect-rollback xlate_alias_last:32
 
+# Profiling in guest mode, with the logging firmware routine at the
+# micro-interrupt vector
+NATIVE_SELF_TESTS += profile_hot profile_lock
+$(foreach t,profile_hot profile_lock,$(eval NATIVE_XLATE_$(t) := --native $(TOP_CASES)/firmware_log.nat))
+$(foreach t,profile_hot profile_lock,$(eval NATIVE_EXPECT_$(t) := --min-native-commits 0))
+$(NATIVE_PROG)/profile_hot.tc.hex $(NATIVE_PROG)/profile_lock.tc.hex: $(TOP_CASES)/firmware_log.nat
+$(NATIVE_PROG)/profile_hot.elf $(NATIVE_PROG)/profile_lock.elf: $(TOP_CASES)/profile.h
+
 native_program = $(or $(NATIVE_PROGRAM_$(1)),$(1))
 native_check = $(or $(NATIVE_CHECK_$(1)),$(if $(filter $(1),$(NATIVE_SELF_TESTS)),nself,nspike))
 native_sim_args = -f $(TOP_CORE_LIST) $(addprefix -f ,$(TOP_CHECKER_LIST)) -f dv/tb/tb.f \
@@ -301,3 +309,4 @@ $(TOP_RUN)/native_image_selftest.result: $(NATIVE_PROG)/native_basic.tc.hex dv/t
 	       echo "TEST FAILED top.native_image_selftest"; } > $@; cat $@; tail -n 1 $@ | grep -q "^TEST PASSED"
 
 test-top: $(TOP_RUN)/native_image_selftest.result
+

@@ -1,0 +1,82 @@
+// Profiling after dbtctrl.LOCK: guest access to the DBT CSRs traps, counting
+// goes on with the threshold in force, and the firmware can still read and
+// write the threshold (the logging routine installs the one left in its
+// mailbox and logs what it reads back).
+#include "profile.h"
+
+static volatile uint64_t illegal_traps;
+
+uint64_t handle_trap(uint64_t cause, uint64_t epc, uint64_t tval, uint64_t *regs)
+{
+  (void)tval;
+  (void)regs;
+  if (cause == 2) {
+    illegal_traps++;
+    return epc + 4;
+  }
+  printf_lite("profile_lock: trap cause %lx epc %lx\n", cause, epc);
+  exit(40);
+}
+
+// n - 1 taken back edges to the returned label, with nothing else taken
+static uint64_t locked_loop(uint64_t n)
+{
+  uint64_t head;
+  asm volatile (
+    "  la %[head], 1f\n"
+    "  .balign 64\n"
+    "1:\n"
+    "  addi %[n], %[n], -1\n"
+    "  bnez %[n], 1b\n"
+    : [head] "=&r"(head), [n] "+r"(n)
+    :
+    : "memory");
+  return head;
+}
+
+static int find_record(uint64_t from, uint64_t address, uint64_t *index)
+{
+  for (int wait = 0; wait < 400; wait++) {
+    for (uint64_t i = from; i < UINT_LOG_COUNT; i++) {
+      if (UINT_LOG_RECORD(i)[0] == LOD_UINT_HOT && UINT_LOG_RECORD(i)[1] == address) {
+        *index = i;
+        return 1;
+      }
+    }
+  }
+  return 0;
+}
+
+int main(void)
+{
+  firmware_setup(LOD_DBTCTRL_GUEST | LOD_DBTCTRL_NATIVE);
+  lod_csr_write(LOD_CSR_DBTHOT, 3);
+  UINT_LOG_THRESHOLD = 5;
+  lod_csr_set(LOD_CSR_DBTCTRL, LOD_DBTCTRL_PROFILE | LOD_DBTCTRL_LOCK);
+
+  // Guest access traps now, reads and writes alike
+  asm volatile ("csrr a0, 0x7c1" ::: "a0", "memory");
+  asm volatile ("csrw 0x7c1, zero" ::: "memory");
+  asm volatile ("csrc 0x7c0, %0" :: "r"(LOD_DBTCTRL_LOCK) : "memory");
+  check(illegal_traps == 3, 41);
+
+  // Counting goes on under the old threshold of 3; the firmware installs 5
+  uint64_t count_before = UINT_LOG_COUNT;
+  uint64_t head = locked_loop(4);
+  uint64_t index;
+  check(find_record(count_before, head, &index), 42);
+  check(UINT_LOG_RECORD(index)[3] == 5, 43);
+
+  // The new threshold counts from 0 after the report
+  uint64_t next = index + 1;
+  head = locked_loop(6);
+  check(find_record(next, head, &index), 44);
+  check(UINT_LOG_RECORD(index)[3] == 5, 45);
+
+  // Still locked, and the guest never changed anything
+  asm volatile ("csrr a0, 0x7c0" ::: "a0", "memory");
+  check(illegal_traps == 4, 46);
+  check(UINT_LOG_EXCEPTION == 0, 47);
+  printf_lite("profile_lock: %lu micro-interrupts\n", UINT_LOG_COUNT);
+  return 0;
+}
