@@ -234,6 +234,23 @@ $(foreach t,profile_hot profile_lock,$(eval NATIVE_EXPECT_$(t) := --min-native-c
 $(NATIVE_PROG)/profile_hot.tc.hex $(NATIVE_PROG)/profile_lock.tc.hex: $(TOP_CASES)/firmware_log.nat
 $(NATIVE_PROG)/profile_hot.elf $(NATIVE_PROG)/profile_lock.elf: $(TOP_CASES)/profile.h
 
+# Alias-table corner cases. A store in LS0 over a protected load in LS1 of
+# its bundle is both an alias fault and an illegal bundle, so either cause is
+# accepted there.
+NATIVE_SPIKE_TESTS += alias_cases
+NATIVE_XLATE_alias_cases := --native $(TOP_CASES)/alias_cases.nat
+native_symbol = $$(shell grep -w $(2) $(NATIVE_PROG)/$(1).syms | cut -d' ' -f1)
+NATIVE_EXPECT_alias_cases = --expect "rollback to 0x$(call native_symbol,alias_cases,alias_same) cause 3[23] " \
+  --expect-rollback alias_cross:32 --expect-rollback alias_young_store:32 \
+  --expect-rollback alias_last_ls0_same:32 --expect-rollback alias_last_ls1_same:32 \
+  --expect-rollback alias_last_ls0_next:32 --expect-rollback alias_last_ls1_next:32
+$(NATIVE_PROG)/alias_cases.tc.hex: $(TOP_CASES)/alias_cases.nat
+
+NATIVE_SELF_TESTS += alias_throughput
+NATIVE_XLATE_alias_throughput := --native $(TOP_CASES)/alias_throughput.nat
+NATIVE_ARGS_alias_throughput := +ready_percent=100 +valid_percent=100
+$(NATIVE_PROG)/alias_throughput.tc.hex: $(TOP_CASES)/alias_throughput.nat
+
 native_program = $(or $(NATIVE_PROGRAM_$(1)),$(1))
 native_check = $(or $(NATIVE_CHECK_$(1)),$(if $(filter $(1),$(NATIVE_SELF_TESTS)),nself,nspike))
 native_sim_args = -f $(TOP_CORE_LIST) $(addprefix -f ,$(TOP_CHECKER_LIST)) -f dv/tb/tb.f \

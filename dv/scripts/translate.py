@@ -564,6 +564,8 @@ def translate_block(name, entry, code, priv, options):
 #   routine NAME at ADDRESS [entry GUEST_SYMBOL_OR_ADDRESS] [priv M|S|U]
 #   bundle [commit xN COUNT] [label NAME] [illegal]
 #   SLOT OPERATION OPERANDS        (slot: ls0 ls1 alu0 alu1 md fp0 fp1)
+#   a load or store takes .n for native class, a load .pN for a protected
+#   load with alias entry N and a store .cMASK for a checking store
 SLOT_NAMES = {"ls0": LS0, "ls1": LS1, "alu0": ALU0, "alu1": ALU1, "md": MD, "fp0": FP0, "fp1": FP1}
 LOADS = {"lb": (0, 0), "lh": (1, 0), "lw": (2, 0), "ld": (3, 0), "lbu": (0, 1), "lhu": (1, 1), "lwu": (2, 1)}
 STORES = {"sb": 0, "sh": 1, "sw": 2, "sd": 3}
@@ -590,13 +592,18 @@ def native_op(slot_name, operation, operands, symbols):
     """One micro-op of a hand-written bundle."""
     args = [a.strip() for a in operands.split(",")] if operands.strip() else []
     store_like = operation.split(".")[0]
-    native_class = operation.endswith(".n")
+    suffixes = operation.split(".")[1:]
+    native_class = "n" in suffixes
+    # .pN: protected load with alias entry N; .cMASK: checking store with that mask
+    alias = [(item[0], int(item[1:], 0)) for item in suffixes if item[:1] in ("p", "c") and item[1:]]
     if store_like in LOADS or store_like in ("flw", "fld"):
         fp = store_like in ("flw", "fld")
         size, unsigned = (2, 0) if store_like == "flw" else (3, 0) if fp else LOADS[store_like]
         offset, base = re.fullmatch(r"(.*)\((.*)\)", args[1]).groups()
         op = mem_op(0, size, unsigned, int(fp), register(args[0]), register(base), number(offset or "0", symbols))
         op.opc |= native_class << 4
+        for kind, value in alias:
+            op.set_alias(index=value, offset=number(offset or "0", symbols))
         return op
     if store_like in STORES or store_like in ("fsw", "fsd"):
         fp = store_like in ("fsw", "fsd")
@@ -604,6 +611,8 @@ def native_op(slot_name, operation, operands, symbols):
         offset, base = re.fullmatch(r"(.*)\((.*)\)", args[1]).groups()
         op = mem_op(1, size, 0, int(fp), register(args[0]), register(base), number(offset or "0", symbols))
         op.opc |= native_class << 4
+        for kind, value in alias:
+            op.set_alias(mask=value, offset=number(offset or "0", symbols))
         return op
     if operation in CSR_OPS:
         csr = number(args[1], symbols)
