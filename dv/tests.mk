@@ -40,7 +40,7 @@ TOP_SELF_TESTS += device_runahead store_refill_error tc_range runahead_bundles
 
 # Feature tests: runahead corner cases, profiling, alias checks, code
 # modification and translation cache protection
-TOP_SELF_TESTS += runahead_interrupt
+TOP_SELF_TESTS += runahead_interrupt runahead_mispredict runahead_mispredict_100
 # Lookup refills of the front end in guest mode
 TOP_SELF_TESTS += native_fetch_refill native_fetch_lookup_error
 TOP_TESTS := $(TOP_SPIKE_TESTS) $(TOP_SELF_TESTS) $(TOP_FIGURE_TESTS)
@@ -84,6 +84,9 @@ TOP_ARGS_native_fetch_lookup_error := +slverr_low=80700000 +slverr_high=807003ff
 TOP_ARGS_runahead_bundles := +l2_latency=150 +dram_latency=150 +ready_percent=100 +valid_percent=100
 
 TOP_ARGS_runahead_interrupt := +l2_latency=150 +dram_latency=150 +ready_percent=100 +valid_percent=100
+TOP_ARGS_runahead_mispredict := $(TOP_ARGS_runahead_interrupt)
+TOP_PROGRAM_runahead_mispredict_100 := runahead_mispredict
+TOP_ARGS_runahead_mispredict_100 := +l2_latency=100 +dram_latency=100 +ready_percent=100 +valid_percent=100
 TOP_EXPECT_runahead_interrupt := monitor: [1-9][0-9]* interrupts taken that ended runahead
 
 TOP_CHECK_ipc := ipc
@@ -227,6 +230,31 @@ NATIVE_EXPECT_native_sb_full := --expect-rollback xlate_stores_mid:34 --expect-r
 NATIVE_XLATE_native_alias := --hoist-loads
 NATIVE_EXPECT_native_alias := --expect-rollback xlate_alias_mid:32 --expect-rollback xlate_alias_last:32
 
+# Profiling in guest mode, with the logging firmware routine at the
+# micro-interrupt vector
+NATIVE_SELF_TESTS += profile_hot profile_lock
+$(foreach t,profile_hot profile_lock,$(eval NATIVE_XLATE_$(t) := --native $(TOP_CASES)/firmware_log.nat))
+$(foreach t,profile_hot profile_lock,$(eval NATIVE_EXPECT_$(t) := --min-native-commits 0))
+$(NATIVE_PROG)/profile_hot.tc.hex $(NATIVE_PROG)/profile_lock.tc.hex: $(TOP_CASES)/firmware_log.nat
+$(NATIVE_PROG)/profile_hot.elf $(NATIVE_PROG)/profile_lock.elf: $(TOP_CASES)/profile.h
+
+# Alias-table corner cases. A store in LS0 over a protected load in LS1 of
+# its bundle is both an alias fault and an illegal bundle, so either cause is
+# accepted there.
+NATIVE_SPIKE_TESTS += alias_cases
+NATIVE_XLATE_alias_cases := --native $(TOP_CASES)/alias_cases.nat
+native_symbol = $$(shell grep -w $(2) $(NATIVE_PROG)/$(1).syms | cut -d' ' -f1)
+NATIVE_EXPECT_alias_cases = --expect "rollback to 0x$(call native_symbol,alias_cases,alias_same) cause 3[23] " \
+  --expect-rollback alias_cross:32 --expect-rollback alias_young_store:32 \
+  --expect-rollback alias_last_ls0_same:32 --expect-rollback alias_last_ls1_same:32 \
+  --expect-rollback alias_last_ls0_next:32 --expect-rollback alias_last_ls1_next:32
+$(NATIVE_PROG)/alias_cases.tc.hex: $(TOP_CASES)/alias_cases.nat
+
+NATIVE_SELF_TESTS += alias_throughput
+NATIVE_XLATE_alias_throughput := --native $(TOP_CASES)/alias_throughput.nat
+NATIVE_ARGS_alias_throughput := +ready_percent=100 +valid_percent=100
+$(NATIVE_PROG)/alias_throughput.tc.hex: $(TOP_CASES)/alias_throughput.nat
+
 native_program = $(or $(NATIVE_PROGRAM_$(1)),$(1))
 native_check = $(or $(NATIVE_CHECK_$(1)),$(if $(filter $(1),$(NATIVE_SELF_TESTS)),nself,nspike))
 native_sim_args = -f $(TOP_CORE_LIST) $(addprefix -f ,$(TOP_CHECKER_LIST)) -f dv/tb/tb.f \
@@ -302,3 +330,4 @@ $(TOP_RUN)/native_image_selftest.result: $(NATIVE_PROG)/native_basic.tc.hex dv/t
 	       echo "TEST FAILED top.native_image_selftest"; } > $@; cat $@; tail -n 1 $@ | grep -q "^TEST PASSED"
 
 test-top: $(TOP_RUN)/native_image_selftest.result
+
