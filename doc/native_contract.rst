@@ -455,10 +455,13 @@ cleans each changed line from the D-cache before it invalidates the TLC entry.
 The TLC is looked up only while ``dbtctrl`` enables both native execution
 and translation lookup, and only for a guest-mode redirect target: a taken
 branch or jump, predicted or resolved, an EXIT, a trap entry, an ``MRET`` or
-``SRET``, and a micro-interrupt return to guest mode. A rollback target is
-never looked up, and after a rollback the checkpoint guest PC is not looked up
-again until an instruction at that PC has retired in guest mode. Fall-through
-code is never looked up, so a translation is entered only through a redirect.
+``SRET``, and a micro-interrupt return to guest mode. The refetch after a
+mispredicted branch that was not taken, and after a serializing instruction,
+is a redirect as well and is looked up too. A rollback target is never looked
+up, and after a rollback the checkpoint guest PC is not looked up again until
+an instruction at that PC has retired in guest mode. Guest code reached by
+falling through is not looked up, so a translation is entered only through a
+redirect.
 
 An entry installed by a refill stays until it is replaced or invalidated, and
 a negative entry hides the whole bucket for its address in the same way. When
