@@ -255,6 +255,11 @@ NATIVE_XLATE_alias_throughput := --native $(TOP_CASES)/alias_throughput.nat
 NATIVE_ARGS_alias_throughput := +ready_percent=100 +valid_percent=100
 $(NATIVE_PROG)/alias_throughput.tc.hex: $(TOP_CASES)/alias_throughput.nat
 
+# Lookup hits, a changed bucket entry and TLC invalidates by the firmware
+NATIVE_SELF_TESTS += native_fetch_invalidate
+NATIVE_XLATE_native_fetch_invalidate := --native $(TOP_CASES)/native_fetch_invalidate.nat
+$(NATIVE_PROG)/native_fetch_invalidate.tc.hex: $(TOP_CASES)/native_fetch_invalidate.nat
+
 native_program = $(or $(NATIVE_PROGRAM_$(1)),$(1))
 native_check = $(or $(NATIVE_CHECK_$(1)),$(if $(filter $(1),$(NATIVE_SELF_TESTS)),nself,nspike))
 native_sim_args = -f $(TOP_CORE_LIST) $(addprefix -f ,$(TOP_CHECKER_LIST)) -f dv/tb/tb.f \
