@@ -258,6 +258,7 @@ $(NATIVE_PROG)/alias_throughput.tc.hex: $(TOP_CASES)/alias_throughput.nat
 # Lookup hits, a changed bucket entry and TLC invalidates by the firmware
 NATIVE_SELF_TESTS += native_fetch_invalidate
 NATIVE_XLATE_native_fetch_invalidate := --native $(TOP_CASES)/native_fetch_invalidate.nat
+NATIVE_ARGS_native_fetch_invalidate := +l2_latency=200 +dram_latency=300
 $(NATIVE_PROG)/native_fetch_invalidate.tc.hex: $(TOP_CASES)/native_fetch_invalidate.nat
 
 native_program = $(or $(NATIVE_PROGRAM_$(1)),$(1))

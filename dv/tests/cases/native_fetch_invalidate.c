@@ -60,6 +60,16 @@ int main(void)
   native_setup();
   csr_write(LOD_CSR_DBTUINTVEC, FIRMWARE_VECTOR);
 
+  // The first call starts a refill, which is still in flight when the
+  // micro-interrupt entry and the invalidate advance the generation, so it
+  // installs nothing. The bench returns read data as it is when the beat
+  // leaves, so a refill that were kept would bring the new entry: this part
+  // runs the drop under the bound checker rather than telling it by value.
+  check(fetch_probe() == 1, 10);
+  switch_entry(PROBE_SECOND, 0);
+  expect_answer(3, 1, 12);
+  switch_entry(PROBE_FIRST, 0);
+
   expect_answer(2, 1, 2);
   switch_entry(PROBE_SECOND, 0);
   expect_answer(3, 1, 4);
