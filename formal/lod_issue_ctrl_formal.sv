@@ -45,6 +45,20 @@ module lod_issue_ctrl_formal
   logic [NUM_STAGES-1:0][REGION_W-1:0] last_region_q;
   logic                                last_region_step_q;
   logic                                last_region_reset_q;
+  logic                                last_flush_front_q;
+  logic [NUM_STAGES-1:0]               commit_model_q;
+  logic                                last_commit_e5_q;
+
+  // Commit-point bit of each stage, moved like the stage's bundle
+  always_ff @(posedge clk) begin
+    for (int s = 1; s < NUM_STAGES; s++) begin
+      if (!rst_n) begin
+        commit_model_q[s] <= 1'b0;
+      end else if (!stage_hold[s]) begin
+        commit_model_q[s] <= (s == 1) ? is_commit_point : commit_model_q[s-1];
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     was_running_q <= rst_n;
@@ -54,6 +68,8 @@ module lod_issue_ctrl_formal
     last_region_q <= stage_region;
     last_region_step_q <= is_valid && !stage_hold[ST_IS] && !stage_kill[ST_IS] && is_commit_point;
     last_region_reset_q <= region_reset;
+    last_flush_front_q <= flush_front;
+    last_commit_e5_q <= commit_model_q[ST_E5];
   end
 
   // Hold is a thermometer from IS up, raised by the stall of its own or an older stage
@@ -103,6 +119,8 @@ module lod_issue_ctrl_formal
       // The IS region counts commit points and restarts on a region reset
       if (last_region_reset_q) begin
         issue_region_reset: assert (stage_region[ST_IS] == '0);
+      end else if (last_flush_front_q) begin
+        issue_region_rewind: assert (stage_region[ST_IS] == last_region_q[ST_E5] + REGION_W'(last_commit_e5_q));
       end else begin
         issue_region_step: assert (stage_region[ST_IS] == last_region_q[ST_IS] + REGION_W'(last_region_step_q));
       end

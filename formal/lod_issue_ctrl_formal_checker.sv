@@ -13,7 +13,11 @@ module lod_issue_ctrl_formal_checker
   input  logic [NUM_STAGES-1:0]                stage_valid,
   input  logic [NUM_STAGES-1:0]                stage_hold,
   input  logic [NUM_STAGES-1:0]                stage_kill,
-  input  logic [NUM_STAGES-1:0][REGION_W-1:0]  stage_region
+  input  logic [NUM_STAGES-1:0][REGION_W-1:0]  stage_region,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the commit-point bit of E5 matters for the rewind
+  input  logic [NUM_STAGES-1:0]                commit_point
+  /* verilator lint_on UNUSEDSIGNAL */
 );
 
   for (genvar s = 0; s < NUM_STAGES; s++) begin : g_stage
@@ -40,8 +44,11 @@ module lod_issue_ctrl_formal_checker
   issue_region_reset: assert property (@(posedge clk) disable iff (!rst_n)
     region_reset |=> stage_region[ST_IS] == '0);
   issue_region_step: assert property (@(posedge clk) disable iff (!rst_n)
-    !region_reset |=> stage_region[ST_IS] == $past(stage_region[ST_IS])
+    !region_reset && !flush_front |=> stage_region[ST_IS] == $past(stage_region[ST_IS])
                       + REGION_W'($past(is_valid && !stage_hold[ST_IS] && !stage_kill[ST_IS] && is_commit_point)));
+  issue_region_rewind: assert property (@(posedge clk) disable iff (!rst_n)
+    !region_reset && flush_front |=> stage_region[ST_IS] == $past(stage_region[ST_E5])
+                                     + REGION_W'($past(commit_point[ST_E5])));
   issue_reset_empty: assert property (@(posedge clk)
     !rst_n |-> (stage_valid >> 1) == '0 && stage_region[ST_IS] == '0);
 

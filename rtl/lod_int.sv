@@ -183,16 +183,23 @@ module lod_int
     end
   end
 
-  // Exits always redirect, because they change mode
+  // Exits always redirect, because they change mode. A commit flush in the
+  // same cycle (a rollback or runahead exit) kills the branch bundle in E5, and
+  // its redirect and predictor update are dropped, so the predictor restores
+  // from its checkpoint instead of being repaired from a dead branch.
+  logic resolve_live_e5;
+
+  assign resolve_live_e5 = resolve_e5_q.valid & ~issue_pipe.kill[ST_E5];
+
   always_comb begin
     int_issue_redirect = '0;
-    int_issue_redirect.valid = resolve_e5_q.valid & (resolve_e5_q.mispredict | resolve_e5_q.exit);
+    int_issue_redirect.valid = resolve_live_e5 & (resolve_e5_q.mispredict | resolve_e5_q.exit);
     int_issue_redirect.cause = resolve_e5_q.exit ? RD_EXIT : RD_MISPREDICT;
     int_issue_redirect.native = resolve_e5_q.exit ? 1'b0 : resolve_e5_q.native;
     int_issue_redirect.no_lookup = 1'b0;
     int_issue_redirect.pc = resolve_e5_q.actual_next;
 
-    int_bpu_update.valid = resolve_e5_q.valid;
+    int_bpu_update.valid = resolve_live_e5;
     int_bpu_update.native = resolve_e5_q.native;
     int_bpu_update.pc = resolve_e5_q.pc;
     int_bpu_update.pc_next = resolve_e5_q.pc_next;

@@ -46,6 +46,8 @@ module lod_issue
   input  redirect_t commit_issue_redirect,
   input  logic [NUM_ARCH_REGS-1:0][XLEN-1:0] commit_issue_shadow_x,
   input  logic [NUM_ARCH_REGS-1:0][FLEN-1:0] commit_issue_shadow_f,
+  output logic [NUM_ARCH_REGS-1:0][XLEN-1:0] issue_commit_regs_x,
+  output logic [NUM_ARCH_REGS-1:0][FLEN-1:0] issue_commit_regs_f,
   /* verilator lint_off UNUSEDSIGNAL */
   // Runahead exit arrives as a commit flush and restore
   input  runahead_ctrl_t runahead_ctrl,
@@ -153,7 +155,9 @@ module lod_issue
     .write_w             (register_write_w),
     .restore             (commit_issue_ctrl.restore),
     .shadow_x            (commit_issue_shadow_x),
-    .shadow_f            (commit_issue_shadow_f)
+    .shadow_f            (commit_issue_shadow_f),
+    .lower_x             (issue_commit_regs_x),
+    .lower_f             (issue_commit_regs_f)
   );
 
   lod_issue_scoreboard u_scoreboard (

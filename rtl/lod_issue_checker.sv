@@ -18,7 +18,8 @@ module lod_issue_checker
   input  ls_return_t                                                   lsu_issue_return,
   input  int_result_t                                                  int_issue_div,
   input  fp_result_t                                                   fpu_issue_divsqrt,
-  input  logic                                                         issue_dec_stall
+  input  logic                                                         issue_dec_stall,
+  input  csr_cfg_t                                                     csr_cfg
   /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -182,6 +183,38 @@ module lod_issue_checker
       (stage_result[ST_E3][p].seen || lsu_issue_e3[p].valid || operand_now[ST_E3][p][OPND_A].invalid));
   end
 
+  // Regions in flight: each live bundle carries the number of the one ahead of
+  // it, plus one when that one is a commit point, so a kill never renumbers a
+  // live region and a commit names exactly its own region
+  logic [NUM_STAGES-1:0] stage_commit_point;
+  logic                  region_gap;
+
+  always_comb begin
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      stage_commit_point[s] = !stage_bundle[s].native || stage_bundle[s].commit.valid || csr_cfg.firmware;
+    end
+  end
+
+  always_comb begin
+    logic                found;
+    logic [REGION_W-1:0] expected;
+    region_gap = 1'b0;
+    found = 1'b0;
+    expected = '0;
+    for (int s = NUM_STAGES - 1; s >= 1; s--) begin
+      if (pipe.valid[s]) begin
+        if (found && pipe.region[s] != expected) begin
+          region_gap = 1'b1;
+        end
+        found = 1'b1;
+        expected = pipe.region[s] + REGION_W'(stage_commit_point[s]);
+      end
+    end
+  end
+
+  a_region_sequence: assert property (@(posedge clk) disable iff (in_reset)
+    !region_gap);
+
   // The decoder is held exactly while IS holds a bundle
   a_dec_stall: assert property (@(posedge clk) disable iff (in_reset)
     issue_dec_stall == (pipe.valid[ST_IS] && pipe.hold[ST_IS]));
@@ -202,5 +235,6 @@ bind lod_issue lod_issue_checker u_issue_checker (
   .lsu_issue_return  (lsu_issue_return),
   .int_issue_div     (int_issue_div),
   .fpu_issue_divsqrt (fpu_issue_divsqrt),
-  .issue_dec_stall   (issue_dec_stall)
+  .issue_dec_stall   (issue_dec_stall),
+  .csr_cfg           (csr_cfg)
 );

@@ -18,6 +18,8 @@ module lod_issue_ctrl
 
   logic [NUM_STAGES-1:0]               valid_q;
   logic [NUM_STAGES-1:0][REGION_W-1:0] region_q;
+  logic [NUM_STAGES-1:0]               commit_q;
+  logic [NUM_STAGES-1:0]               commit_point;
   logic [NUM_STAGES-1:0]               hold;
   logic [NUM_STAGES-1:0]               kill;
   logic [REGION_W-1:0]                 region_is_q;
@@ -42,11 +44,13 @@ module lod_issue_ctrl
     if (!rst_n) begin
       valid_q <= '0;
       region_q <= '0;
+      commit_q <= '0;
     end else begin
       for (int s = 1; s < NUM_STAGES; s++) begin
         if (!hold[s]) begin
           valid_q[s] <= stage_valid[s-1] & ~hold[s-1] & ~kill[s-1];
           region_q[s] <= stage_region[s-1];
+          commit_q[s] <= commit_point[s-1];
         end else begin
           valid_q[s] <= valid_q[s] & ~kill[s];
         end
@@ -54,7 +58,9 @@ module lod_issue_ctrl
     end
   end
 
-  // Region counter at issue, advanced after each commit point
+  // Region counter at issue, advanced after each commit point. A mispredict
+  // kill rewinds it to the region that follows the branch bundle in E5, so the
+  // right path continues the live region instead of taking a new number.
   assign issue_advance = is_valid & ~hold[ST_IS] & ~kill[ST_IS];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -62,6 +68,8 @@ module lod_issue_ctrl
       region_is_q <= '0;
     end else if (region_reset) begin
       region_is_q <= '0;
+    end else if (flush_front) begin
+      region_is_q <= region_q[ST_E5] + REGION_W'(commit_q[ST_E5]);
     end else if (issue_advance && is_commit_point) begin
       region_is_q <= region_is_q + 1'b1;
     end
@@ -72,6 +80,8 @@ module lod_issue_ctrl
     stage_valid[ST_IS] = is_valid;
     stage_region = region_q;
     stage_region[ST_IS] = region_is_q;
+    commit_point = commit_q;
+    commit_point[ST_IS] = is_commit_point;
   end
 
   assign stage_hold = hold;

@@ -22,7 +22,11 @@ module lod_issue_regfile
   // Checkpoint restore
   input  logic                                          restore,
   input  logic [NUM_ARCH_REGS-1:0][XLEN-1:0]            shadow_x,
-  input  logic [NUM_ARCH_REGS-1:0][FLEN-1:0]            shadow_f
+  input  logic [NUM_ARCH_REGS-1:0][FLEN-1:0]            shadow_f,
+
+  // Lower registers for the checkpoint copy
+  output logic [NUM_ARCH_REGS-1:0][XLEN-1:0]            lower_x,
+  output logic [NUM_ARCH_REGS-1:0][FLEN-1:0]            lower_f
 );
 
   logic [NUM_WORK_REGS-1:0][XLEN-1:0] x_data;
@@ -122,6 +126,13 @@ module lod_issue_regfile
     end else begin
       x_invalid <= x_invalid_next;
       f_invalid <= f_invalid_next;
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < NUM_ARCH_REGS; r++) begin
+      lower_x[r] = x_data[r];
+      lower_f[r] = f_data[r];
     end
   end
 

@@ -158,6 +158,8 @@ module lod_issue_wb
     issue_commit_w.fflags = fflags;
     issue_commit_w.fp_dirty = fp_dirty;
     issue_commit_w.writes = writes;
+    issue_commit_w.ctrl_exit = w_bundle.native && w_bundle.has_ctrl && (w_bundle.pred.kind == CT_EXIT);
+    issue_commit_w.sys_rs1_zero = sys_uop.rs1 == '0;
   end
 
 endmodule
