@@ -541,10 +541,10 @@ M-mode.
      - privilege at that exception
    * - 0x7E8
      - ``fwckptpc``
-     - guest PC of the last commit; a write sets it
+     - guest PC of the last commit; a write in firmware context sets it, and in guest mode it follows every instruction
    * - 0x7E9
      - ``fwckptnative``
-     - native address of the bundle after the last commit (bit 0 set while there is none); a write sets it
+     - native address of the bundle after the last commit (bit 0 set while there is none, as after every guest instruction); a write in firmware context sets it
 
 Memory ordering
 ---------------

@@ -625,8 +625,8 @@ exit in native mode redirects with ``RD_ROLLBACK`` in native mode to the
 checkpoint native address, restores x1 to x31, f0 to f31 and ``fcsr``, and
 discards the gated stores and alias entries of the uncommitted region; the
 runahead store cache is cleared and the predictor restores its history and
-return stack. An exit caused by an interrupt (``runahead_ctrl.exit_interrupt``)
-instead rolls back to the checkpoint guest PC in guest mode, where the
+return stack. An exit caused by an interrupt (one pending in the cycle before
+the exit or in the exit cycle) instead rolls back to the checkpoint guest PC in guest mode, where the
 interrupt is taken at the first bundle. When a mispredict in E5 meets the exit
 in one cycle, the exit wins: the E5 bundle is killed, and ``lod_int`` drops
 its redirect and its predictor update.

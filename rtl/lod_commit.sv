@@ -1,9 +1,13 @@
 // Commit unit: decides at W whether the bundle retires, waits, traps or
 // rolls back, and drives the register write mask, the CSR result, the flush
-// and the fetch redirect for it. In guest mode every bundle is a commit point,
-// so its masked writes also land in the shadow checkpoint and its stores are
-// committed by region. Memory-side system instructions run short sequences
-// while W holds, and a runahead exit is performed here as a rollback.
+// and the fetch redirect for it. Guest bundles, firmware bundles and native
+// bundles with the commit attribute are commit points: they update the
+// checkpoint, count guest instructions and commit their region's stores. A
+// fault or interrupt at a native bundle rolls back to the checkpoint in guest
+// mode. Micro-interrupts are taken after a commit point and enter firmware
+// context, which never rolls back. Memory-side system instructions and
+// firmware operations run short sequences while W holds, and a runahead exit
+// is performed here as a rollback.
 module lod_commit
   import lod_pkg::*;
   import lod_commit_pkg::*;
@@ -22,6 +26,8 @@ module lod_commit
   output redirect_t commit_issue_redirect,
   output logic [NUM_ARCH_REGS-1:0][XLEN-1:0] commit_issue_shadow_x,
   output logic [NUM_ARCH_REGS-1:0][FLEN-1:0] commit_issue_shadow_f,
+  input  logic [NUM_ARCH_REGS-1:0][XLEN-1:0] issue_commit_regs_x,
+  input  logic [NUM_ARCH_REGS-1:0][FLEN-1:0] issue_commit_regs_f,
   output retire_t commit_retire,
   output commit_lsu_t commit_lsu_ctrl,
   /* verilator lint_off UNUSEDSIGNAL */
@@ -33,10 +39,8 @@ module lod_commit
   input  logic mmu_commit_done,
   output commit_fetch_t commit_fetch_ctrl,
   input  logic fetch_commit_done,
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Micro-interrupt requests are not taken in guest-only operation
+  input  logic fetch_commit_lookup_error,
   input  uint_req_t bpu_commit_uint,
-  /* verilator lint_on UNUSEDSIGNAL */
   output logic commit_bpu_uint_ack,
   input  logic biu_commit_bus_error,
   input  runahead_ctrl_t runahead_ctrl,
@@ -48,6 +52,7 @@ module lod_commit
   logic irq_s_external_q;
   logic irq_m_software_q;
   logic bus_error_q;
+  logic lookup_error_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -55,11 +60,13 @@ module lod_commit
       irq_s_external_q <= 1'b0;
       irq_m_software_q <= 1'b0;
       bus_error_q <= 1'b0;
+      lookup_error_q <= 1'b0;
     end else begin
       irq_m_external_q <= m_external_irq;
       irq_s_external_q <= s_external_irq;
       irq_m_software_q <= m_software_irq;
       bus_error_q <= biu_commit_bus_error | lsu_commit_status.store_bus_error;
+      lookup_error_q <= fetch_commit_lookup_error;
     end
   end
 
@@ -74,13 +81,13 @@ module lod_commit
     end
   end
 
-  // Native commit fields and the firmware vectors have no user in guest-only operation
   /* verilator lint_off UNUSEDSIGNAL */
+  // Only some W fields decide here; frm is taken from fcsr
   w_bundle_t                     w_bundle;
-  logic [XLEN-1:0]               dbt_uint_vector;
-  logic [XLEN-1:0]               dbt_firmware_vector;
   logic [FCSR_W-1:0]             csr_fcsr;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [XLEN-1:0]               dbt_uint_vector;
+  logic [XLEN-1:0]               dbt_firmware_vector;
 
   // Commit blocks
   priv_e                         csr_priv;
@@ -134,10 +141,31 @@ module lod_commit
   logic [FCSR_W-1:0]             shadow_fcsr;
   priv_e                         shadow_priv;
   logic [XLEN-1:0]               shadow_pc;
+  logic [XLEN-1:0]               shadow_native;
   logic                          firmware;
+  logic                          firmware_q;
+  logic                          native_mode_q;
+  logic                          sw_uint_pending;
+  logic [XLEN-1:0]               sw_uint_address;
+  logic [XLEN-1:0]               resume_pc;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The privilege bits of the resume mode are for the firmware only
+  logic [RESUME_MODE_W-1:0]      resume_mode;
+  /* verilator lint_on UNUSEDSIGNAL */
+  priv_e                         access_priv;
 
   assign w_bundle = issue_commit_w;
-  assign firmware = 1'b0;
+  assign firmware = firmware_q;
+  assign access_priv = firmware_q ? PRIV_M : csr_priv;
+
+  // Kind of the W bundle: guest, native translation, or firmware
+  logic  guest_w;
+  logic  translation_w;
+  logic  point_kind_w;
+
+  assign guest_w = ~w_bundle.native;
+  assign translation_w = w_bundle.native & ~firmware_q;
+  assign point_kind_w = guest_w | firmware_q | w_bundle.commit.valid;
 
   // W bundle classes
   logic  w_ready;
@@ -153,6 +181,12 @@ module lod_commit
   logic  fence_i_w;
   logic  sfence_w;
   logic  firmware_op_w;
+  logic  uint_return_w;
+  logic  tlc_inval_w;
+  logic  tlb_flush_w;
+  logic  icache_inval_w;
+  logic  dcache_clean_w;
+  logic  maintenance_w;
 
   assign w_ready = w_bundle.valid & w_bundle.complete;
   assign suppress_w = runahead_ctrl.active | runahead_ctrl.enter;
@@ -169,6 +203,12 @@ module lod_commit
   assign sfence_w = sys_w & (w_bundle.sys_op == SYS_SFENCE_VMA);
   assign firmware_op_w = sys_w & ~(csr_op_w | ecall_w | ebreak_w | mret_w | sret_w | wfi_w
                                  | fence_w | fence_i_w | sfence_w);
+  assign uint_return_w = firmware_op_w & (w_bundle.sys_op == SYS_UINT_RETURN);
+  assign tlc_inval_w = firmware_op_w & (w_bundle.sys_op == SYS_TLC_INVAL);
+  assign tlb_flush_w = firmware_op_w & (w_bundle.sys_op == SYS_TLB_FLUSH);
+  assign icache_inval_w = firmware_op_w & (w_bundle.sys_op == SYS_ICACHE_INVAL);
+  assign dcache_clean_w = firmware_op_w & (w_bundle.sys_op == SYS_DCACHE_CLEAN);
+  assign maintenance_w = tlc_inval_w | tlb_flush_w | icache_inval_w | dcache_clean_w;
 
   // CSR access checks common to the standard and counter CSRs
   logic  csr_level_ok;
@@ -179,7 +219,7 @@ module lod_commit
   logic  [XLEN-1:0] csr_rmw_base_w;
   logic  [XLEN-1:0] csr_wdata_w;
 
-  assign csr_level_ok = (csr_priv >= w_bundle.csr_addr[9:8]);
+  assign csr_level_ok = (access_priv >= w_bundle.csr_addr[9:8]);
   assign csr_read_only = (w_bundle.csr_addr[11:10] == 2'b11);
   assign csr_generic_illegal = ~csr_level_ok | (w_bundle.csr_write & csr_read_only);
 
@@ -215,7 +255,7 @@ module lod_commit
                        | (sret_w & ((csr_priv == PRIV_U) | ((csr_priv == PRIV_S) & csr_mstatus.tsr)))
                        | (wfi_w & ((csr_priv == PRIV_U) | ((csr_priv == PRIV_S) & csr_mstatus.tw)))
                        | (sfence_w & ((csr_priv == PRIV_U) | ((csr_priv == PRIV_S) & csr_mstatus.tvm)))
-                       | firmware_op_w;
+                       | (firmware_op_w & ~(firmware_q & (uint_return_w | maintenance_w)));
 
   // Decision at W
   seq_state_e  seq_q;
@@ -226,12 +266,17 @@ module lod_commit
   logic        take_irq_w;
   logic        fault_event_w;
   logic        fault_exc_w;
+  logic        code_modified_w;
   logic        sys_exc_w;
   logic        exc_w;
   logic        partial_w;
   logic        event_rollback_w;
+  logic        native_rollback_w;
+  logic        runahead_native_w;
   logic        rollback_w;
   logic        trap_w;
+  logic        fw_exc_w;
+  logic        code_uint_w;
   logic        plain_w;
   logic        retire_now_w;
   logic        seq_start_w;
@@ -239,44 +284,88 @@ module lod_commit
   logic        retire_full_w;
   logic        xret_w;
   logic        serial_w;
+  logic        return_w;
   logic        flush_w;
   logic        hold_w;
-  logic [1:0]  retire_count_w;
+  logic [7:0]  retire_count_w;
   logic        commit_point_w;
+  logic        commit_stores_w;
+  logic        uint_request;
+  logic        uint_take_w;
+  logic        uint_entry_w;
 
   assign decide_w = w_ready & (seq_q == SEQ_IDLE) & ~suppress_w & ~runahead_ctrl.exit;
-  assign take_irq_w = decide_w & irq_take;
   assign fault_event_w = w_bundle.fault.valid & w_bundle.fault.cause[CAUSE_W-1];
   assign fault_exc_w = w_bundle.fault.valid & ~w_bundle.fault.cause[CAUSE_W-1];
+  assign code_modified_w = fault_event_w & (w_bundle.fault.cause == EVT_CODE_MODIFIED);
   assign sys_exc_w = sys_illegal_w | ecall_w | ebreak_w;
-  assign exc_w = decide_w & ~take_irq_w & ~fault_event_w & (fault_exc_w | sys_exc_w);
-  assign partial_w = exc_w & fault_exc_w & w_bundle.fault_seq;
-  assign event_rollback_w = decide_w & ~take_irq_w & fault_event_w;
-  assign rollback_w = runahead_ctrl.exit | event_rollback_w;
+
+  // Guest bundles trap precisely. A guest store to a translated page enters
+  // the firmware instead, and the other internal events roll back.
+  assign take_irq_w = decide_w & guest_w & irq_take;
+  assign exc_w = decide_w & guest_w & ~irq_take & ~fault_event_w & (fault_exc_w | sys_exc_w);
+  assign code_uint_w = decide_w & guest_w & ~irq_take & code_modified_w;
+  assign partial_w = ((exc_w & fault_exc_w) | code_uint_w) & w_bundle.fault_seq;
+  assign event_rollback_w = decide_w & guest_w & ~irq_take & fault_event_w & ~code_modified_w;
+
+  // A translation rolls back on any fault and on an interrupt
+  assign native_rollback_w = decide_w & translation_w & (irq_take | w_bundle.fault.valid | sys_exc_w);
+
+  // Firmware context never rolls back; interrupts are held there
+  assign fw_exc_w = decide_w & firmware_q & (w_bundle.fault.valid | sys_exc_w);
+
+  // A runahead exit goes back to the native checkpoint unless an interrupt
+  // ended it; the exit comes one cycle after the interrupt request it saw
+  logic irq_take_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_take_q <= 1'b0;
+    end else begin
+      irq_take_q <= irq_take;
+    end
+  end
+
+  assign runahead_native_w = runahead_ctrl.exit & native_mode_q & ~irq_take_q & ~irq_take
+                           & ~shadow_native[0];
+  assign rollback_w = runahead_ctrl.exit | event_rollback_w | native_rollback_w;
   assign trap_w = take_irq_w | exc_w;
 
   // Bundles that pass W without an exception or interrupt
-  assign plain_w = decide_w & ~take_irq_w & ~w_bundle.fault.valid & ~sys_exc_w;
+  assign plain_w = decide_w & ~(irq_take & ~firmware_q) & ~w_bundle.fault.valid & ~sys_exc_w;
 
-  // Sequences start for FENCE with stores left, FENCE.I, SFENCE.VMA and WFI without a wake-up
+  // Sequences start for FENCE with stores left, FENCE.I, SFENCE.VMA, WFI
+  // without a wake-up and the firmware maintenance operations
   assign seq_start_w = plain_w & ((fence_w & ~lsu_issue_status.sb_empty) | fence_i_w | sfence_w
-                                | (wfi_w & ~wfi_wake));
+                                | (wfi_w & ~wfi_wake) | maintenance_w);
   assign retire_now_w = plain_w & ~seq_start_w;
   assign seq_finish_w = (seq_q == SEQ_RETIRE) | ((seq_q == SEQ_WFI) & wfi_wake);
   assign retire_full_w = retire_now_w | seq_finish_w;
   assign xret_w = retire_now_w & (mret_w | sret_w);
+  assign return_w = retire_now_w & uint_return_w;
   assign serial_w = (retire_now_w & ((csr_op_w & w_bundle.csr_write) | fence_w | wfi_w)) | seq_finish_w;
-  assign flush_w = trap_w | xret_w | serial_w | rollback_w;
+
+  // Micro-interrupt requests wait for a commit point that retires without a
+  // flush of its own
+  assign uint_request = sw_uint_pending | bpu_commit_uint.valid;
+  assign uint_take_w = retire_now_w & point_kind_w & ~firmware_q & uint_request
+                     & csr_cfg.native_enable & ~(xret_w | serial_w | return_w);
+  assign uint_entry_w = uint_take_w | code_uint_w;
+
+  assign flush_w = trap_w | xret_w | serial_w | rollback_w | return_w | fw_exc_w | uint_entry_w;
   assign hold_w = seq_start_w | ((seq_q != SEQ_IDLE) & ~seq_finish_w);
-  assign commit_point_w = retire_full_w | trap_w;
+  assign commit_point_w = (retire_full_w & point_kind_w) | trap_w | code_uint_w | fw_exc_w;
+  assign commit_stores_w = (retire_full_w & point_kind_w) | partial_w;
 
   always_comb begin
-    if (retire_full_w) begin
-      retire_count_w = w_bundle.guest_count;
+    if (retire_full_w & guest_w) begin
+      retire_count_w = {6'd0, w_bundle.guest_count};
+    end else if (retire_full_w & translation_w & w_bundle.commit.valid) begin
+      retire_count_w = w_bundle.commit.guest_count;
     end else if (partial_w) begin
-      retire_count_w = 2'd1;
+      retire_count_w = 8'd1;
     end else begin
-      retire_count_w = 2'd0;
+      retire_count_w = 8'd0;
     end
   end
 
@@ -296,6 +385,14 @@ module lod_commit
             seq_kind_d = SEQ_KIND_FENCE_I;
           end else if (sfence_w) begin
             seq_kind_d = SEQ_KIND_SFENCE;
+          end else if (tlb_flush_w) begin
+            seq_kind_d = SEQ_KIND_TLB_FLUSH;
+          end else if (icache_inval_w) begin
+            seq_kind_d = SEQ_KIND_ICACHE;
+          end else if (dcache_clean_w) begin
+            seq_kind_d = SEQ_KIND_DCACHE;
+          end else if (tlc_inval_w) begin
+            seq_kind_d = SEQ_KIND_TLC;
           end else begin
             seq_kind_d = SEQ_KIND_FENCE;
           end
@@ -304,15 +401,19 @@ module lod_commit
       SEQ_DRAIN: begin
         if (lsu_issue_status.sb_empty) begin
           unique case (seq_kind_q)
-            SEQ_KIND_FENCE_I: seq_d = SEQ_CLEAN;
-            SEQ_KIND_SFENCE:  seq_d = SEQ_SFENCE;
-            default:          seq_d = SEQ_RETIRE;
+            SEQ_KIND_FENCE_I,
+            SEQ_KIND_DCACHE:    seq_d = SEQ_CLEAN;
+            SEQ_KIND_SFENCE,
+            SEQ_KIND_TLB_FLUSH: seq_d = SEQ_SFENCE;
+            SEQ_KIND_ICACHE,
+            SEQ_KIND_TLC:       seq_d = SEQ_INVALIDATE;
+            default:            seq_d = SEQ_RETIRE;
           endcase
         end
       end
       SEQ_CLEAN: begin
         if (lsu_commit_status.clean_done) begin
-          seq_d = SEQ_INVALIDATE;
+          seq_d = (seq_kind_q == SEQ_KIND_DCACHE) ? SEQ_RETIRE : SEQ_INVALIDATE;
         end
       end
       SEQ_INVALIDATE: begin
@@ -349,11 +450,15 @@ module lod_commit
     end
   end
 
-  // Generation advances as the TLB flush of an SFENCE.VMA starts
+  // Generation advances as a TLB flush or lookup invalidate starts, and at
+  // micro-interrupt entry
   logic [GENERATION_W-1:0] generation_q;
   logic                    generation_step;
 
-  assign generation_step = (seq_q == SEQ_DRAIN) & (seq_kind_q == SEQ_KIND_SFENCE) & lsu_issue_status.sb_empty;
+  assign generation_step = ((seq_q == SEQ_DRAIN) & lsu_issue_status.sb_empty
+                            & ((seq_kind_q == SEQ_KIND_SFENCE) | (seq_kind_q == SEQ_KIND_TLB_FLUSH)
+                               | (seq_kind_q == SEQ_KIND_TLC)))
+                         | uint_entry_w;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -370,7 +475,7 @@ module lod_commit
   always_comb begin
     exc_cause_w = w_bundle.fault.cause;
     exc_tval_w = w_bundle.fault.tval;
-    if (!fault_exc_w) begin
+    if (!w_bundle.fault.valid) begin
       if (sys_illegal_w) begin
         exc_cause_w = EXC_ILLEGAL_INST;
         exc_tval_w = {32'd0, w_bundle.fault_inst};
@@ -388,7 +493,7 @@ module lod_commit
     end
   end
 
-  assign exc_epc_w = (fault_exc_w & w_bundle.fault_seq) ? w_bundle.pc_second : w_bundle.pc;
+  assign exc_epc_w = (w_bundle.fault.valid & w_bundle.fault_seq) ? w_bundle.pc_second : w_bundle.pc;
 
   trap_entry_t trap_entry_w;
 
@@ -435,47 +540,164 @@ module lod_commit
 
   assign csr_rd_valid_w = ~rollback_w & csr_op_w & ((suppress_w & w_ready) | retire_now_w);
 
+  // Guest PC and native address after a retiring bundle
+  logic [XLEN-1:0]  next_w;
+  logic [XLEN-1:0]  guest_next_w;
+  logic [XLEN-1:0]  resume_pc_w;
+  logic             resume_native_w;
+
+  assign next_w = (w_bundle.has_ctrl & w_bundle.ctrl_taken) ? w_bundle.ctrl_target : w_bundle.pc_next;
+  assign guest_next_w = translation_w ? w_bundle.commit_guest_pc : next_w;
+
+  // A code modification resumes at the store; other requests after the commit point
+  always_comb begin
+    if (code_uint_w) begin
+      resume_native_w = 1'b0;
+      resume_pc_w = exc_epc_w;
+    end else if (translation_w & ~w_bundle.ctrl_exit) begin
+      resume_native_w = 1'b1;
+      resume_pc_w = next_w;
+    end else begin
+      resume_native_w = 1'b0;
+      resume_pc_w = guest_next_w;
+    end
+  end
+
   // Redirect
   redirect_t redirect_w;
 
   always_comb begin
     redirect_w.valid = flush_w;
     redirect_w.native = 1'b0;
-    redirect_w.no_lookup = rollback_w;
+    redirect_w.no_lookup = 1'b0;
     if (rollback_w) begin
       redirect_w.cause = RD_ROLLBACK;
-      redirect_w.pc = shadow_pc;
+      redirect_w.native = runahead_native_w;
+      redirect_w.no_lookup = ~runahead_native_w;
+      redirect_w.pc = runahead_native_w ? shadow_native : shadow_pc;
     end else if (trap_w) begin
       redirect_w.cause = RD_TRAP;
       redirect_w.pc = take_irq_w ? irq_vector : exc_vector;
+    end else if (fw_exc_w) begin
+      redirect_w.cause = RD_TRAP;
+      redirect_w.native = 1'b1;
+      redirect_w.pc = dbt_firmware_vector;
+    end else if (uint_entry_w) begin
+      redirect_w.cause = RD_TRAP;
+      redirect_w.native = 1'b1;
+      redirect_w.pc = dbt_uint_vector;
     end else if (xret_w) begin
       redirect_w.cause = RD_RETURN;
       redirect_w.pc = mret_w ? csr_mepc : csr_sepc;
+    end else if (return_w) begin
+      redirect_w.cause = RD_RETURN;
+      redirect_w.native = resume_mode[0];
+      redirect_w.pc = resume_pc;
     end else begin
       redirect_w.cause = serial_w ? RD_SERIAL : RD_NONE;
+      redirect_w.native = w_bundle.native;
       redirect_w.pc = w_bundle.pc_next;
     end
   end
 
-  // Guest PC after this cycle's commit point
+  // Checkpoint guest PC and native address. Firmware bundles leave both alone,
+  // except that a return sets the one it resumes and the firmware may write them.
   logic             shadow_pc_load;
   logic [XLEN-1:0]  shadow_pc_next;
+  logic             shadow_native_load;
+  logic [XLEN-1:0]  shadow_native_next;
+  logic             ckpt_pc_write;
+  logic             ckpt_native_write;
 
-  assign shadow_pc_load = boot_q | commit_point_w | (runahead_ctrl.enter & w_bundle.valid);
+  assign ckpt_pc_write = csr_write_w.valid & (csr_write_w.addr == CSR_FW_CKPT_PC);
+  assign ckpt_native_write = csr_write_w.valid & (csr_write_w.addr == CSR_FW_CKPT_NATIVE);
 
   always_comb begin
+    shadow_pc_load = 1'b1;
+    shadow_pc_next = w_bundle.pc;
     if (boot_q) begin
       shadow_pc_next = {{(XLEN-PADDR_W){1'b0}}, boot_address};
-    end else if (runahead_ctrl.enter) begin
+    end else if (runahead_ctrl.enter & w_bundle.valid & guest_w) begin
       shadow_pc_next = w_bundle.pc;
-    end else if (flush_w) begin
+    end else if (code_uint_w) begin
+      shadow_pc_next = exc_epc_w;
+    end else if (trap_w) begin
       shadow_pc_next = redirect_w.pc;
-    end else if (w_bundle.has_ctrl && w_bundle.ctrl_taken) begin
-      shadow_pc_next = w_bundle.ctrl_target;
+    end else if (commit_point_w & guest_w) begin
+      shadow_pc_next = xret_w ? redirect_w.pc : next_w;
+    end else if (commit_point_w & translation_w) begin
+      shadow_pc_next = w_bundle.commit_guest_pc;
+    end else if (return_w & ~resume_mode[0]) begin
+      shadow_pc_next = resume_pc;
+    end else if (ckpt_pc_write) begin
+      shadow_pc_next = csr_write_w.data;
     end else begin
-      shadow_pc_next = w_bundle.pc_next;
+      shadow_pc_load = 1'b0;
     end
   end
+
+  always_comb begin
+    shadow_native_load = 1'b1;
+    shadow_native_next = XLEN'(1);
+    if (commit_point_w & translation_w & ~w_bundle.ctrl_exit) begin
+      shadow_native_next = next_w;
+    end else if (commit_point_w & ~firmware_q) begin
+      shadow_native_next = XLEN'(1);
+    end else if (return_w & resume_mode[0]) begin
+      shadow_native_next = resume_pc;
+    end else if (ckpt_native_write) begin
+      shadow_native_next = csr_write_w.data;
+    end else begin
+      shadow_native_load = 1'b0;
+    end
+  end
+
+  // Firmware context and mode of the code at W
+  logic firmware_d;
+
+  always_comb begin
+    firmware_d = firmware_q;
+    if (uint_entry_w) begin
+      firmware_d = 1'b1;
+    end else if (return_w) begin
+      firmware_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      firmware_q <= 1'b0;
+      native_mode_q <= 1'b0;
+    end else begin
+      firmware_q <= firmware_d;
+      if (flush_w) begin
+        native_mode_q <= redirect_w.native & ~firmware_d;
+      end else if (w_bundle.valid) begin
+        native_mode_q <= w_bundle.native & ~firmware_q;
+      end
+    end
+  end
+
+  // Micro-interrupt entry, highest priority first
+  logic [UINT_CAUSE_W-1:0]  uint_cause_w;
+  logic [XLEN-1:0]          uint_address_w;
+  logic                     sw_uint_taken;
+
+  always_comb begin
+    if (code_uint_w) begin
+      uint_cause_w = UINT_CAUSE_W'(UINT_CODE_MOD);
+      uint_address_w = w_bundle.fault.tval;
+    end else if (sw_uint_pending) begin
+      uint_cause_w = UINT_CAUSE_W'(UINT_CAUSE_SOFTWARE);
+      uint_address_w = sw_uint_address;
+    end else begin
+      uint_cause_w = UINT_CAUSE_W'(bpu_commit_uint.cause);
+      uint_address_w = bpu_commit_uint.address;
+    end
+  end
+
+  assign sw_uint_taken = uint_take_w & sw_uint_pending;
+  assign commit_bpu_uint_ack = uint_take_w & ~sw_uint_pending & bpu_commit_uint.valid;
 
   // CSR file
   lod_commit_csr u_csr (
@@ -528,7 +750,7 @@ module lod_commit
     .clk             (clk),
     .rst_n           (rst_n),
     .time_value      (time_value),
-    .csr_priv        (csr_priv),
+    .csr_priv        (access_priv),
     .csr_mcounteren  (csr_mcounteren),
     .csr_scounteren  (csr_scounteren),
     .csr_stce        (csr_stce),
@@ -554,6 +776,24 @@ module lod_commit
     .csr_write_w         (csr_write_w),
     .bus_error           (bus_error_q),
     .bus_error_pending   (bus_error_pending),
+    .lookup_error        (lookup_error_q),
+    .uint_entry          (uint_entry_w),
+    .uint_entry_cause    (uint_cause_w),
+    .uint_entry_address  (uint_address_w),
+    .uint_entry_resume_pc (resume_pc_w),
+    .uint_entry_resume_mode ({csr_priv, resume_native_w}),
+    .fw_exception        (fw_exc_w),
+    .fw_exception_cause  (exc_cause_w),
+    .fw_exception_pc     (w_bundle.pc),
+    .fw_exception_tval   (exc_tval_w),
+    .fw_exception_priv   (csr_priv),
+    .sw_uint_pending     (sw_uint_pending),
+    .sw_uint_address     (sw_uint_address),
+    .sw_uint_taken       (sw_uint_taken),
+    .resume_pc           (resume_pc),
+    .resume_mode         (resume_mode),
+    .checkpoint_pc       (shadow_pc),
+    .checkpoint_native   (shadow_native),
     .dbt_ctrl            (dbt_ctrl),
     .dbt_hot_threshold   (dbt_hot_threshold),
     .dbt_flip_interval   (dbt_flip_interval),
@@ -593,19 +833,20 @@ module lod_commit
     .clk            (clk),
     .rst_n          (rst_n),
     .capture_w      (commit_point_w),
-    .writes_w       (w_bundle.writes),
-    .write_mask_w   (write_mask_w),
-    .csr_rd_valid_w (csr_rd_valid_w),
-    .csr_rdata_w    (csr_rdata_w),
     .fcsr_next      (csr_fcsr_next),
     .priv_next      (csr_priv_next),
+    .working_x      (issue_commit_regs_x),
+    .working_f      (issue_commit_regs_f),
     .pc_load        (shadow_pc_load),
     .pc_next        (shadow_pc_next),
+    .native_load    (shadow_native_load),
+    .native_next    (shadow_native_next),
     .shadow_x       (commit_issue_shadow_x),
     .shadow_f       (commit_issue_shadow_f),
     .shadow_fcsr    (shadow_fcsr),
     .shadow_priv    (shadow_priv),
-    .shadow_pc      (shadow_pc)
+    .shadow_pc      (shadow_pc),
+    .shadow_native  (shadow_native)
   );
 
   // Issue control
@@ -622,62 +863,92 @@ module lod_commit
   assign commit_issue_redirect = redirect_w;
 
   // Retire report
+  logic rollback_cause_w;
+
+  assign rollback_cause_w = event_rollback_w | native_rollback_w;
+
   always_comb begin
-    commit_retire.valid = retire_full_w | trap_w | rollback_w;
+    commit_retire.valid = retire_full_w | trap_w | rollback_w | fw_exc_w | code_uint_w;
     commit_retire.native = w_bundle.native;
     commit_retire.pc = rollback_w ? shadow_pc : w_bundle.pc;
-    commit_retire.guest_count = retire_count_w;
-    commit_retire.native_count = '0;
+    commit_retire.guest_count = (retire_full_w & guest_w) | partial_w ? retire_count_w[1:0] : 2'd0;
+    commit_retire.native_count = (retire_full_w & translation_w) ? retire_count_w : 8'd0;
     commit_retire.commit_point = commit_point_w;
     commit_retire.write_mask = write_mask_w;
-    commit_retire.trap = trap_w;
-    commit_retire.is_interrupt = take_irq_w;
-    commit_retire.cause = trap_w ? trap_entry_w.cause : (event_rollback_w ? w_bundle.fault.cause : '0);
-    commit_retire.tval = trap_w ? trap_entry_w.tval : '0;
+    commit_retire.trap = trap_w | fw_exc_w;
+    commit_retire.is_interrupt = take_irq_w | (native_rollback_w & irq_take);
+    if (trap_w | fw_exc_w) begin
+      commit_retire.cause = trap_entry_w.cause;
+    end else if (native_rollback_w & irq_take) begin
+      commit_retire.cause = irq_cause;
+    end else if (rollback_cause_w) begin
+      commit_retire.cause = exc_cause_w;
+    end else begin
+      commit_retire.cause = '0;
+    end
+    commit_retire.tval = (trap_w | fw_exc_w) ? trap_entry_w.tval : '0;
     commit_retire.rollback = rollback_w;
     commit_retire.priv = csr_priv;
+    commit_retire.uint_entry = uint_entry_w;
+    commit_retire.firmware = firmware_q;
   end
 
-  // Memory side
+  // Memory side; a register 0 operand of a firmware operation names the whole structure
+  logic maintenance_all;
+
+  assign maintenance_all = w_bundle.sys_rs1_zero;
+
   always_comb begin
-    commit_lsu_ctrl.commit = retire_full_w | partial_w;
+    commit_lsu_ctrl.commit = commit_stores_w;
     commit_lsu_ctrl.commit_region = w_bundle.region;
-    commit_lsu_ctrl.discard_gated = trap_w | rollback_w;
+    commit_lsu_ctrl.discard_gated = trap_w | rollback_w | fw_exc_w | code_uint_w;
     commit_lsu_ctrl.drain = (seq_q == SEQ_DRAIN);
-    commit_lsu_ctrl.clean_all = (seq_q == SEQ_CLEAN);
-    commit_lsu_ctrl.clean_line = 1'b0;
+    commit_lsu_ctrl.clean_all = (seq_q == SEQ_CLEAN)
+                              & ((seq_kind_q == SEQ_KIND_FENCE_I) | maintenance_all);
+    commit_lsu_ctrl.clean_line = (seq_q == SEQ_CLEAN) & (seq_kind_q == SEQ_KIND_DCACHE)
+                               & ~maintenance_all;
     commit_lsu_ctrl.clear_runahead = runahead_ctrl.exit;
     commit_lsu_ctrl.clear_alias = rollback_w;
-    commit_lsu_ctrl.address = '0;
+    commit_lsu_ctrl.address = w_bundle.sys_a;
   end
 
   // The TLB flush request is a single pulse, answered by one done pulse.
   // SFENCE.VMA with rs1 = x0 covers every address, with rs2 = x0 every ASID.
+  // The firmware flush covers every ASID.
+  logic tlb_flush_seq;
+
+  assign tlb_flush_seq = (seq_kind_q == SEQ_KIND_TLB_FLUSH);
+
   always_comb begin
     commit_mmu_ctrl.sfence = (seq_q == SEQ_SFENCE);
     commit_mmu_ctrl.flush_all = 1'b0;
     commit_mmu_ctrl.flush.valid = (seq_q == SEQ_SFENCE);
-    commit_mmu_ctrl.flush.all_addresses = (w_bundle.fault_inst[19:15] == 5'd0);
-    commit_mmu_ctrl.flush.all_asids = (w_bundle.fault_inst[24:20] == 5'd0);
+    commit_mmu_ctrl.flush.all_addresses = tlb_flush_seq ? maintenance_all
+                                                        : (w_bundle.fault_inst[19:15] == 5'd0);
+    commit_mmu_ctrl.flush.all_asids = tlb_flush_seq | (w_bundle.fault_inst[24:20] == 5'd0);
     commit_mmu_ctrl.flush.vpn = w_bundle.sys_a[VPN_W+PAGE_OFFSET_W-1:PAGE_OFFSET_W];
     commit_mmu_ctrl.flush.asid = w_bundle.sys_b[ASID_W-1:0];
   end
 
-  always_comb begin
-    commit_fetch_ctrl.icache_invalidate_all = (seq_q == SEQ_INVALIDATE);
-    commit_fetch_ctrl.icache_invalidate_line = 1'b0;
-    commit_fetch_ctrl.tlc_invalidate_all = 1'b0;
-    commit_fetch_ctrl.tlc_invalidate_line = 1'b0;
-    commit_fetch_ctrl.address = '0;
-  end
+  logic invalidate_state;
 
-  // Micro-interrupts are not taken yet
-  assign commit_bpu_uint_ack = 1'b0;
+  assign invalidate_state = (seq_q == SEQ_INVALIDATE);
+
+  always_comb begin
+    commit_fetch_ctrl.icache_invalidate_all = invalidate_state & ((seq_kind_q == SEQ_KIND_FENCE_I)
+                                            | ((seq_kind_q == SEQ_KIND_ICACHE) & maintenance_all));
+    commit_fetch_ctrl.icache_invalidate_line = invalidate_state & (seq_kind_q == SEQ_KIND_ICACHE)
+                                             & ~maintenance_all;
+    commit_fetch_ctrl.tlc_invalidate_all = invalidate_state & (seq_kind_q == SEQ_KIND_TLC) & maintenance_all;
+    commit_fetch_ctrl.tlc_invalidate_line = invalidate_state & (seq_kind_q == SEQ_KIND_TLC) & ~maintenance_all;
+    commit_fetch_ctrl.address = w_bundle.sys_a;
+  end
 
   always_comb begin
     commit_runahead.interrupt_pending = irq_take;
     commit_runahead.commit_point = commit_point_w;
     commit_runahead.firmware = firmware;
+    commit_runahead.native_checkpoint = ~shadow_native[0];
   end
 
   // Configuration broadcast
@@ -697,7 +968,7 @@ module lod_commit
     csr_cfg.root_ppn = csr_satp_ppn;
     csr_cfg.frm = csr_fcsr[FCSR_W-1:FFLAGS_W];
     csr_cfg.fs_off = (csr_mstatus.fs == FS_OFF);
-    csr_cfg.native_mode = 1'b0;
+    csr_cfg.native_mode = native_mode_q;
     csr_cfg.firmware = firmware;
     csr_cfg.guest_enable = dbt_ctrl[DBT_CTRL_GUEST];
     csr_cfg.native_enable = dbt_ctrl[DBT_CTRL_NATIVE];

@@ -23,7 +23,11 @@ module lod_commit_checker
   input  logic              csr_write_valid_w,
   input  seq_state_e        seq_q,
   input  logic              boot_q,
-  input  logic [XLEN-1:0]   shadow_pc
+  input  logic [XLEN-1:0]   shadow_pc,
+  input  logic              firmware_q,
+  input  logic              point_kind_w,
+  input  uint_req_t         bpu_commit_uint,
+  input  logic              commit_bpu_uint_ack
   /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -78,7 +82,8 @@ module lod_commit_checker
 
   a_exit_rolls_back: assert property (@(posedge clk) disable iff (!rst_n)
     runahead_ctrl.exit |-> (commit_issue_ctrl.restore && commit_lsu_ctrl.clear_runahead
-                            && commit_lsu_ctrl.discard_gated && commit_issue_redirect.no_lookup
+                            && commit_lsu_ctrl.discard_gated
+                            && (commit_issue_redirect.no_lookup != commit_issue_redirect.native)
                             && (commit_issue_redirect.cause == RD_ROLLBACK)));
 
   a_no_commit_in_runahead: assert property (@(posedge clk) disable iff (!rst_n)
@@ -89,10 +94,50 @@ module lod_commit_checker
     (issue_commit_w.valid && !issue_commit_w.native && !boot_q && (seq_q == SEQ_IDLE)
      && !runahead_ctrl.active) |-> (shadow_pc == issue_commit_w.pc));
 
+  // Commit points and regions: a commit names the region of the bundle in W
+  // and comes only from a commit point
+  a_commit_own_region: assert property (@(posedge clk) disable iff (!rst_n)
+    commit_lsu_ctrl.commit |-> (issue_commit_w.valid && commit_retire.commit_point
+                                && (commit_lsu_ctrl.commit_region == issue_commit_w.region)));
+
+  a_no_commit_inside_region: assert property (@(posedge clk) disable iff (!rst_n)
+    !point_kind_w |-> !commit_lsu_ctrl.commit);
+
+  // A restore comes from W, where every older bundle has already drained, or
+  // from a runahead exit, and never commits in the same cycle
+  a_restore_at_w: assert property (@(posedge clk) disable iff (!rst_n)
+    commit_issue_ctrl.restore |-> (runahead_ctrl.exit
+                                   || (issue_commit_w.valid && issue_commit_w.complete)));
+
+  a_restore_no_commit: assert property (@(posedge clk) disable iff (!rst_n)
+    commit_issue_ctrl.restore |-> !commit_lsu_ctrl.commit);
+
+  a_rollback_to_guest: assert property (@(posedge clk) disable iff (!rst_n)
+    (commit_issue_ctrl.restore && !runahead_ctrl.exit)
+    |-> (!commit_issue_redirect.native && commit_issue_redirect.no_lookup
+         && (commit_issue_redirect.pc == shadow_pc)));
+
+  // Firmware context never rolls back and holds interrupts; nothing enters it twice
+  a_firmware_no_rollback: assert property (@(posedge clk) disable iff (!rst_n)
+    firmware_q |-> !commit_issue_ctrl.restore);
+
+  a_firmware_holds_interrupts: assert property (@(posedge clk) disable iff (!rst_n)
+    firmware_q |-> !commit_retire.is_interrupt);
+
+  a_uint_outside_firmware: assert property (@(posedge clk) disable iff (!rst_n)
+    commit_retire.uint_entry |-> (!firmware_q && !runahead_ctrl.active
+                                  && (commit_issue_redirect.cause == RD_TRAP)
+                                  && commit_issue_redirect.native));
+
+  a_uint_ack_needs_request: assert property (@(posedge clk) disable iff (!rst_n)
+    commit_bpu_uint_ack |-> (bpu_commit_uint.valid && commit_retire.uint_entry));
+
   // Memory-side requests
   a_one_request: assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0({commit_lsu_ctrl.drain, commit_lsu_ctrl.clean_all, commit_mmu_ctrl.sfence,
-              commit_fetch_ctrl.icache_invalidate_all}));
+    $onehot0({commit_lsu_ctrl.drain, commit_lsu_ctrl.clean_all, commit_lsu_ctrl.clean_line,
+              commit_mmu_ctrl.sfence, commit_fetch_ctrl.icache_invalidate_all,
+              commit_fetch_ctrl.icache_invalidate_line, commit_fetch_ctrl.tlc_invalidate_all,
+              commit_fetch_ctrl.tlc_invalidate_line}));
 
   a_sfence_flush_valid: assert property (@(posedge clk) disable iff (!rst_n)
     commit_mmu_ctrl.sfence |-> commit_mmu_ctrl.flush.valid);
@@ -118,5 +163,9 @@ bind lod_commit lod_commit_checker u_commit_checker (
   .csr_write_valid_w     (csr_write_w.valid),
   .seq_q                 (seq_q),
   .boot_q                (boot_q),
-  .shadow_pc             (shadow_pc)
+  .shadow_pc             (shadow_pc),
+  .firmware_q            (firmware_q),
+  .point_kind_w          (point_kind_w),
+  .bpu_commit_uint       (bpu_commit_uint),
+  .commit_bpu_uint_ack   (commit_bpu_uint_ack)
 );

@@ -1,7 +1,10 @@
-// Shadow copy of the guest state: x1 to x31, f0 to f31, fcsr, the guest PC
-// and the privilege mode, all in flops. At a commit point it takes the W
-// bundle's masked writes to the lower registers, with the CSR read value in
-// place of the ALU0 result, and the state that follows the bundle.
+// Shadow copy of the guest state at the last commit point: x1 to x31, f0 to
+// f31, fcsr, the privilege mode, the guest PC and the native address of the
+// bundle after the commit point. The small fields are taken at the commit point
+// itself. The registers are copied in the next cycle from the working file,
+// which then holds every write of the region including the commit point's own,
+// so the copy is flop to flop. A restore in the copy cycle reads the working
+// file directly, which holds the same values.
 module lod_commit_checkpoint
   import lod_pkg::*;
   import lod_commit_pkg::*;
@@ -11,88 +14,55 @@ module lod_commit_checkpoint
 
   // Commit point at W
   input  logic                                capture_w,
-  input  reg_write_t [NUM_SLOTS-1:0]          writes_w,
-  input  logic [NUM_SLOTS-1:0]                write_mask_w,
-  input  logic                                csr_rd_valid_w,
-  input  logic [XLEN-1:0]                     csr_rdata_w,
   input  logic [FCSR_W-1:0]                   fcsr_next,
   input  priv_e                               priv_next,
 
-  // Guest PC
+  // Working lower registers
+  input  logic [NUM_ARCH_REGS-1:0][XLEN-1:0]  working_x,
+  input  logic [NUM_ARCH_REGS-1:0][FLEN-1:0]  working_f,
+
+  // Guest PC and native address
   input  logic                                pc_load,
   input  logic [XLEN-1:0]                     pc_next,
+  input  logic                                native_load,
+  input  logic [XLEN-1:0]                     native_next,
 
   // Shadow state
   output logic [NUM_ARCH_REGS-1:0][XLEN-1:0]  shadow_x,
   output logic [NUM_ARCH_REGS-1:0][FLEN-1:0]  shadow_f,
   output logic [FCSR_W-1:0]                   shadow_fcsr,
   output priv_e                               shadow_priv,
-  output logic [XLEN-1:0]                     shadow_pc
+  output logic [XLEN-1:0]                     shadow_pc,
+  output logic [XLEN-1:0]                     shadow_native
 );
+
+  // Bit 0 of the native address marks a checkpoint without one
+  localparam logic [XLEN-1:0] NATIVE_NONE = XLEN'(1);
 
   logic [NUM_ARCH_REGS-1:1][XLEN-1:0]  x_q;
   logic [NUM_ARCH_REGS-1:0][FLEN-1:0]  f_q;
   logic [FCSR_W-1:0]                   fcsr_q;
   priv_e                               priv_q;
   logic [XLEN-1:0]                     pc_q;
+  logic [XLEN-1:0]                     native_q;
+  logic                                copy_q;
 
-  // Slot data, with the CSR read value replacing the ALU0 write
-  logic [NUM_SLOTS-1:0][XLEN-1:0]      slot_data;
-  logic [NUM_SLOTS-1:0]                slot_int;
-  logic [NUM_SLOTS-1:0]                slot_fp;
-
-  always_comb begin
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      slot_data[s] = writes_w[s].data;
-      slot_int[s] = capture_w & write_mask_w[s] & writes_w[s].valid
-                  & (writes_w[s].rd_type == RT_INT) & ~writes_w[s].rd[REG_W-1];
-      slot_fp[s] = capture_w & write_mask_w[s] & writes_w[s].valid
-                 & (writes_w[s].rd_type == RT_FP) & ~writes_w[s].rd[REG_W-1];
-    end
-    if (csr_rd_valid_w) begin
-      slot_data[SLOT_ALU0] = csr_rdata_w;
+  // Copy request, one cycle after the commit point
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_q <= 1'b0;
+    end else begin
+      copy_q <= capture_w;
     end
   end
 
-  // Write ports; a bundle never writes one register from two slots
-  logic [NUM_ARCH_REGS-1:1]            x_en;
-  logic [NUM_ARCH_REGS-1:1][XLEN-1:0]  x_d;
-  logic [NUM_ARCH_REGS-1:0]            f_en;
-  logic [NUM_ARCH_REGS-1:0][FLEN-1:0]  f_d;
-
-  always_comb begin
-    for (int r = 1; r < NUM_ARCH_REGS; r++) begin
-      x_en[r] = 1'b0;
-      x_d[r] = '0;
-      for (int s = 0; s < NUM_SLOTS; s++) begin
-        if (slot_int[s] && (writes_w[s].rd[REG_W-2:0] == (REG_W-1)'(r))) begin
-          x_en[r] = 1'b1;
-          x_d[r] = x_d[r] | slot_data[s];
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int r = 0; r < NUM_ARCH_REGS; r++) begin
-      f_en[r] = 1'b0;
-      f_d[r] = '0;
-      for (int s = 0; s < NUM_SLOTS; s++) begin
-        if (slot_fp[s] && (writes_w[s].rd[REG_W-2:0] == (REG_W-1)'(r))) begin
-          f_en[r] = 1'b1;
-          f_d[r] = f_d[r] | slot_data[s];
-        end
-      end
-    end
-  end
-
-  // Register copies reset to zero, like the working files
+  // Register copies reset to zero
   for (genvar r = 1; r < NUM_ARCH_REGS; r++) begin : g_shadow_x
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         x_q[r] <= '0;
-      end else if (x_en[r]) begin
-        x_q[r] <= x_d[r];
+      end else if (copy_q) begin
+        x_q[r] <= working_x[r];
       end
     end
   end
@@ -101,8 +71,8 @@ module lod_commit_checkpoint
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         f_q[r] <= '0;
-      end else if (f_en[r]) begin
-        f_q[r] <= f_d[r];
+      end else if (copy_q) begin
+        f_q[r] <= working_f[r];
       end
     end
   end
@@ -125,16 +95,28 @@ module lod_commit_checkpoint
     end
   end
 
-  always_comb begin
-    shadow_x[0] = '0;
-    for (int r = 1; r < NUM_ARCH_REGS; r++) begin
-      shadow_x[r] = x_q[r];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      native_q <= NATIVE_NONE;
+    end else if (native_load) begin
+      native_q <= native_next;
     end
   end
 
-  assign shadow_f = f_q;
+  // Restore view
+  always_comb begin
+    shadow_x[0] = '0;
+    for (int r = 1; r < NUM_ARCH_REGS; r++) begin
+      shadow_x[r] = copy_q ? working_x[r] : x_q[r];
+    end
+    for (int r = 0; r < NUM_ARCH_REGS; r++) begin
+      shadow_f[r] = copy_q ? working_f[r] : f_q[r];
+    end
+  end
+
   assign shadow_fcsr = fcsr_q;
   assign shadow_priv = priv_q;
   assign shadow_pc = pc_q;
+  assign shadow_native = native_q;
 
 endmodule

@@ -1,7 +1,9 @@
 // DBT control, profiling and translation cache registers, the firmware
 // registers and the bus-error status. Guest M-mode owns them until it sets
 // the lock bit; after that only firmware context may touch them. The bus-error
-// status stays open to M-mode, because its interrupt goes to the guest.
+// status stays open to M-mode, because its interrupt goes to the guest. The
+// firmware registers are also written by micro-interrupt entry and by a
+// firmware exception, and the checkpoint registers are views of the shadow.
 module lod_commit_dbt
   import lod_pkg::*;
   import lod_commit_pkg::*;
@@ -18,9 +20,33 @@ module lod_commit_dbt
   output logic [XLEN-1:0]          csr_rdata_w,
   input  csr_write_t               csr_write_w,
 
-  // Write-back or device store error from the bus interface
+  // Write-back or device store error from the bus interface, lookup bucket error
   input  logic                     bus_error,
   output logic                     bus_error_pending,
+  input  logic                     lookup_error,
+
+  // Micro-interrupt entry and firmware exception
+  input  logic                     uint_entry,
+  input  logic [UINT_CAUSE_W-1:0]  uint_entry_cause,
+  input  logic [XLEN-1:0]          uint_entry_address,
+  input  logic [XLEN-1:0]          uint_entry_resume_pc,
+  input  logic [RESUME_MODE_W-1:0] uint_entry_resume_mode,
+  input  logic                     fw_exception,
+  input  logic [CAUSE_W-1:0]       fw_exception_cause,
+  input  logic [XLEN-1:0]          fw_exception_pc,
+  input  logic [XLEN-1:0]          fw_exception_tval,
+  input  priv_e                    fw_exception_priv,
+
+  // Software micro-interrupt request
+  output logic                     sw_uint_pending,
+  output logic [XLEN-1:0]          sw_uint_address,
+  input  logic                     sw_uint_taken,
+
+  // Resume state and checkpoint views
+  output logic [XLEN-1:0]          resume_pc,
+  output logic [RESUME_MODE_W-1:0] resume_mode,
+  input  logic [XLEN-1:0]          checkpoint_pc,
+  input  logic [XLEN-1:0]          checkpoint_native,
 
   // Configuration
   output logic [XLEN-1:0]          dbt_ctrl,
@@ -42,8 +68,7 @@ module lod_commit_dbt
   localparam int unsigned TC_ALIGN_W = 12;
   localparam int unsigned BUCKET_ALIGN_W = 6;
   localparam int unsigned STATUS_BUS_ERROR = 0;
-  localparam int unsigned RESUME_MODE_W = 3;
-  localparam int unsigned UINT_CAUSE_W = 2;
+  localparam int unsigned STATUS_LOOKUP_ERROR = 1;
   localparam int unsigned PRIV_W = 2;
 
   logic [XLEN-1:0]           ctrl_q;
@@ -58,6 +83,9 @@ module lod_commit_dbt
   logic [XLEN-1:0]           uint_vector_q;
   logic [XLEN-1:0]           fw_vector_q;
   logic                      bus_error_q;
+  logic                      lookup_error_q;
+  logic                      sw_pending_q;
+  logic [XLEN-1:0]           sw_address_q;
   logic [XLEN-1:0]           resume_pc_q;
   logic [RESUME_MODE_W-1:0]  resume_mode_q;
   logic [UINT_CAUSE_W-1:0]   uint_cause_q;
@@ -66,8 +94,6 @@ module lod_commit_dbt
   logic [XLEN-1:0]           exc_pc_q;
   logic [XLEN-1:0]           exc_tval_q;
   logic [PRIV_W-1:0]         exc_priv_q;
-  logic [XLEN-1:0]           ckpt_pc_q;
-  logic [XLEN-1:0]           ckpt_native_q;
 
   logic                      write_en;
   logic [CSR_ADDR_W-1:0]     write_addr;
@@ -98,8 +124,10 @@ module lod_commit_dbt
       CSR_DBT_FW_VEC:     csr_rdata_w = fw_vector_q;
       CSR_DBT_STATUS: begin
         csr_rdata_w[STATUS_BUS_ERROR] = bus_error_q;
+        csr_rdata_w[STATUS_LOOKUP_ERROR] = lookup_error_q;
         csr_illegal_w = ~firmware & (csr_priv != PRIV_M);
       end
+      CSR_DBT_SWUINT:     csr_rdata_w[0] = sw_pending_q;
       CSR_FW_RESUME_PC:   csr_rdata_w = resume_pc_q;
       CSR_FW_RESUME_MODE: csr_rdata_w[RESUME_MODE_W-1:0] = resume_mode_q;
       CSR_FW_UINT_CAUSE:  csr_rdata_w[UINT_CAUSE_W-1:0] = uint_cause_q;
@@ -108,8 +136,8 @@ module lod_commit_dbt
       CSR_FW_EXC_PC:      csr_rdata_w = exc_pc_q;
       CSR_FW_EXC_TVAL:    csr_rdata_w = exc_tval_q;
       CSR_FW_EXC_PRIV:    csr_rdata_w[PRIV_W-1:0] = exc_priv_q;
-      CSR_FW_CKPT_PC:     csr_rdata_w = ckpt_pc_q;
-      CSR_FW_CKPT_NATIVE: csr_rdata_w = ckpt_native_q;
+      CSR_FW_CKPT_PC:     csr_rdata_w = checkpoint_pc;
+      CSR_FW_CKPT_NATIVE: csr_rdata_w = checkpoint_native;
       default: begin
         csr_hit_w = 1'b0;
         csr_illegal_w = 1'b0;
@@ -198,13 +226,41 @@ module lod_commit_dbt
     end
   end
 
-  // Firmware registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_error_q <= 1'b0;
+    end else if (lookup_error) begin
+      lookup_error_q <= 1'b1;
+    end else if (write_en && (write_addr == CSR_DBT_STATUS)) begin
+      lookup_error_q <= write_data[STATUS_LOOKUP_ERROR];
+    end
+  end
+
+  // Software micro-interrupt; a write while one is pending replaces its address
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sw_pending_q <= 1'b0;
+      sw_address_q <= '0;
+    end else if (write_en && (write_addr == CSR_DBT_SWUINT)) begin
+      sw_pending_q <= 1'b1;
+      sw_address_q <= write_data;
+    end else if (sw_uint_taken) begin
+      sw_pending_q <= 1'b0;
+    end
+  end
+
+  // Firmware registers; entry and firmware exceptions never meet a CSR write
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       resume_pc_q <= '0;
       resume_mode_q <= '0;
       uint_cause_q <= '0;
       uint_address_q <= '0;
+    end else if (uint_entry) begin
+      resume_pc_q <= uint_entry_resume_pc;
+      resume_mode_q <= uint_entry_resume_mode;
+      uint_cause_q <= uint_entry_cause;
+      uint_address_q <= uint_entry_address;
     end else if (write_en) begin
       if (write_addr == CSR_FW_RESUME_PC) begin
         resume_pc_q <= write_data;
@@ -227,6 +283,11 @@ module lod_commit_dbt
       exc_pc_q <= '0;
       exc_tval_q <= '0;
       exc_priv_q <= '0;
+    end else if (fw_exception) begin
+      exc_cause_q <= fw_exception_cause;
+      exc_pc_q <= fw_exception_pc;
+      exc_tval_q <= fw_exception_tval;
+      exc_priv_q <= fw_exception_priv;
     end else if (write_en) begin
       if (write_addr == CSR_FW_EXC_CAUSE) begin
         exc_cause_q <= write_data[CAUSE_W-1:0];
@@ -243,20 +304,6 @@ module lod_commit_dbt
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ckpt_pc_q <= '0;
-      ckpt_native_q <= '0;
-    end else if (write_en) begin
-      if (write_addr == CSR_FW_CKPT_PC) begin
-        ckpt_pc_q <= write_data;
-      end
-      if (write_addr == CSR_FW_CKPT_NATIVE) begin
-        ckpt_native_q <= write_data;
-      end
-    end
-  end
-
   assign bus_error_pending = bus_error_q;
   assign dbt_ctrl = ctrl_q;
   assign dbt_hot_threshold = hot_q;
@@ -269,5 +316,9 @@ module lod_commit_dbt
   assign dbt_bitmap_base = bitmap_q;
   assign dbt_uint_vector = uint_vector_q;
   assign dbt_firmware_vector = fw_vector_q;
+  assign sw_uint_pending = sw_pending_q;
+  assign sw_uint_address = sw_address_q;
+  assign resume_pc = resume_pc_q;
+  assign resume_mode = resume_mode_q;
 
 endmodule

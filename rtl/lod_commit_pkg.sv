@@ -122,6 +122,10 @@ package lod_commit_pkg;
   localparam int unsigned MSTATUS_SXL_LSB = 34;
   localparam int unsigned MSTATUS_SD = 63;
 
+  // Firmware registers
+  localparam int unsigned RESUME_MODE_W = 3;
+  localparam int unsigned UINT_CAUSE_W = 3;
+
   // CSR write, applied at the end of the retire cycle
   typedef struct packed {
     logic                   valid;
@@ -151,10 +155,14 @@ package lod_commit_pkg;
     SEQ_SFENCE_WAIT = 3'd7
   } seq_state_e;
 
-  typedef enum logic [1:0] {
-    SEQ_KIND_FENCE   = 2'd0,
-    SEQ_KIND_FENCE_I = 2'd1,
-    SEQ_KIND_SFENCE  = 2'd2
+  typedef enum logic [2:0] {
+    SEQ_KIND_FENCE     = 3'd0,
+    SEQ_KIND_FENCE_I   = 3'd1,
+    SEQ_KIND_SFENCE    = 3'd2,
+    SEQ_KIND_TLB_FLUSH = 3'd3,
+    SEQ_KIND_ICACHE    = 3'd4,
+    SEQ_KIND_DCACHE    = 3'd5,
+    SEQ_KIND_TLC       = 3'd6
   } seq_kind_e;
 
 endpackage

@@ -23,7 +23,7 @@ module lod_commit_timer
   input  csr_write_t               csr_write_w,
 
   // Retired instructions this cycle
-  input  logic [1:0]               retire_count_w,
+  input  logic [7:0]               retire_count_w,
 
   // Compare results
   output logic                     timer_m_pending,
@@ -112,8 +112,8 @@ module lod_commit_timer
       minstret_q <= '0;
     end else if (write_en && (write_addr == CSR_MINSTRET)) begin
       minstret_q <= write_data;
-    end else if (!inhibit_instret_q && (retire_count_w != 2'd0)) begin
-      minstret_q <= minstret_q + {62'd0, retire_count_w};
+    end else if (!inhibit_instret_q && (retire_count_w != 8'd0)) begin
+      minstret_q <= minstret_q + {56'd0, retire_count_w};
     end
   end
 

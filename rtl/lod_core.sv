@@ -105,6 +105,9 @@ module lod_core
   redirect_t                     commit_issue_redirect;
   logic [NUM_ARCH_REGS-1:0][XLEN-1:0] commit_issue_shadow_x;
   logic [NUM_ARCH_REGS-1:0][FLEN-1:0] commit_issue_shadow_f;
+  logic [NUM_ARCH_REGS-1:0][XLEN-1:0] issue_commit_regs_x;
+  logic [NUM_ARCH_REGS-1:0][FLEN-1:0] issue_commit_regs_f;
+  logic                          fetch_commit_lookup_error;
   retire_t                       commit_retire;
   commit_lsu_t                   commit_lsu_ctrl;
   lsu_commit_t                   lsu_commit_status;
@@ -140,6 +143,9 @@ module lod_core
   logic                          biu_lsu_w_ready;
   axi_b_t                        biu_lsu_b;
   logic                          biu_commit_bus_error;
+
+  // Lookup bucket errors; tied off until the fetch unit reports them
+  assign fetch_commit_lookup_error = 1'b0;
 
   lod_fetch u_fetch (
     .clk                  (clk),
@@ -236,6 +242,8 @@ module lod_core
     .commit_issue_redirect  (commit_issue_redirect),
     .commit_issue_shadow_x  (commit_issue_shadow_x),
     .commit_issue_shadow_f  (commit_issue_shadow_f),
+    .issue_commit_regs_x    (issue_commit_regs_x),
+    .issue_commit_regs_f    (issue_commit_regs_f),
     .runahead_ctrl          (runahead_ctrl),
     .issue_runahead         (issue_runahead)
   );
@@ -330,6 +338,8 @@ module lod_core
     .commit_issue_redirect (commit_issue_redirect),
     .commit_issue_shadow_x (commit_issue_shadow_x),
     .commit_issue_shadow_f (commit_issue_shadow_f),
+    .issue_commit_regs_x   (issue_commit_regs_x),
+    .issue_commit_regs_f   (issue_commit_regs_f),
     .commit_retire         (commit_retire),
     .commit_lsu_ctrl       (commit_lsu_ctrl),
     .lsu_commit_status     (lsu_commit_status),
@@ -338,6 +348,7 @@ module lod_core
     .mmu_commit_done       (mmu_commit_done),
     .commit_fetch_ctrl     (commit_fetch_ctrl),
     .fetch_commit_done     (fetch_commit_done),
+    .fetch_commit_lookup_error (fetch_commit_lookup_error),
     .bpu_commit_uint       (bpu_commit_uint),
     .commit_bpu_uint_ack   (commit_bpu_uint_ack),
     .biu_commit_bus_error  (biu_commit_bus_error),

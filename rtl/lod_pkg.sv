@@ -641,6 +641,8 @@ package lod_pkg;
     logic [4:0]                     fflags;
     logic                           fp_dirty;
     reg_write_t [NUM_SLOTS-1:0]     writes;
+    logic                           ctrl_exit;
+    logic                           sys_rs1_zero;
   } w_bundle_t;
 
   typedef struct packed {
@@ -668,6 +670,8 @@ package lod_pkg;
     logic [XLEN-1:0]                tval;
     logic                           rollback;
     priv_e                          priv;
+    logic                           uint_entry;
+    logic                           firmware;
   } retire_t;
 
   // Commit requests to the memory side
@@ -713,6 +717,9 @@ package lod_pkg;
     UINT_CODE_MOD  = 2'd3
   } uint_cause_e;
 
+  // Cause code of a software micro-interrupt (dbtswuint) in fwuintcause
+  localparam int unsigned UINT_CAUSE_SOFTWARE = 4;
+
   typedef struct packed {
     logic             valid;
     uint_cause_e      cause;
@@ -748,6 +755,7 @@ package lod_pkg;
     logic              interrupt_pending;
     logic              commit_point;
     logic              firmware;
+    logic              native_checkpoint;
   } commit_runahead_t;
 
   // ---------------------------------------------------------------------------
@@ -837,6 +845,7 @@ package lod_pkg;
   localparam logic [CSR_ADDR_W-1:0] CSR_DBT_UINT_VEC   = 12'h7C9;
   localparam logic [CSR_ADDR_W-1:0] CSR_DBT_FW_VEC     = 12'h7CA;
   localparam logic [CSR_ADDR_W-1:0] CSR_DBT_STATUS     = 12'h7CB;
+  localparam logic [CSR_ADDR_W-1:0] CSR_DBT_SWUINT     = 12'h7CC;
   localparam logic [CSR_ADDR_W-1:0] CSR_MTIMECMP       = 12'h7D0;
   localparam logic [CSR_ADDR_W-1:0] CSR_FW_RESUME_PC   = 12'h7E0;
   localparam logic [CSR_ADDR_W-1:0] CSR_FW_RESUME_MODE = 12'h7E1;

@@ -3,7 +3,8 @@
 // Entry is a one-cycle pulse taken in the same cycle as the wait it ends, so
 // the held load is still outstanding. The exit is registered, and the commit
 // unit performs it as a rollback to the checkpoint. After an exit, runahead
-// stays off until the next commit point.
+// stays off until the next commit point. In native mode the checkpoint is the
+// last commit point, and entry needs that commit point to be a native one.
 module lod_runahead
   import lod_pkg::*;
 (
@@ -46,7 +47,8 @@ module lod_runahead
   end
 
   // A pending interrupt is taken at W after the miss rather than in runahead
-  assign enter = csr_cfg.runahead_enable & ~commit_runahead.firmware & ~csr_cfg.native_mode
+  assign enter = csr_cfg.runahead_enable & ~commit_runahead.firmware
+               & (~csr_cfg.native_mode | commit_runahead.native_checkpoint)
                & waiting & timer_expired & allowed_q & ~active_q & ~commit_runahead.interrupt_pending;
 
   // The trigger may come back in the entry cycle itself

@@ -42,7 +42,8 @@ int main(void)
   check((csr_read(0x7c2) | csr_read(0x7c4) | csr_read(0x7c6) | csr_read(0x7c7)) == 0, 40);
   check((csr_read(0x7c8) | csr_read(0x7c9) | csr_read(0x7ca)) == 0, 41);
   check((csr_read(0x7e1) | csr_read(0x7e2) | csr_read(0x7e3) | csr_read(0x7e4)) == 0, 42);
-  check((csr_read(0x7e6) | csr_read(0x7e7) | csr_read(0x7e8) | csr_read(0x7e9)) == 0, 43);
+  check((csr_read(0x7e6) | csr_read(0x7e7)) == 0, 43);
+  check(csr_read(0x7e9) == 1, 44);
 
   // Writable fields of the DBT CSRs
   CHECK_FIELD(0x7c1, mixed, 0xffffull, 10);
@@ -59,14 +60,22 @@ int main(void)
   // Firmware CSRs
   CHECK_FIELD(0x7e0, mixed, ones, 20);
   CHECK_FIELD(0x7e1, mixed, 0x7ull, 21);
-  CHECK_FIELD(0x7e2, mixed, 0x3ull, 22);
+  CHECK_FIELD(0x7e2, mixed, 0x7ull, 22);
   CHECK_FIELD(0x7e3, mixed, ones, 23);
   CHECK_FIELD(0x7e4, mixed, 0x3full, 24);
   CHECK_FIELD(0x7e5, mixed, ones, 25);
   CHECK_FIELD(0x7e6, ~mixed, ones, 26);
   CHECK_FIELD(0x7e7, mixed, 0x3ull, 27);
-  CHECK_FIELD(0x7e8, mixed, ones, 28);
-  CHECK_FIELD(0x7e9, ~mixed, ones, 29);
+
+  // In guest mode the checkpoint follows every instruction: fwckptpc reads the
+  // address of the reading instruction, and there is no native address
+  uint64_t checkpoint_pc;
+  uint64_t reader_pc;
+  csr_write(0x7e8, mixed);
+  asm volatile("1: csrr %0, 0x7e8\n\tla %1, 1b" : "=r"(checkpoint_pc), "=r"(reader_pc));
+  check(checkpoint_pc == reader_pc, 28);
+  csr_write(0x7e9, ~mixed);
+  check(csr_read(0x7e9) == 1, 29);
 
   // Timer compare
   CHECK_FIELD(0x7d0, mixed, ones, 30);
