@@ -37,6 +37,9 @@ TOP_FIGURE_TESTS := ipc branch_nfp branch_btb runahead_64 runahead_4k
 TOP_SPIKE_TESTS += held_drain held_drain_backpressure pte_store_walk sfence_walk synonym \
   forward_late writeback_refill trap_retry
 TOP_SELF_TESTS += device_runahead store_refill_error tc_range runahead_bundles
+
+# Directed native smoke programs of the commit unit
+TOP_SELF_TESTS += native_commit_smoke
 TOP_TESTS := $(TOP_SPIKE_TESTS) $(TOP_SELF_TESTS) $(TOP_FIGURE_TESTS)
 
 TOP_PROGRAM_sort_slow_memory := sort
