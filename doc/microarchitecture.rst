@@ -303,6 +303,77 @@ a walk fault or an address fault travels with its block, and fetch stops until
 the next redirect. A mispredict costs the redirect cycle plus three cycles to
 reach D1.
 
+Translation lookup
+^^^^^^^^^^^^^^^^^^
+
+The translation lookup cache (TLC) maps a guest virtual address and privilege
+to the native address of its translation. It has 1,024 entries in 256 sets of
+4 ways. The set index is bits 7:0 of the hash fold of the native code contract
+(``VA[8:1] ^ VA[24:17] ^ {0, VA[39:33]}``), so loop heads that sit at the same
+page offset on different pages do not collide. Each way is a 256 x 106-bit
+single-port RAM holding guest address bits 39:1, the privilege, a negative
+flag, native address bits 39:4 and the guest physical page number of the entry
+point. The 1,024 valid bits are flops.
+
+Every guest-mode block that F1 fetches at a redirect target reads the four
+ways in F1: a redirect from issue or a decoder that is not a rollback and does
+not carry ``no_lookup``, a taken next-fetch guess, and a taken block prediction
+that corrects F1 in F2. A replayed block keeps its lookup. F2 compares the four
+tags and the held refill result (below) with the target and ``csr_cfg.priv``.
+A positive hit is used only when the guest fetch of the target translates
+without a fault and its physical page equals the entry's page (with
+translation off, the target's own page). Fetch then drops the guest block,
+sends F1 to the native address with ``native`` set, and discards the block F1
+is reading. The guest target is in F1 in cycle 0, the hit is found in F2 in
+cycle 1, and the native block is in F1 in cycle 2, so a hit costs two bubbles.
+A hit does not wait for the I-cache, so a missing guest line is not refilled.
+A target that misses, hits a negative entry or has a different physical page
+continues in guest mode.
+
+Lookups are made only while ``dbtctrl`` enables both native execution and
+translation lookup. After a rollback to guest PC P, fetch does not look up P
+until ``commit_retire`` shows a guest-mode instruction at P that retired
+without a trap. Only the last rollback's PC is held, and a rollback in native
+mode (runahead exit) holds nothing.
+
+A lookup that misses starts a refill when the refill engine is idle. The
+engine takes the target, the privilege and the generation, reads the 64-byte
+hash bucket over read ID 12 and compares each 16-byte beat with the target as
+it arrives; the first match wins. After the last beat it holds a positive entry,
+or a negative one when nothing matched, in its result register until a cycle in
+which F1 does not read the TLC, and writes it then into the first invalid way
+of the set or, with none free, the way named by a two-bit round-robin counter.
+F2 compares the result register like a fifth way, so a steady loop that reads
+the TLC every cycle still sees the entry and never loses an F1 cycle to the
+write. The engine has one refill in flight, and a miss while it is busy starts
+nothing; the target is looked up again at its next visit. Fetch never waits
+for the engine.
+
+A refill is marked stale when ``csr_cfg.generation`` changes (TLC invalidate,
+L1 TLB flush, SFENCE.VMA, micro-interrupt entry) or a TLC invalidate arrives
+while the refill is in flight or its result is held; a stale refill installs
+nothing. The burst always runs to its last beat, because AXI cannot abandon
+it. An error response on any beat installs nothing and pulses
+``fetch_commit_lookup_error`` after the last beat, which sets
+``dbtstatus.LOOKUPERR``. ``tlc_invalidate_all`` clears every valid bit.
+``tlc_invalidate_line`` clears the four ways of the set that its guest address
+indexes, in every privilege, which may drop other entries of the set as well.
+Both answer ``fetch_commit_done`` one cycle later.
+
+Native fetch
+^^^^^^^^^^^^
+
+In native mode F1 fetches physical native addresses and skips the ITLB. F2
+raises an instruction access fault on a native block outside the translation
+cache range, outside main memory or above 40 bits, and marks every block it
+writes into the queue with the mode of its address. The next-fetch predictor,
+BTB, TAGE and return stack keep native and guest blocks apart by the
+``native`` bit of their keys. An EXIT is never entered into the predictor, so
+fetch continues after a native EXIT until the exit resolves in E4 and redirects
+in guest mode with a lookup. A native JAL or JALR follows its prediction like a
+guest jump, and a direct native jump that was not predicted is redirected by
+the native decoder from D2.
+
 The predictor answers in two steps. The 16-entry fully associative next-fetch
 predictor is looked up in F1 and gives the next fetch address in the same
 cycle, so a hit costs no bubble on a taken branch. In parallel F1 reads the
@@ -310,6 +381,10 @@ cycle, so a hit costs no bubble on a taken branch. In parallel F1 reads the
 32-byte block), the TAGE direction predictor (a bimodal base and four tagged
 tables with 8, 16, 32 and 64 history bits, banked by BTB way, with usefulness
 bits and allocation on a mispredict) and the 256-entry indirect target table.
+A tagged table keeps the four banks of one set side by side in a 52-bit row,
+and the bimodal table keeps four sets of four banks in a 32-bit row, so that
+every array is one RAM on a macro. F2 picks the bimodal set with the two low
+index bits.
 In F2 the first predicted-taken transfer at or after the fetch offset is
 chosen. Its target comes from the 32-entry return stack for returns, from the
 indirect table for other register jumps, and from the BTB otherwise. When it
@@ -320,11 +395,30 @@ Each block shifts two bits into the global history (taken, and where it was
 taken). Each accepted block keeps one of 32 prediction records, which
 ``bpu_meta_t`` names. The record restores history and return stack on a
 mispredict and drives training one cycle later. Training writes wait in a
-four-entry queue for cycles when F1 does not read the array; writes that change
-nothing are dropped, and a full queue holds F1 for one cycle. All arrays are
+four-entry queue for cycles when F1 does not read the arrays; writes that
+change nothing are dropped, and a full queue holds F1 for one cycle. The RAMs
+have no write mask, so a bimodal or tagged write reads its row in one free
+cycle and writes the merged row in the next free one, which may be the very
+next cycle. A row that the merge leaves unchanged is not written. The
+next-fetch predictor trains from the block prediction one cycle after F2, to
+keep its update off the F2 array path. All arrays are
 cleared by a sweep of 1,024 cycles after reset, so the first fetch comes after
 it. During runahead only history and the return stack move, and the runahead
 checkpoint keeps a full copy of both.
+
+Profiling sits beside the predictor in ``lod_bpu_profile`` and has its own
+tables in flops, so counting never takes an array cycle from F1. The hot-target
+count takes a retirement from ``commit_retire`` together with the taken flag
+and target of the W bundle (``issue_commit_w``), registers it, and in the next
+cycle reads, compares and writes its table entry. The flip detector takes each
+conditional branch from the training step, where the prediction record tells
+whether fetch predicted that branch taken, and does the same with its own
+table one cycle later. Both feed one request register, ``bpu_commit_uint``,
+whose valid, cause and address stay fixed until ``commit_bpu_uint_ack``. A
+request that finds the register full is dropped, while its counter is reset
+all the same, and nothing is counted while ``csr_cfg.firmware`` or runahead is
+active or ``csr_cfg.profile_enable`` is clear. The exact counting rules are in
+the interface specification, section "Micro-interrupts".
 
 Decoders
 --------
@@ -463,6 +557,176 @@ memory ordering protocol that these tables keep is model-checked, and the
 models, what they leave out and what they found are described in the memory
 ordering document.
 
+=========================  ==========================================================
+Block                      Holds
+=========================  ==========================================================
+``lod_lsu_pipe``           E1 to E3 of both pipes: address, array reads, store
+                           buffer pick, hit, forwarding, allocation and the outcome
+``lod_lsu_translate``      DTLB lookup and every exception and rollback cause found
+                           in E2
+``lod_lsu_alias``          alias table and the checks of checking stores
+``lod_lsu_sb``             gated store buffer
+``lod_lsu_pending``        stage registers E3 to W of loads that did not finish in E3
+``lod_lsu_fill``           fill engine, with ``lod_lsu_fill_select`` (which MSHR it
+                           serves) and ``lod_lsu_victim`` (victim way and evicted rows)
+``lod_lsu_write``          array write stage, port arbitration and store drain
+``lod_lsu_miss``           MSHRs, writeback buffer and the bus channels
+``lod_lsu_rsc``            runahead store cache
+``lod_lsu_arrays``         tag and data RAMs of both copies, valid and dirty bits
+=========================  ==========================================================
+
+Store buffer regions
+^^^^^^^^^^^^^^^^^^^^
+
+Every store buffer entry records the region number of its bundle
+(``issue_pipe.region`` in E3) and whether it is a guest-class store. A commit
+(``commit_lsu_ctrl.commit`` with ``commit_region``) marks committed exactly the
+gated entries whose region equals ``commit_region``. A rollback
+(``discard_gated``) drops every entry still gated after that cycle's commit.
+A kill cuts the tail back to the oldest store of a killed bundle, so the gated
+entries always form the tail of the buffer, in program order.
+
+The store buffer trusts the region numbers it is given. Because a native
+region spans many bundles, a region number must stay the same for every
+bundle from one commit point to the next, whatever is killed in between. For
+example, when a mispredicted branch in region 5 kills a younger commit point
+in E2, the bundles fetched after the redirect still belong to region 5, and
+the next commit point commits them together with the stores before the
+branch. The issue unit therefore numbers the next bundle after a kill from the
+youngest bundle that survives (its region, plus one if it is a commit point),
+and never resets the count while a gated store or alias entry may hold an
+older number. The LSU checker asserts the consequence: when region R commits,
+no gated entry of another region is older than an entry of R.
+
+Access classes and modes
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every request carries the mode of its own bundle (``ls_req_t.native_mode``),
+and the LSU keeps it with the access up to W. ``csr_cfg.native_mode`` is not
+used for a request, because bundles of both modes can be in the pipeline
+together. Firmware context is taken from ``csr_cfg.firmware``, which is
+stable for every bundle in flight because entry and return flush the pipeline.
+Below, a native region bundle is a native bundle outside firmware context.
+
+A guest-class access is translated and checked exactly as the same access in
+guest mode, with ``csr_cfg.data_priv``, ``sum`` and ``mxr``. A native-class
+access uses its address as a physical address, with no translation and no
+translation cache protection. A native-class access in a guest bundle raises
+an illegal instruction exception with ``tval`` 0. The guest decoder never
+produces one, so this is a guard only.
+
+Rollback causes
+^^^^^^^^^^^^^^^
+
+The LSU reports every rollback cause as a fault of the access
+(``ls_resp_t.fault`` in E3 or ``ls_return_t.fault``), with the internal cause
+codes of the package. Only native region bundles raise them. In guest mode and
+in firmware context every bundle is a commit point, so the same situations
+simply wait, as the last column says.
+
+===========================================  ======================  ===========================
+Condition                                    Cause                   Guest mode and firmware
+===========================================  ======================  ===========================
+store finds the store buffer full and no     ``EVT_SB_FULL_GATED``   E3 stalls until an entry
+committed entry to drain                                             drains
+load overlaps a gated store it cannot        ``EVT_NO_FORWARD``      the load waits for the
+forward from (partial overlap, or more                               overlapping stores to drain
+than one store)
+load or store to device memory (below        ``EVT_DEVICE_NATIVE``   performed at W in order
+``MEMORY_BASE``)
+load in ``LS1`` overlapping the store in     ``EVT_ILLEGAL_BUNDLE``  never paired by the guest
+``LS0`` of its own bundle                                            decoder
+checking store overlapping an entry of its   ``EVT_ALIAS_FAULT``     no alias attributes
+check mask
+guest-class store, AMO or SC to a page       ``EVT_CODE_MODIFIED``   guest mode: the same cause,
+whose DTLB entry has ``translated`` set                              taken as the micro-interrupt;
+                                                                     firmware: no check
+===========================================  ======================  ===========================
+
+A load that overlaps only committed stores waits for them to drain, also in
+native mode. In runahead none of these causes is raised: the access is dropped
+or returns invalid as before. A fault found in E2 (an exception, a protection
+fault, code modification or a device access) and a rollback cause of a load
+in ``LS0`` keep the ``LS1`` access of the same bundle out of the store buffer.
+An alias fault does not: the stores of that bundle are written to the store
+buffer and discarded by the rollback, so the alias check stays off the store
+buffer allocation path.
+
+Alias table
+^^^^^^^^^^^
+
+The table has 16 entries, each holding a valid bit, a region number and the
+physical doubleword and byte mask of one protected load. An entry is written
+when its load's bundle leaves W, with the region of that bundle. A store that
+checks therefore compares against two sources in E3: the table, and the
+protected loads still in flight from its own bundle to W. For each entry
+named in its check mask, the youngest older-or-same-bundle protected load with
+that index is used, and the table only when there is none in flight. Within one
+bundle the protected loads of both pipes count before the checking stores of
+both pipes, so a store in ``LS0`` is checked against a protected load in
+``LS1`` of the same bundle, and when both pipes protect the same index, ``LS1``
+wins. Writing the table at W keeps loads of killed bundles out of it, and the
+in-flight comparison covers the bundle ahead and every other bundle that has
+not reached the table yet.
+
+An overlap (same doubleword, at least one common byte) raises
+``EVT_ALIAS_FAULT`` on the store in E3. The check is done in the store's first
+E3 cycle beside the store buffer check and adds no stall.
+
+============================================  ===========================================
+Event                                         Entries cleared
+============================================  ===========================================
+commit of region R                            the entries of region R; a protected load
+                                              of region R leaving W in that cycle is not
+                                              written
+rollback (``clear_alias``)                    every entry
+runahead exit (``clear_runahead``)            every entry
+============================================  ===========================================
+
+Entries of a younger region survive an older region's commit. Because a load
+is written only when its bundle has retired, and a commit of its region clears
+it, the table only ever holds loads of retired bundles in regions that have not
+committed yet. Clearing every entry on a rollback or runahead exit is
+therefore the same as clearing the current region's entries. Protected loads
+and checking stores in firmware context, in guest bundles and in runahead
+record and check nothing.
+
+When the faulting store is the last store before a commit point, the fault
+travels with the store's bundle and reaches W before the commit point does, or
+with it when both are the same bundle. Commit then rolls back instead of
+committing, so the region's stores, which are still gated, are discarded and
+none reaches the D-cache or the bus.
+
+Translation cache protection
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A guest-class load, store, AMO, LR or SC whose bytes touch the range
+``[dbttcbase, dbttcbase | ~dbttcmask]`` raises an access fault in E2: a load
+or LR raises ``EXC_LOAD_ACCESS``, a store, AMO or SC ``EXC_STORE_ACCESS``, with
+the virtual address in ``tval``. A mask of 0 disables the range. The test
+uses the first and the last byte of the access, so an access that straddles
+either end of the range faults. In a native region bundle the fault rolls the
+region back and recurs precisely in guest mode. Native-class accesses are not
+checked, so the firmware writes the range with native-class stores.
+
+The checker asserts at the store drain that no guest-class store enters the
+D-cache arrays or the bus inside the range. It watches the store buffer entry
+that the fill engine merges into its row (the array write one cycle later is a
+plain copy of that row), the atomic write, and the device store on the bus.
+
+Code modification
+^^^^^^^^^^^^^^^^^
+
+The memory unit fills each DTLB entry with the ``translated`` bit of its
+physical page, read from the translated-page bitmap. A guest-class store, AMO
+or SC whose DTLB entry has ``translated`` set raises ``EVT_CODE_MODIFIED`` in
+E2, with the store's virtual address in ``tval``, after every exception and
+protection check. The store is not written to the store buffer. In guest mode
+commit takes the code-modification micro-interrupt precisely at the store, and
+in a native region bundle the region rolls back and the store raises the
+micro-interrupt on replay. Firmware context is not checked. With data
+translation off there is no DTLB entry and no check.
+
 Translation
 -----------
 
@@ -477,18 +741,45 @@ its 4 KB granule, written into the L2 TLB and filled to every requester of the
 walk. An L1 TLB can receive a fill for a page it already holds, and replaces
 the entry.
 
+A walk that fills a DTLB reads the translated-page bitmap after its leaf is
+known, through the same D-cache port as its PTE reads, and carries the bit in
+``tlb_entry_t.translated``. While native execution is enabled, a DTLB fill
+therefore costs one more D-cache read, even on an L2 hit.
+The two walk records interleave their PTE and bitmap reads on the port, so two
+walks stay in flight.
+
+Each PTE read is compared with the translation cache range when the walk sends
+it, the root PTE included. A read inside the range is not sent, and the walk
+fills its requesters with an access fault, which each L1 TLB turns into the
+access fault of the waiting fetch, load or store.
+
 A flush of every address and ASID clears the valid flops in one cycle, a flush
 of one page reads and compares that set, and a flush of one ASID sweeps all 256
 sets in about 258 cycles. A flush or a change of the generation count marks
-every walk in flight stale; a stale walk lets its page-table read return, drops
-the result and starts again from the lookup.
+every walk in flight stale; a stale walk lets its PTE or bitmap read return,
+drops the result and starts again from the lookup. No fill, L2 write or bitmap
+bit from before the change survives it.
+
+A walk takes the ASID and the root page number of ``satp`` together when it
+starts and again when it restarts, so it never tags a translation from one
+page table with the ASID of another. A miss request joins a walk whose VPN
+matches and whose ASID equals the current ``satp`` ASID, which is the ASID a
+new walk would take, and the ASID carried by the request is not used. After a
+``satp`` write without a flush, a restarting walk can take the same VPN and
+ASID as the other walk in flight. It then hands its requesters over to that
+walk and ends without a fill. When both restart in the same cycle, walk 1 hands
+over to walk 0. Two walks in flight therefore never hold the same VPN and ASID.
 
 Bus interface
 -------------
 
 Each request channel from a unit (fetch AR, load/store AR, AW and W) enters a
 two-entry skid buffer, so the ready a unit sees comes from a flop. The two read
-buffers take turns into one AR register when both hold a request. R and B are
+buffers take turns into one AR register when both hold a request. The lookup
+refill (read ID 12) shares the fetch AR port with the two I-cache fill buffers.
+Fetch takes turns between the refill and the line fills when both wait, and
+keeps a request on the port until the skid buffer takes it. Beats with ID 12
+return on the fetch R port, where only the refill engine takes them. R and B are
 registered once and routed by ID. A request reaches the bus two cycles after
 the unit's handshake at the earliest, and a response reaches the unit one
 cycle after the bus handshake.

@@ -144,9 +144,6 @@ module lod_core
   axi_b_t                        biu_lsu_b;
   logic                          biu_commit_bus_error;
 
-  // Lookup bucket errors; tied off until the fetch unit reports them
-  assign fetch_commit_lookup_error = 1'b0;
-
   lod_fetch u_fetch (
     .clk                  (clk),
     .rst_n                (rst_n),
@@ -170,7 +167,8 @@ module lod_core
     .mmu_tlb_flush        (mmu_tlb_flush),
     .fetch_biu_ar         (fetch_biu_ar),
     .biu_fetch_ar_ready   (biu_fetch_ar_ready),
-    .biu_fetch_r          (biu_fetch_r)
+    .biu_fetch_r          (biu_fetch_r),
+    .fetch_commit_lookup_error (fetch_commit_lookup_error)
   );
 
   lod_bpu u_bpu (
@@ -184,6 +182,7 @@ module lod_core
     .runahead_ctrl       (runahead_ctrl),
     .runahead_bpu_ctrl   (runahead_bpu_ctrl),
     .commit_retire       (commit_retire),
+    .issue_commit_w      (issue_commit_w),
     .bpu_commit_uint     (bpu_commit_uint),
     .commit_bpu_uint_ack (commit_bpu_uint_ack)
   );
