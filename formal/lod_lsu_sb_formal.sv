@@ -65,7 +65,7 @@ module lod_lsu_sb_formal
     .check_dword_e3        ('0),
     .check_mask_e3         ('0),
     .check_overlap_e3      (),
-    .check_same_bundle_e3  (),
+    .entry_gated           (),
     .entry_data_valid      (),
     .entry_data            (),
     .entry_mask            (),

@@ -46,6 +46,7 @@ rtl/lod_lsu_miss.sv
 rtl/lod_lsu_victim.sv
 rtl/lod_lsu_fill_select.sv
 rtl/lod_lsu_fill.sv
+rtl/lod_lsu_alias.sv
 rtl/lod_lsu_rsc.sv
 rtl/lod_lsu_pending.sv
 rtl/lod_lsu_pipe.sv

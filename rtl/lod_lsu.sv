@@ -126,7 +126,7 @@ module lod_lsu
   logic [NUM_LS-1:0][DWORD_W-1:0]    sb_check_dword_e3;
   logic [NUM_LS-1:0][7:0]            sb_check_mask_e3;
   logic [NUM_LS-1:0][SB_ENTRIES-1:0] sb_check_overlap_e3;
-  logic [NUM_LS-1:0]                 sb_check_same_bundle_e3;
+  logic [SB_ENTRIES-1:0]             sb_entry_gated;
   logic [SB_ENTRIES-1:0]             sb_entry_data_valid;
   logic [SB_ENTRIES-1:0][XLEN-1:0]   sb_entry_data;
   logic [SB_ENTRIES-1:0][7:0]        sb_entry_mask;
@@ -171,11 +171,11 @@ module lod_lsu
     .check_dword_e3        (sb_check_dword_e3),
     .check_mask_e3         (sb_check_mask_e3),
     .check_overlap_e3      (sb_check_overlap_e3),
-    .check_same_bundle_e3  (sb_check_same_bundle_e3),
     .entry_data_valid      (sb_entry_data_valid),
     .entry_data            (sb_entry_data),
     .entry_mask            (sb_entry_mask),
     .entry_freed           (sb_entry_freed),
+    .entry_gated           (sb_entry_gated),
     .head_ready            (sb_head_ready),
     .head_dword            (sb_head_dword),
     .head_vindex           (sb_head_vindex),
@@ -402,6 +402,11 @@ module lod_lsu
   logic [NUM_LS-1:0][XLEN-1:0]    rsc_data_e3;
   logic                           e2_stall_any;
   logic                           e3_stall_any;
+  alias_load_t [NUM_LS-1:0]       e3_alias;
+  logic [NUM_LS-1:0]              e3_check;
+  logic [NUM_LS-1:0][ALIAS_ENTRIES-1:0] e3_check_mask;
+  logic [NUM_LS-1:0]              e3_alias_fault;
+  alias_load_t [LSU_FLIGHT_STAGES-1:0][NUM_LS-1:0] alias_flight;
 
   lod_lsu_pipe u_pipe (
     .clk                     (clk),
@@ -436,7 +441,7 @@ module lod_lsu
     .sb_check_dword_e3       (sb_check_dword_e3),
     .sb_check_mask_e3        (sb_check_mask_e3),
     .sb_check_overlap_e3     (sb_check_overlap_e3),
-    .sb_check_same_bundle_e3 (sb_check_same_bundle_e3),
+    .sb_entry_gated          (sb_entry_gated),
     .sb_entry_data_valid     (sb_entry_data_valid),
     .sb_entry_data           (sb_entry_data),
     .sb_entry_mask           (sb_entry_mask),
@@ -448,6 +453,10 @@ module lod_lsu
     .sb_alloc_mask_e3        (sb_alloc_mask_e3),
     .sb_alloc_device_e3      (sb_alloc_device_e3),
     .sb_alloc_size_e3        (sb_alloc_size_e3),
+    .e3_alias                (e3_alias),
+    .e3_check                (e3_check),
+    .e3_check_mask           (e3_check_mask),
+    .e3_alias_fault          (e3_alias_fault),
     .mshr_alloc_valid        (mshr_alloc_valid[1:0]),
     .mshr_alloc_line         (mshr_alloc_line[1:0]),
     .mshr_alloc_set          (mshr_alloc_set[1:0]),
@@ -570,6 +579,8 @@ module lod_lsu
     .e3_dword             (e3_dword),
     .e3_mask              (e3_mask),
     .e3_runahead_store    (e3_runahead_store),
+    .e3_alias             (e3_alias),
+    .alias_flight         (alias_flight),
     .sb_entry_data_valid  (sb_entry_data_valid),
     .sb_entry_data        (sb_entry_data),
     .sb_entry_freed       (sb_entry_freed),
@@ -613,6 +624,27 @@ module lod_lsu
     .device_read_error    (device_read_error),
     .lsu_issue_return     (lsu_issue_return),
     .lsu_runahead         (lsu_runahead)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Alias table
+  // ---------------------------------------------------------------------------
+
+  lod_lsu_alias u_alias (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .e3_load        (e3_alias),
+    .e3_check       (e3_check),
+    .e3_check_mask  (e3_check_mask),
+    .e3_dword       (e3_dword),
+    .e3_mask        (e3_mask),
+    .e3_alias_fault (e3_alias_fault),
+    .flight         (alias_flight),
+    .w_leave        (issue_pipe.valid[ST_W] && !issue_pipe.hold[ST_W]),
+    .w_region       (issue_pipe.region[ST_W]),
+    .commit         (commit_lsu_ctrl.commit),
+    .commit_region  (commit_lsu_ctrl.commit_region),
+    .clear          (commit_lsu_ctrl.clear_alias || commit_lsu_ctrl.clear_runahead)
   );
 
   // ---------------------------------------------------------------------------

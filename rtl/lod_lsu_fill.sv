@@ -267,6 +267,10 @@ module lod_lsu_fill
                       && ((job_q == JOB_PROBE && candidate_q != 2'd2)
                           || ((job_q == JOB_WALK || job_q == JOB_CLEAN_LINE) && candidate_q != 2'd3));
 
+  // An atomic writes its row unless it is an LR
+  logic atomic_store;
+  assign atomic_store = state_q == ENG_ATOMIC_WRITE && atomic_write;
+
   // Port and state drive
   always_comb begin
     port_enable = '0;
@@ -322,7 +326,7 @@ module lod_lsu_fill
         end
       end
       ENG_ATOMIC_WRITE: begin
-        if (atomic_write) begin
+        if (atomic_store) begin
           port_enable = '1;
           port_data_write[0][atomic_way_q] = 1'b1;
           port_data_write[1][atomic_way_q] = 1'b1;

@@ -22,6 +22,8 @@ module lod_lsu_pending
   input  logic [NUM_LS-1:0][LSU_DWORD_W-1:0]   e3_dword,
   input  logic [NUM_LS-1:0][7:0]                e3_mask,
   input  logic [NUM_LS-1:0]                     e3_runahead_store,
+  input  alias_load_t [NUM_LS-1:0]              e3_alias,
+  output alias_load_t [LSU_FLIGHT_STAGES-1:0][NUM_LS-1:0] alias_flight,
 
   // Store buffer
   input  logic [SB_ENTRIES-1:0]                 sb_entry_data_valid,
@@ -92,6 +94,7 @@ module lod_lsu_pending
     logic [LSU_DWORD_W-1:0] dword;
     logic [7:0]              mask;
     logic                    runahead_store;
+    alias_load_t             alias_load;
   } record_t;
 
   record_t [LAST:FIRST][NUM_LS-1:0] record_q;
@@ -302,6 +305,7 @@ module lod_lsu_pending
           current[s][p].dword = e3_dword[p];
           current[s][p].mask = e3_mask[p];
           current[s][p].runahead_store = e3_runahead_store[p];
+          current[s][p].alias_load = e3_alias[p];
         end else begin
           current[s][p] = record_q[s][p];
         end
@@ -369,6 +373,17 @@ module lod_lsu_pending
           sb_cut_tail = 1'b1;
           sb_cut_index = record_q[s][p].sb_index;
         end
+      end
+    end
+  end
+
+  // Protected loads on their way to the alias table
+  always_comb begin
+    for (int s = 0; s < LSU_FLIGHT_STAGES; s++) begin
+      for (int p = 0; p < NUM_LS; p++) begin
+        alias_flight[s][p] = record_q[FIRST + 1 + s][p].alias_load;
+        alias_flight[s][p].protect = record_q[FIRST + 1 + s][p].valid
+                                     && record_q[FIRST + 1 + s][p].alias_load.protect;
       end
     end
   end

@@ -47,7 +47,7 @@ module lod_lsu_pipe
   output logic [NUM_LS-1:0][LSU_DWORD_W-1:0]        sb_check_dword_e3,
   output logic [NUM_LS-1:0][7:0]                    sb_check_mask_e3,
   input  logic [NUM_LS-1:0][SB_ENTRIES-1:0]         sb_check_overlap_e3,
-  input  logic [NUM_LS-1:0]                         sb_check_same_bundle_e3,
+  input  logic [SB_ENTRIES-1:0]                     sb_entry_gated,
   input  logic [SB_ENTRIES-1:0]                     sb_entry_data_valid,
   input  logic [SB_ENTRIES-1:0][XLEN-1:0]           sb_entry_data,
   input  logic [SB_ENTRIES-1:0][7:0]                sb_entry_mask,
@@ -59,6 +59,12 @@ module lod_lsu_pipe
   output logic [NUM_LS-1:0][7:0]                    sb_alloc_mask_e3,
   output logic [NUM_LS-1:0]                         sb_alloc_device_e3,
   output logic [NUM_LS-1:0][1:0]                    sb_alloc_size_e3,
+
+  // Alias checks
+  output alias_load_t [NUM_LS-1:0]                  e3_alias,
+  output logic [NUM_LS-1:0]                         e3_check,
+  output logic [NUM_LS-1:0][ALIAS_ENTRIES-1:0]      e3_check_mask,
+  input  logic [NUM_LS-1:0]                         e3_alias_fault,
 
   // MSHR allocation of misses
   output logic [NUM_LS-1:0]                         mshr_alloc_valid,
@@ -101,6 +107,11 @@ module lod_lsu_pipe
     logic                     nan_box;
     logic [XLEN-1:0]          vaddr;
     logic                     invalid;
+    logic                     native;
+    logic                     protect;
+    logic [ALIAS_INDEX_W-1:0] alias_index;
+    logic                     check;
+    logic [ALIAS_ENTRIES-1:0] check_mask;
   } e2_t;
 
   typedef struct packed {
@@ -115,6 +126,11 @@ module lod_lsu_pipe
     logic                     nan_box;
     logic [XLEN-1:0]          vaddr;
     logic                     invalid;
+    logic                     native;
+    logic                     protect;
+    logic [ALIAS_INDEX_W-1:0] alias_index;
+    logic                     check;
+    logic [ALIAS_ENTRIES-1:0] check_mask;
     logic [PADDR_W-1:0]       paddr;
     excp_t                    fault;
     logic                     pick_valid;
@@ -206,6 +222,11 @@ module lod_lsu_pipe
                                && issue_lsu_e1[p].uop.mem.size == SIZE_W;
             e2_q[p].vaddr <= vaddr_e1[p];
             e2_q[p].invalid <= issue_lsu_e1[p].base_invalid;
+            e2_q[p].native <= issue_lsu_e1[p].native_mode;
+            e2_q[p].protect <= issue_lsu_e1[p].uop.mem.protect;
+            e2_q[p].alias_index <= issue_lsu_e1[p].uop.mem.alias_index;
+            e2_q[p].check <= issue_lsu_e1[p].uop.mem.check;
+            e2_q[p].check_mask <= issue_lsu_e1[p].uop.mem.check_mask;
           end
         end else if (issue_pipe.kill[ST_E2]) begin
           e2_q[p].valid <= 1'b0;
@@ -226,6 +247,7 @@ module lod_lsu_pipe
   logic [NUM_LS-1:0]              valid_e2;
   logic [NUM_LS-1:0]              write_e2;
   logic [NUM_LS-1:0]              native_class_e2;
+  logic [NUM_LS-1:0]              native_e2;
   logic [NUM_LS-1:0]              invalid_e2;
   logic [NUM_LS-1:0][PADDR_W-1:0] paddr_e2;
   excp_t [NUM_LS-1:0]             fault_e2;
@@ -237,6 +259,7 @@ module lod_lsu_pipe
       size_e2[p] = e2_q[p].size;
       write_e2[p] = !e2_q[p].is_load && e2_q[p].op != MEM_LR;
       native_class_e2[p] = e2_q[p].native_class;
+      native_e2[p] = e2_q[p].native;
       invalid_e2[p] = e2_q[p].invalid;
     end
   end
@@ -252,6 +275,7 @@ module lod_lsu_pipe
     .size_e2            (size_e2),
     .write_e2           (write_e2),
     .native_class_e2    (native_class_e2),
+    .native_e2          (native_e2),
     .invalid_e2         (invalid_e2),
     .tlb_wait_e2        (e2_tlb_wait),
     .paddr_e2           (paddr_e2),
@@ -290,6 +314,11 @@ module lod_lsu_pipe
             e3_q[p].nan_box <= e2_q[p].nan_box;
             e3_q[p].vaddr <= e2_q[p].vaddr;
             e3_q[p].invalid <= e2_q[p].invalid;
+            e3_q[p].native <= e2_q[p].native;
+            e3_q[p].protect <= e2_q[p].protect;
+            e3_q[p].alias_index <= e2_q[p].alias_index;
+            e3_q[p].check <= e2_q[p].check;
+            e3_q[p].check_mask <= e2_q[p].check_mask;
             e3_q[p].paddr <= paddr_e2[p];
             e3_q[p].fault <= fault_e2[p];
             e3_q[p].pick_valid <= sb_pick_valid_e2[p];
@@ -316,6 +345,9 @@ module lod_lsu_pipe
   logic [NUM_LS-1:0]           e3_fault;
   logic [NUM_LS-1:0]           e3_dropped;
   logic [NUM_LS-1:0]           e3_miss;
+  logic [NUM_LS-1:0]           e3_native_region;
+  logic [NUM_LS-1:0]           e3_gated_overlap;
+  logic [NUM_LS-1:0]           e3_same_bundle;
 
   always_comb begin
     for (int p = 0; p < NUM_LS; p++) begin
@@ -346,6 +378,29 @@ module lod_lsu_pipe
       e3_fault[p] = e3_q[p].fault.valid || (p == 1 && e3_q[0].valid && e3_q[0].fault.valid);
       e3_dropped[p] = runahead_ctrl.active
                       && (e3_q[p].invalid || e3_fault[p] || e3_device[p] || e3_q[p].is_atomic);
+      // Rollback causes belong to native bundles outside firmware context, where
+      // a gated store may stay gated until after the load that needs it
+      e3_native_region[p] = e3_q[p].native && !csr_cfg.firmware;
+      e3_gated_overlap[p] = |(sb_check_overlap_e3[p] & sb_entry_gated);
+    end
+    // A load in LS1 overlapping the store in LS0 makes the bundle illegal
+    e3_same_bundle[0] = 1'b0;
+    e3_same_bundle[1] = e3_q[0].valid && e3_q[0].is_store && !e3_q[0].fault.valid
+                        && e3_q[0].paddr[PADDR_W-1:3] == e3_q[1].paddr[PADDR_W-1:3]
+                        && |(e3_mask[0] & e3_mask[1]);
+  end
+
+  // Protected loads and checking stores of native region bundles
+  always_comb begin
+    for (int p = 0; p < NUM_LS; p++) begin
+      logic eligible;
+      eligible = e3_q[p].valid && e3_native_region[p] && !runahead_ctrl.active && !e3_fault[p];
+      e3_alias[p].protect = eligible && e3_q[p].is_load && e3_q[p].protect;
+      e3_alias[p].index = e3_q[p].alias_index;
+      e3_alias[p].dword = e3_q[p].paddr[PADDR_W-1:3];
+      e3_alias[p].mask = e3_mask[p];
+      e3_check[p] = eligible && e3_q[p].is_store && e3_q[p].check;
+      e3_check_mask[p] = e3_q[p].check_mask;
     end
   end
 
@@ -364,9 +419,9 @@ module lod_lsu_pipe
 
   // An exception that LS0 finds in E3 keeps LS1 out of the store buffer too
   assign first_late_fault = e3_q[0].valid && !e3_q[0].resolved && !e3_fault[0] && !e3_dropped[0]
-                            && ((e3_q[0].is_load && csr_cfg.native_mode
-                                 && |sb_check_overlap_e3[0] && !e3_forward[0])
-                                || (e3_q[0].is_store && csr_cfg.native_mode && sb_committed_empty
+                            && e3_native_region[0]
+                            && ((e3_q[0].is_load && e3_gated_overlap[0] && !e3_forward[0])
+                                || (e3_q[0].is_store && sb_committed_empty
                                     && sb_free_count == '0));
 
   always_comb begin
@@ -394,8 +449,8 @@ module lod_lsu_pipe
       sb_alloc_mask_e3[p] = e3_mask[p];
       sb_alloc_device_e3[p] = e3_device[p];
       sb_alloc_size_e3[p] = e3_q[p].size;
-      // In native mode a buffer full of gated stores can never drain: roll back
-      sb_full_gated[p] = wants && sb_free_count < needed && csr_cfg.native_mode
+      // In a native region a buffer full of gated stores can never drain: roll back
+      sb_full_gated[p] = wants && sb_free_count < needed && e3_native_region[p]
                          && sb_committed_empty;
       e3_stall_pipe[p] = wants && sb_free_count < needed && !sb_full_gated[p];
       if (e3_miss[p] && !runahead_ctrl.active && !mshr_alloc_granted[p]) begin
@@ -453,11 +508,14 @@ module lod_lsu_pipe
         end
       end else if (e3_q[p].is_store) begin
         e3_resp[p].status = LS_DONE;
-        if (sb_full_gated[p]) begin
+        if (e3_alias_fault[p]) begin
+          e3_resp[p].fault.valid = 1'b1;
+          e3_resp[p].fault.cause = EVT_ALIAS_FAULT;
+        end else if (sb_full_gated[p]) begin
           e3_resp[p].fault.valid = 1'b1;
           e3_resp[p].fault.cause = EVT_SB_FULL_GATED;
         end
-      end else if (sb_check_same_bundle_e3[p]) begin
+      end else if (e3_same_bundle[p]) begin
         e3_resp[p].fault.valid = 1'b1;
         e3_resp[p].fault.cause = EVT_ILLEGAL_BUNDLE;
       end else if (rsc_blocked) begin
@@ -473,11 +531,11 @@ module lod_lsu_pipe
         e3_resp[p].status = LS_PENDING;
         e3_pend[p].kind = PEND_DATA;
       end else if (|sb_check_overlap_e3[p]) begin
-        if (csr_cfg.native_mode) begin
+        if (runahead_ctrl.active) begin
+          e3_resp[p].status = LS_INVALID;
+        end else if (e3_native_region[p] && e3_gated_overlap[p]) begin
           e3_resp[p].fault.valid = 1'b1;
           e3_resp[p].fault.cause = EVT_NO_FORWARD;
-        end else if (runahead_ctrl.active) begin
-          e3_resp[p].status = LS_INVALID;
         end else begin
           e3_resp[p].status = LS_PENDING;
           e3_pend[p].kind = PEND_DRAIN;
@@ -512,6 +570,16 @@ module lod_lsu_pipe
 
   assign e2_stall_any = |e2_stall;
   assign e3_stall_any = |e3_stall_pipe;
+
+  // Class of each E3 access, for the protection assertion of the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_LS-1:0] e3_native_class;
+  always_comb begin
+    for (int p = 0; p < NUM_LS; p++) begin
+      e3_native_class[p] = e3_q[p].native_class;
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Stages and runahead events that other blocks follow
   /* verilator lint_off UNUSEDSIGNAL */

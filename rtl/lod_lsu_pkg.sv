@@ -43,6 +43,17 @@ package lod_lsu_pkg;
     excp_t                         fault;
   } pend_t;
 
+  // A protected load on its way to the alias table
+  typedef struct packed {
+    logic                          protect;
+    logic [ALIAS_INDEX_W-1:0]      index;
+    logic [LSU_DWORD_W-1:0]        dword;
+    logic [7:0]                    mask;
+  } alias_load_t;
+
+  // Stages between E3 and the alias table write at W
+  localparam int unsigned LSU_FLIGHT_STAGES = int'(ST_W) - int'(ST_E3);
+
   // Byte mask of an aligned access within its doubleword
   function automatic logic [7:0] access_mask(mem_size_e size, logic [2:0] offset);
     logic [7:0] base;

@@ -45,13 +45,13 @@ module lod_lsu_sb
   input  logic [NUM_LS-1:0][DWORD_W-1:0]    check_dword_e3,
   input  logic [NUM_LS-1:0][7:0]            check_mask_e3,
   output logic [NUM_LS-1:0][SB_ENTRIES-1:0] check_overlap_e3,
-  output logic [NUM_LS-1:0]                 check_same_bundle_e3,
 
   // Entry state for forwarding and pending loads
   output logic [SB_ENTRIES-1:0]             entry_data_valid,
   output logic [SB_ENTRIES-1:0][XLEN-1:0]   entry_data,
   output logic [SB_ENTRIES-1:0][7:0]        entry_mask,
   output logic [SB_ENTRIES-1:0]             entry_freed,
+  output logic [SB_ENTRIES-1:0]             entry_gated,
 
   // Drain
   output logic                              head_ready,
@@ -243,7 +243,7 @@ module lod_lsu_sb
     end
   end
 
-  // E3 physical check against every entry; same-bundle stores are flagged
+  // E3 physical check against every entry
   always_comb begin
     for (int p = 0; p < NUM_LS; p++) begin
       for (int i = 0; i < SB_ENTRIES; i++) begin
@@ -251,9 +251,6 @@ module lod_lsu_sb
                                  && |(addr_q[i].mask & check_mask_e3[p]);
       end
     end
-    check_same_bundle_e3[0] = 1'b0;
-    check_same_bundle_e3[1] = alloc_valid_e3[0] && alloc_dword_e3[0] == check_dword_e3[1]
-                              && |(alloc_mask_e3[0] & check_mask_e3[1]);
   end
 
   // Entry views
@@ -263,6 +260,7 @@ module lod_lsu_sb
       entry_data[i] = data_q[i];
       entry_mask[i] = addr_q[i].mask;
       entry_freed[i] = valid_q[i] && !(keep[i] && !(pop && head_q == SB_INDEX_W'(i)));
+      entry_gated[i] = valid_q[i] && !committed_q[i];
       committed_lines_valid[i] = valid_q[i] && committed_q[i];
       committed_dword[i] = addr_q[i].dword;
     end

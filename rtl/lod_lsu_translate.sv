@@ -1,7 +1,7 @@
 // Address translation of E2: the DTLB lookup, its miss requests to the walker
-// (held until taken) and every check that decides the exception of an access,
-// in the order of their priority. Faults of a fill are kept for the access that
-// waits on it.
+// (held until taken) and every check that decides the exception or rollback
+// cause of an access, in the order of their priority. Faults of a fill are kept
+// for the access that waits on it.
 module lod_lsu_translate
   import lod_pkg::*;
 (
@@ -15,6 +15,7 @@ module lod_lsu_translate
   input  mem_size_e [NUM_LS-1:0]            size_e2,
   input  logic [NUM_LS-1:0]                 write_e2,
   input  logic [NUM_LS-1:0]                 native_class_e2,
+  input  logic [NUM_LS-1:0]                 native_e2,
   input  logic [NUM_LS-1:0]                 invalid_e2,
   output logic [NUM_LS-1:0]                 tlb_wait_e2,
   output logic [NUM_LS-1:0][PADDR_W-1:0]    paddr_e2,
@@ -137,26 +138,48 @@ module lod_lsu_translate
         fault_e2[p].valid = 1'b1;
         fault_e2[p].cause = store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
       end
-      // Translation cache protection of guest-class accesses
+      // Translation cache protection of guest-class accesses, by first and last byte
       if (!fault_e2[p].valid && !native_class_e2[p] && |csr_cfg.tc_mask
-          && (paddr_e2[p] & csr_cfg.tc_mask) == (csr_cfg.tc_base & csr_cfg.tc_mask)) begin
+          && (paddr_e2[p] | PADDR_W'(size_bytes(size_e2[p]) - 1)) >= csr_cfg.tc_base
+          && paddr_e2[p] <= (csr_cfg.tc_base | ~csr_cfg.tc_mask)) begin
         fault_e2[p].valid = 1'b1;
         fault_e2[p].cause = store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
       end
-      // Device accesses are guest-mode only
-      if (!fault_e2[p].valid && csr_cfg.native_mode && paddr_e2[p] < MEMORY_BASE) begin
+      // Guest stores to a page with translations, outside firmware context
+      if (!fault_e2[p].valid && !native_class_e2[p] && store && !csr_cfg.firmware
+          && csr_cfg.translate_data && hit[p] && entry[p].translated) begin
+        fault_e2[p].valid = 1'b1;
+        fault_e2[p].cause = EVT_CODE_MODIFIED;
+      end
+      // Device accesses of native region bundles
+      if (!fault_e2[p].valid && native_e2[p] && !csr_cfg.firmware
+          && paddr_e2[p] < MEMORY_BASE) begin
         fault_e2[p].valid = 1'b1;
         fault_e2[p].cause = EVT_DEVICE_NATIVE;
       end
+      // Native-class accesses belong to native bundles only
+      if (native_class_e2[p] && !native_e2[p]) begin
+        fault_e2[p] = '0;
+        fault_e2[p].valid = 1'b1;
+        fault_e2[p].cause = EXC_ILLEGAL_INST;
+      end
     end
   end
-
 
   // Configuration fields of other units
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_cfg;
   assign unused_cfg = ^csr_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [3:0] size_bytes(mem_size_e size);
+    case (size)
+      SIZE_B: return 4'd1;
+      SIZE_H: return 4'd2;
+      SIZE_W: return 4'd4;
+      default: return 4'd8;
+    endcase
+  endfunction
 
   function automatic logic misaligned(mem_size_e size, logic [2:0] offset);
     case (size)
