@@ -1,6 +1,7 @@
 // Assertions of the load/store unit, bound into every lod_lsu instance
 module lod_lsu_checker
   import lod_pkg::*;
+  import lod_lsu_pkg::*;
 #(
   parameter int unsigned MSHR_ENTRIES = NUM_MSHRS + 2,
   localparam int unsigned LINE_W = PADDR_W - LINE_OFFSET_W
@@ -27,7 +28,28 @@ module lod_lsu_checker
   input  logic                               wb_busy,
   input  logic [LINE_W-1:0]                  wb_line,
   input  logic [NUM_LS-1:0]                  engine_port_read,
-  input  logic [NUM_LS-1:0]                  array_write
+  input  logic [NUM_LS-1:0]                  array_write,
+
+  // Regions, classes and the alias table
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  csr_cfg_t                           csr_cfg,
+  input  commit_lsu_t                        commit_lsu_ctrl,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic [REGION_W-1:0]                e3_region,
+  input  ls_resp_t [NUM_LS-1:0]              e3_resp,
+  input  logic [NUM_LS-1:0]                  e3_native_class,
+  input  logic [NUM_LS-1:0][SB_INDEX_W-1:0]  sb_alloc_index_e3,
+  input  logic [NUM_LS-1:0][LSU_DWORD_W-1:0] sb_alloc_dword_e3,
+  input  logic [NUM_LS-1:0][7:0]             sb_alloc_mask_e3,
+  input  logic [SB_ENTRIES-1:0]              sb_commit_now,
+  input  logic                               atomic_store,
+  input  logic [PADDR_W-1:0]                 atomic_address,
+  input  logic [ALIAS_ENTRIES-1:0]           alias_valid,
+  input  logic [ALIAS_ENTRIES-1:0][REGION_W-1:0] alias_region,
+  input  logic [ALIAS_ENTRIES-1:0][LSU_DWORD_W-1:0] alias_dword,
+  input  logic [ALIAS_ENTRIES-1:0][7:0]      alias_mask,
+  input  logic                               alias_write_allowed,
+  input  alias_load_t [NUM_LS-1:0]           alias_w_load
 );
 
   // Bus handshakes: a valid stays with its payload until taken
@@ -118,9 +140,130 @@ module lod_lsu_checker
       |array_write |-> !(|engine_port_read))
     else $error("fill engine read in the cycle of a registered array write");
 
+  // Store buffer regions. A bundle in E3 never belongs to the region that W
+  // commits, and a rollback leaves no gated entry behind.
+  a_sb_alloc_not_committing: assert property (@(posedge clk) disable iff (!rst_n)
+      commit_lsu_ctrl.commit && |sb_alloc_valid_e3 |-> e3_region != commit_lsu_ctrl.commit_region)
+    else $error("a store of the committing region entered the store buffer after its commit point");
+
+  a_sb_discard_all_gated: assert property (@(posedge clk) disable iff (!rst_n)
+      commit_lsu_ctrl.discard_gated |=> !(|(sb_valid & ~sb_committed)))
+    else $error("a gated store survived a rollback");
+
+  // Shadow flags per entry: the store's own E3 fault, and a guest-class store
+  // that touched the translation cache range when it was allocated
+  logic [SB_ENTRIES-1:0] faulted_q;
+  logic [SB_ENTRIES-1:0] guest_in_range_q;
+
+  function automatic logic in_tc_range(logic [PADDR_W-1:0] first, logic [PADDR_W-1:0] last,
+                                       logic [PADDR_W-1:0] base, logic [PADDR_W-1:0] mask);
+    return |mask && last >= base && first <= (base | ~mask);
+  endfunction
+
+  function automatic logic [2:0] last_byte(logic [7:0] mask);
+    last_byte = '0;
+    for (int b = 0; b < 8; b++) begin
+      if (mask[b]) begin
+        last_byte = 3'(b);
+      end
+    end
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      faulted_q <= '0;
+      guest_in_range_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_LS; p++) begin
+        if (sb_alloc_valid_e3[p]) begin
+          faulted_q[sb_alloc_index_e3[p]] <= e3_resp[p].fault.valid;
+          guest_in_range_q[sb_alloc_index_e3[p]] <= !e3_native_class[p]
+              && in_tc_range({sb_alloc_dword_e3[p], first_byte(sb_alloc_mask_e3[p])},
+                             {sb_alloc_dword_e3[p], last_byte(sb_alloc_mask_e3[p])},
+                             csr_cfg.tc_base, csr_cfg.tc_mask);
+        end
+      end
+    end
+  end
+
+  a_sb_faulted_never_commits: assert property (@(posedge clk) disable iff (!rst_n)
+      !(|(sb_commit_now & faulted_q)))
+    else $error("a store whose access faulted was committed");
+
+  a_sb_faulted_never_drains: assert property (@(posedge clk) disable iff (!rst_n)
+      sb_head_pop |-> !faulted_q[sb_head])
+    else $error("a store whose access faulted left the store buffer");
+
+  // Translation cache protection where store data enters the arrays or the bus
+  a_tc_guest_store: assert property (@(posedge clk) disable iff (!rst_n)
+      sb_head_pop |-> !guest_in_range_q[sb_head])
+    else $error("a guest-class store wrote the translation cache range");
+
+  a_tc_guest_atomic: assert property (@(posedge clk) disable iff (!rst_n)
+      atomic_store |-> !in_tc_range(atomic_address, atomic_address | PADDR_W'(7),
+                                    csr_cfg.tc_base, csr_cfg.tc_mask))
+    else $error("a guest atomic wrote the translation cache range");
+
+  // Alias table: a commit clears its own region only, a clear empties the table
+  logic                commit_q;
+  logic [REGION_W-1:0] commit_region_q;
+  logic                clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_q <= 1'b0;
+      commit_region_q <= '0;
+      clear_q <= 1'b0;
+    end else begin
+      commit_q <= commit_lsu_ctrl.commit;
+      commit_region_q <= commit_lsu_ctrl.commit_region;
+      clear_q <= commit_lsu_ctrl.clear_alias || commit_lsu_ctrl.clear_runahead;
+    end
+  end
+
+  a_alias_clear: assert property (@(posedge clk) disable iff (!rst_n)
+      clear_q |-> alias_valid == '0)
+    else $error("an alias entry survived a rollback or runahead exit");
+
+  for (genvar i = 0; i < ALIAS_ENTRIES; i++) begin : g_alias
+    logic written;
+    assign written = alias_write_allowed
+                     && ((alias_w_load[0].protect && alias_w_load[0].index == ALIAS_INDEX_W'(i))
+                         || (alias_w_load[1].protect && alias_w_load[1].index == ALIAS_INDEX_W'(i)));
+
+    a_alias_commit_clears: assert property (@(posedge clk) disable iff (!rst_n)
+        commit_q |-> !(alias_valid[i] && alias_region[i] == commit_region_q))
+      else $error("alias entry %0d of the committed region survived its commit", i);
+
+    a_alias_younger_survive: assert property (@(posedge clk) disable iff (!rst_n)
+        alias_valid[i] && !written && !commit_lsu_ctrl.clear_alias
+        && !commit_lsu_ctrl.clear_runahead
+        && !(commit_lsu_ctrl.commit && alias_region[i] == commit_lsu_ctrl.commit_region)
+        |=> alias_valid[i] && $stable(alias_region[i]) && $stable(alias_dword[i])
+            && $stable(alias_mask[i]))
+      else $error("alias entry %0d of another region was lost or changed", i);
+  end
+
 endmodule
 
 bind lod_lsu lod_lsu_checker u_lsu_checker (
+  .csr_cfg             (csr_cfg),
+  .commit_lsu_ctrl     (commit_lsu_ctrl),
+  .e3_region           (issue_pipe.region[ST_E3]),
+  .e3_resp             (lsu_issue_e3),
+  .e3_native_class     (u_pipe.e3_native_class),
+  .sb_alloc_index_e3   (sb_alloc_index_e3),
+  .sb_alloc_dword_e3   (sb_alloc_dword_e3),
+  .sb_alloc_mask_e3    (sb_alloc_mask_e3),
+  .sb_commit_now       (u_sb.commit_now),
+  .atomic_store        (u_fill.atomic_store),
+  .atomic_address      (u_fill.lookup_address_q),
+  .alias_valid         (u_alias.valid_q),
+  .alias_region        (u_alias.region_q),
+  .alias_dword         (u_alias.dword_q),
+  .alias_mask          (u_alias.mask_q),
+  .alias_write_allowed (u_alias.write_allowed),
+  .alias_w_load        (alias_flight[LSU_FLIGHT_STAGES-1]),
   .clk               (clk),
   .rst_n             (rst_n),
   .runahead_active   (runahead_ctrl.active),
