@@ -472,7 +472,7 @@ Store buffer regions
 ^^^^^^^^^^^^^^^^^^^^
 
 Every store buffer entry records the region number of its bundle
-(``issue_pipe.region`` in E3) and whether it is a guest-class store. A commit
+(``issue_pipe.region`` in E3). A commit
 (``commit_lsu_ctrl.commit`` with ``commit_region``) marks committed exactly the
 gated entries whose region equals ``commit_region``. A rollback
 (``discard_gated``) drops every entry still gated after that cycle's commit.
@@ -513,8 +513,10 @@ Rollback causes
 
 The LSU reports every rollback cause as a fault of the access
 (``ls_resp_t.fault`` in E3 or ``ls_return_t.fault``), with the internal cause
-codes of the package. Only native region bundles raise them. In guest mode and
-in firmware context every bundle is a commit point, so the same situations
+codes of the package. Only native region bundles raise them, with two
+exceptions: every native bundle, in firmware context too, raises the illegal
+bundle, and guest bundles raise code modification. In guest mode and in
+firmware context every bundle is a commit point, so the other situations
 simply wait, as the last column says.
 
 ===========================================  ======================  ===========================
@@ -528,7 +530,7 @@ than one store)
 load or store to device memory (below        ``EVT_DEVICE_NATIVE``   performed at W in order
 ``MEMORY_BASE``)
 load in ``LS1`` overlapping the store in     ``EVT_ILLEGAL_BUNDLE``  never paired by the guest
-``LS0`` of its own bundle                                            decoder
+``LS0`` of its own bundle                                            decoder; firmware: raised
 checking store overlapping an entry of its   ``EVT_ALIAS_FAULT``     no alias attributes
 check mask
 guest-class store, AMO or SC to a page       ``EVT_CODE_MODIFIED``   guest mode: the same cause,
@@ -537,8 +539,9 @@ whose DTLB entry has ``translated`` set                              taken as th
 ===========================================  ======================  ===========================
 
 A load that overlaps only committed stores waits for them to drain, also in
-native mode. In runahead none of these causes is raised: the access is dropped
-or returns invalid as before. A fault found in E2 (an exception, a protection
+native mode, and a store that commits in the same cycle as the load's first
+E3 cycle still counts as gated. In runahead none of these causes is raised:
+the access is dropped or returns invalid, as runahead does with every fault. A fault found in E2 (an exception, a protection
 fault, code modification or a device access) and a rollback cause of a load
 in ``LS0`` keep the ``LS1`` access of the same bundle out of the store buffer.
 An alias fault does not: the stores of that bundle are written to the store
