@@ -452,6 +452,25 @@ if none does. The firmware places the table and the translated-page bitmap
 inside the translation cache range, writes them with native-class stores, and
 cleans each changed line from the D-cache before it invalidates the TLC entry.
 
+The TLC is looked up only while ``dbtctrl`` enables both native execution
+and translation lookup, and only for a guest-mode redirect target: a taken
+branch or jump, predicted or resolved, an EXIT, a trap entry, an ``MRET`` or
+``SRET``, and a micro-interrupt return to guest mode. A rollback target is
+never looked up, and after a rollback the checkpoint guest PC is not looked up
+again until an instruction at that PC has retired in guest mode. Fall-through
+code is never looked up, so a translation is entered only through a redirect.
+
+An entry installed by a refill stays until it is replaced or invalidated, and
+a negative entry hides the whole bucket for its address in the same way. When
+the firmware adds, changes or removes a bucket entry, it cleans the bucket's
+line from the D-cache and then invalidates the TLC entry of that guest address
+(``SYS_TLC_INVAL``), which also removes a negative entry. The invalidate may
+drop other entries as well. A refill that was in flight across the invalidate
+is dropped, so the next lookup reads the new bucket. A bus error on a bucket
+read installs nothing and sets ``dbtstatus.LOOKUPERR``. A remap of the guest
+page needs no invalidate, because the physical page check turns the stale
+entry into a miss (which starts no refill).
+
 Hash
 ^^^^
 
@@ -463,8 +482,11 @@ the entry point:
    fold   = VA[16:1] ^ VA[32:17] ^ {9'b0, VA[39:33]}
    bucket = hash_base + (fold & (2**H - 1)) * 64
 
-For example, with ``H = 10`` and ``hash_base = 0x8010_0000``, the entry point
-``0x8000_1A3E`` folds to ``0x4D1F`` and its bucket is at ``0x8010_47C0``.
+``VA`` is taken as 40 bits, bits 5:0 of ``hash_base`` are ignored and the sum
+wraps at 40 bits. For example, with ``H = 10`` and ``hash_base =
+0x8010_0000``, the entry point ``0x8000_1A3E`` folds to ``0x4D1F`` and its
+bucket is at ``0x8010_47C0``. The bucket is read as one burst of four
+16-byte beats at that address.
 
 Bucket
 ^^^^^^
@@ -500,6 +522,35 @@ number ``ppn`` (``PA[39:12]``) is bit ``ppn & 7`` of the byte at
 page is installed. The bit is read when a DTLB entry is filled, so the firmware
 sets it, cleans the line and flushes the L1 TLBs before it installs the first
 lookup entry for a page.
+
+The walker reads the bitmap through the D-cache as the little-endian
+doubleword that holds the byte, so it takes bit ``8 * (B & 7) + (ppn & 7)`` of
+the doubleword at ``B & ~7``, where ``B = bitmap_base + (ppn >> 3)``. For
+example, with ``bitmap_base = 0x8810_0000`` the page at ``0x8000_5000``
+(``ppn = 0x80005``) has its bit in byte ``0x8811_0000``, bit 5, which is bit 5
+of the doubleword at ``0x8811_0000``. ``bitmap_base`` needs no alignment.
+
+==============================================  ==============================
+Condition                                       DTLB fill
+==============================================  ==============================
+``dbtctrl`` bit 1 (native execution) clear, or  no bitmap read, ``translated``
+``dbtbitmap = 0``                               is 0
+the walk fills only the ITLB                    no bitmap read
+the walk fills a DTLB                           one bitmap read after the
+                                                leaf is known, ``translated``
+                                                is the bit read
+error response on the bitmap read               access fault of the load or
+                                                store that caused the walk
+==============================================  ==============================
+
+The L2 TLB does not keep the bit, so every DTLB fill reads it again, whether
+the leaf came from the L2 TLB or from the page tables. A DTLB request that
+joins a walk after the walk has its leaf delays the fill until the bitmap has
+been read. The bitmap read is not checked against the translation cache range.
+A bitmap read that is in flight when the generation count advances (TLC
+invalidate, L1 TLB flush, SFENCE.VMA or micro-interrupt entry) is dropped, and
+its walk starts again from the L2 TLB lookup and reads the bitmap again, so a
+bit the firmware set before the flush always reaches the DTLB entry.
 
 Guest instructions
 ------------------

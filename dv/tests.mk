@@ -22,7 +22,7 @@ RISCV_CFLAGS := -march=rv64gc -mabi=lp64d -O2 -mcmodel=medany -nostdlib -ffreest
   -fno-builtin -fno-tree-loop-distribute-patterns -Wall -I$(TOP_CASES) -Isw
 RISCV_LDFLAGS := -T $(TOP_CASES)/link.ld -Wl,--no-warn-rwx-segments -lgcc
 TOP_RUNTIME := $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $(TOP_CASES)/lib.h $(TOP_CASES)/link.ld $(TOP_CASES)/supervisor.h sw/lod_csr.h
-TOP_SOURCES := $(wildcard rtl/*.sv rtl/*.f) $(wildcard dv/tb/*.sv dv/tb/*.f)
+TOP_SOURCES := $(wildcard rtl/*.sv rtl/*.f) $(wildcard dv/tb/*.sv dv/tb/*.f dv/model/*.sv)
 
 # Test table: program, check, seed, start state and plusargs per test.
 # A check is spike (commit log against the reference), self (the program's
@@ -37,6 +37,12 @@ TOP_FIGURE_TESTS := ipc branch_nfp branch_btb runahead_64 runahead_4k
 TOP_SPIKE_TESTS += held_drain held_drain_backpressure pte_store_walk sfence_walk synonym \
   forward_late writeback_refill trap_retry
 TOP_SELF_TESTS += device_runahead store_refill_error tc_range runahead_bundles
+
+# Feature tests: runahead corner cases, profiling, alias checks, code
+# modification and translation cache protection
+TOP_SELF_TESTS += runahead_interrupt runahead_mispredict runahead_mispredict_100
+# Lookup refills of the front end in guest mode
+TOP_SELF_TESTS += native_fetch_refill native_fetch_lookup_error
 TOP_TESTS := $(TOP_SPIKE_TESTS) $(TOP_SELF_TESTS) $(TOP_FIGURE_TESTS)
 
 TOP_PROGRAM_sort_slow_memory := sort
@@ -73,7 +79,15 @@ TOP_ARGS_writeback_refill := +dram_latency=150 +device_latency=120 +ready_percen
 TOP_ARGS_trap_retry := +l2_latency=100 +dram_latency=200
 TOP_ARGS_device_runahead := +l2_latency=150 +dram_latency=250
 TOP_ARGS_store_refill_error := +slverr_low=80900000 +slverr_high=809000ff +dram_latency=150
+TOP_ARGS_native_fetch_refill := +l2_latency=60 +dram_latency=120
+TOP_ARGS_native_fetch_lookup_error := +slverr_low=80700000 +slverr_high=807003ff
 TOP_ARGS_runahead_bundles := +l2_latency=150 +dram_latency=150 +ready_percent=100 +valid_percent=100
+
+TOP_ARGS_runahead_interrupt := +l2_latency=150 +dram_latency=150 +ready_percent=100 +valid_percent=100
+TOP_ARGS_runahead_mispredict := $(TOP_ARGS_runahead_interrupt)
+TOP_PROGRAM_runahead_mispredict_100 := runahead_mispredict
+TOP_ARGS_runahead_mispredict_100 := +l2_latency=100 +dram_latency=100 +ready_percent=100 +valid_percent=100
+TOP_EXPECT_runahead_interrupt := monitor: [1-9][0-9]* interrupts taken that ended runahead
 
 TOP_CHECK_ipc := ipc
 TOP_ARGS_ipc := +ready_percent=100 +valid_percent=100
@@ -189,3 +203,131 @@ spike-logs: $(foreach test,$(TOP_SPIKE_TESTS),$(TOP_PROG)/$(call top_program,$(t
 mem-selftest: $(TOP_RUN)/mem_selftest.result
 
 compare-selftest: $(TOP_RUN)/compare_selftest.result
+
+# Native tests: a gcc-built guest program (without compressed instructions, which
+# the translator leaves to guest mode), its translation laid into the translation
+# cache range, and a check against the reference simulator at every commit point
+# (nspike), or the program's own verdict (nself), or a figure.
+NATIVE_PROG := $(TOP_PROG)/native
+NATIVE_CFLAGS := $(subst -march=rv64gc,-march=rv64g,$(RISCV_CFLAGS))
+NATIVE_SPIKE_TESTS := native_basic
+NATIVE_SELF_TESTS :=
+NATIVE_FIGURE_TESTS :=
+NATIVE_TESTS = $(NATIVE_SPIKE_TESTS) $(NATIVE_SELF_TESTS) $(NATIVE_FIGURE_TESTS)
+
+NATIVE_XLATE_native_basic := --function mix --function fill --function checksum --function move --function blend
+
+# Rollback causes, each in the middle of a region and on its commit bundle
+NATIVE_SPIKE_TESTS += native_device native_misaligned native_illegal native_no_forward native_sb_full \
+  native_alias
+NATIVE_EXPECT_native_device := --expect-rollback xlate_device_mid:36 --expect-rollback xlate_device_last:36
+NATIVE_XLATE_native_illegal := --illegal xlate_device_mid=2 --illegal xlate_device_last=-1
+NATIVE_PROGRAM_native_illegal := native_device
+NATIVE_EXPECT_native_illegal := --expect-rollback xlate_device_mid:33 --expect-rollback xlate_device_last:33
+NATIVE_EXPECT_native_misaligned := --expect-rollback xlate_misaligned_mid:4 --expect-rollback xlate_misaligned_last:6
+NATIVE_EXPECT_native_no_forward := --expect-rollback xlate_forward_mid:35 --expect-rollback xlate_forward_last:35
+NATIVE_EXPECT_native_sb_full := --expect-rollback xlate_stores_mid:34 --expect-rollback xlate_stores_last:34
+NATIVE_XLATE_native_alias := --hoist-loads
+NATIVE_EXPECT_native_alias := --expect-rollback xlate_alias_mid:32 --expect-rollback xlate_alias_last:32
+
+# Profiling in guest mode, with the logging firmware routine at the
+# micro-interrupt vector
+NATIVE_SELF_TESTS += profile_hot profile_lock
+$(foreach t,profile_hot profile_lock,$(eval NATIVE_XLATE_$(t) := --native $(TOP_CASES)/firmware_log.nat))
+$(foreach t,profile_hot profile_lock,$(eval NATIVE_EXPECT_$(t) := --min-native-commits 0))
+$(NATIVE_PROG)/profile_hot.tc.hex $(NATIVE_PROG)/profile_lock.tc.hex: $(TOP_CASES)/firmware_log.nat
+$(NATIVE_PROG)/profile_hot.elf $(NATIVE_PROG)/profile_lock.elf: $(TOP_CASES)/profile.h
+
+# Alias-table corner cases. A store in LS0 over a protected load in LS1 of
+# its bundle is both an alias fault and an illegal bundle, so either cause is
+# accepted there.
+NATIVE_SPIKE_TESTS += alias_cases
+NATIVE_XLATE_alias_cases := --native $(TOP_CASES)/alias_cases.nat
+native_symbol = $$(shell grep -w $(2) $(NATIVE_PROG)/$(1).syms | cut -d' ' -f1)
+NATIVE_EXPECT_alias_cases = --expect "rollback to 0x$(call native_symbol,alias_cases,alias_same) cause 3[23] " \
+  --expect-rollback alias_cross:32 --expect-rollback alias_young_store:32 \
+  --expect-rollback alias_last_ls0_same:32 --expect-rollback alias_last_ls1_same:32 \
+  --expect-rollback alias_last_ls0_next:32 --expect-rollback alias_last_ls1_next:32
+$(NATIVE_PROG)/alias_cases.tc.hex: $(TOP_CASES)/alias_cases.nat
+
+NATIVE_SELF_TESTS += alias_throughput
+NATIVE_XLATE_alias_throughput := --native $(TOP_CASES)/alias_throughput.nat
+NATIVE_ARGS_alias_throughput := +ready_percent=100 +valid_percent=100
+$(NATIVE_PROG)/alias_throughput.tc.hex: $(TOP_CASES)/alias_throughput.nat
+
+native_program = $(or $(NATIVE_PROGRAM_$(1)),$(1))
+native_check = $(or $(NATIVE_CHECK_$(1)),$(if $(filter $(1),$(NATIVE_SELF_TESTS)),nself,nspike))
+native_sim_args = -f $(TOP_CORE_LIST) $(addprefix -f ,$(TOP_CHECKER_LIST)) -f dv/tb/tb.f \
+  +image=$(NATIVE_PROG)/$(call native_program,$(1)).hex +native_image=$(NATIVE_PROG)/$(1).tc.hex \
+  +commit_log=$(TOP_RUN)/$(1).commit $(NATIVE_ARGS_$(1))
+
+$(NATIVE_PROG):
+	mkdir -p $@
+
+$(NATIVE_PROG)/%.elf: $(TOP_CASES)/%.c $(TOP_RUNTIME) $(TOP_CASES)/native.h | $(NATIVE_PROG)
+	$(RISCV_CC) $(NATIVE_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
+
+$(NATIVE_PROG)/%.elf: $(TOP_CASES)/%.S $(TOP_RUNTIME) $(TOP_CASES)/native.h | $(NATIVE_PROG)
+	$(RISCV_CC) $(NATIVE_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
+
+$(NATIVE_PROG)/%.syms: $(NATIVE_PROG)/%.elf
+	$(RISCV_NM) $< > $@
+
+# PC ranges of the DBT CSR setup, which the reference simulator does not have
+$(NATIVE_PROG)/%.skip: $(NATIVE_PROG)/%.elf
+	$(RISCV_NM) -S $< | $(PYTHON) -c 'import sys; print(" ".join("--skip %x:%x" % (int(f[0], 16), \
+	  int(f[0], 16) + int(f[1], 16)) for f in (l.split() for l in sys.stdin) \
+	  if len(f) == 4 and f[3] in ("native_setup", "native_off")))' > $@
+
+define native_test_rule
+$(NATIVE_PROG)/$(1).tc.hex: $(NATIVE_PROG)/$(call native_program,$(1)).elf $(TOP_SCRIPTS)/translate.py
+	$(PYTHON) $(TOP_SCRIPTS)/translate.py $$< $$@ --map $(NATIVE_PROG)/$(1).map $(NATIVE_XLATE_$(1)) > /dev/null
+
+$(TOP_RUN)/$(1).result: $(NATIVE_PROG)/$(call native_program,$(1)).hex $(NATIVE_PROG)/$(1).tc.hex \
+  $(NATIVE_PROG)/$(call native_program,$(1)).skip $(NATIVE_PROG)/$(call native_program,$(1)).syms \
+  $(if $(filter nspike,$(call native_check,$(1))),$(NATIVE_PROG)/$(call native_program,$(1)).spike) \
+  $(TOP_SOURCES) $(TOP_SCRIPTS)/native_compare.py | $(TOP_RUN)
+	@$$(call sim_run,$(call native_sim_args,$(1)),lod_tb_top,$(or $(NATIVE_SEED_$(1)),1)) > $(TOP_RUN)/$(1).log 2>&1; \
+	status=$$$$?; \
+	case "$(call native_check,$(1))" in \
+	nspike) $(PYTHON) $(TOP_SCRIPTS)/native_compare.py $(TOP_RUN)/$(1).commit \
+	          $(NATIVE_PROG)/$(call native_program,$(1)).spike $$$$(cat $(NATIVE_PROG)/$(call native_program,$(1)).skip) \
+	          --sim-log $(TOP_RUN)/$(1).log --sim-status $$$$status \
+	          --reference-status $$$$(cat $(NATIVE_PROG)/$(call native_program,$(1)).spike.status) \
+	          --symbols $(NATIVE_PROG)/$(call native_program,$(1)).syms \
+	          $(NATIVE_EXPECT_$(1)) --name top.$(1) > $$@ ;; \
+	nself) $(PYTHON) $(TOP_SCRIPTS)/native_compare.py $(TOP_RUN)/$(1).commit /dev/null \
+	          --sim-log $(TOP_RUN)/$(1).log --sim-status $$$$status --self-checked \
+	          --symbols $(NATIVE_PROG)/$(call native_program,$(1)).syms \
+	          $(NATIVE_EXPECT_$(1)) --name top.$(1) > $$@ ;; \
+	*) $(PYTHON) $(TOP_SCRIPTS)/figures.py $(call native_check,$(1)) $(TOP_RUN)/$(1).log \
+	     --sim-status $$$$status --name top.$(1) > $$@ ;; \
+	esac; cat $$@; tail -n 1 $$@ | grep -q "^TEST PASSED"
+endef
+$(foreach test,$(NATIVE_TESTS),$(eval $(call native_test_rule,$(test))))
+
+.PRECIOUS: $(NATIVE_PROG)/%.elf $(NATIVE_PROG)/%.hex $(NATIVE_PROG)/%.spike $(NATIVE_PROG)/%.skip $(NATIVE_PROG)/%.syms \
+  $(NATIVE_PROG)/%.tc.hex
+
+.PHONY: test-native native-figure lookup-figure
+test-top: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(NATIVE_TESTS)))
+
+test-native: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(NATIVE_TESTS)))
+	@cat $^ | grep -c '^TEST PASSED' | xargs printf 'native tests passed: %s\n'; \
+	failed=$$(cat $^ | grep '^TEST FAILED' | sed 's/TEST FAILED //' | tr '\n' ' '); \
+	if [ -n "$$failed" ]; then echo "native tests failed: $$failed"; exit 1; fi
+
+# The translator's image against the reference decoder and the package's lookup functions
+$(TOP_RUN)/native_image_selftest.result: $(NATIVE_PROG)/native_basic.tc.hex dv/tb/lod_tb_native_image.sv \
+  $(NATIVE_MODEL_LIST) | $(TOP_RUN)
+	@$(PYTHON) $(TOP_SCRIPTS)/translate.py --selftest > $(TOP_RUN)/native_image_selftest.log 2>&1; status=$$?; \
+	$(call sim_run,rtl/lod_pkg.sv dv/model/lod_native_pkg.sv dv/tb/lod_tb_native_image.sv \
+	  +native_image=$< +native_map=$(NATIVE_PROG)/native_basic.map,lod_tb_native_image,1) \
+	  >> $(TOP_RUN)/native_image_selftest.log 2>&1 && [ $$status -eq 0 ] \
+	  && grep -q '^TEST PASSED' $(TOP_RUN)/native_image_selftest.log \
+	  && echo "TEST PASSED top.native_image_selftest" > $@ \
+	  || { grep -E 'ERROR|image:|translate:' $(TOP_RUN)/native_image_selftest.log | head; \
+	       echo "TEST FAILED top.native_image_selftest"; } > $@; cat $@; tail -n 1 $@ | grep -q "^TEST PASSED"
+
+test-top: $(TOP_RUN)/native_image_selftest.result
+

@@ -5,12 +5,15 @@ rtl/lod_ram_sp.sv
 rtl/lod_fetch_itlb.sv
 rtl/lod_fetch_icache.sv
 rtl/lod_fetch_queue.sv
+rtl/lod_fetch_tlc.sv
+rtl/lod_fetch_refill.sv
 rtl/lod_fetch.sv
 rtl/lod_bpu_pkg.sv
 rtl/lod_bpu_ras.sv
 rtl/lod_bpu_nfp.sv
 rtl/lod_bpu_arrays.sv
 rtl/lod_bpu_update.sv
+rtl/lod_bpu_profile.sv
 rtl/lod_bpu.sv
 rtl/lod_gdec_expand.sv
 rtl/lod_gdec_decode.sv
