@@ -38,6 +38,9 @@ TOP_SPIKE_TESTS += held_drain held_drain_backpressure pte_store_walk sfence_walk
   forward_late writeback_refill trap_retry
 TOP_SELF_TESTS += device_runahead store_refill_error tc_range runahead_bundles
 
+# Load/store unit smoke tests
+TOP_SELF_TESTS += lsu_tc_edges
+
 # Feature tests: runahead corner cases, profiling, alias checks, code
 # modification and translation cache protection
 TOP_SELF_TESTS += runahead_interrupt runahead_mispredict runahead_mispredict_100
