@@ -712,10 +712,13 @@ either end of the range faults. In a native region bundle the fault rolls the
 region back and recurs precisely in guest mode. Native-class accesses are not
 checked, so the firmware writes the range with native-class stores.
 
-The checker asserts at the store drain that no guest-class store enters the
-D-cache arrays or the bus inside the range. It watches the store buffer entry
-that the fill engine merges into its row (the array write one cycle later is a
-plain copy of that row), the atomic write, and the device store on the bus.
+The LSU checker asserts that no guest-class store enters the D-cache arrays or
+the bus inside the range. It marks every store buffer entry of a guest-class
+store that touched the range under the range in force when it was written, and
+fails when such an entry leaves the buffer, whether the fill engine merges it
+into its row (the array write one cycle later is a plain copy of that row) or
+it goes to the bus as a device store. It also checks the row write of every
+atomic against the range.
 
 Code modification
 ^^^^^^^^^^^^^^^^^
