@@ -686,7 +686,11 @@ rollback (``clear_alias``)                    every entry
 runahead exit (``clear_runahead``)            every entry
 ============================================  ===========================================
 
-Entries of a younger region survive an older region's commit. Because a load
+Entries of a younger region survive an older region's commit. A check mask
+should name only entries that the store's own region has written before the
+store or in its bundle. An entry last written in an older region is seen by the
+store while that region's commit point is still between E4 and W, and not once
+the commit point has left W, so the outcome depends on timing. Because a load
 is written only when its bundle has retired, and a commit of its region clears
 it, the table only ever holds loads of retired bundles in regions that have not
 committed yet. Clearing every entry on a rollback or runahead exit is

@@ -15,6 +15,7 @@ FPU_RTL_FILES ?= $(filter rtl/lod_pkg.sv rtl/lod_fpu%,$(UNIT_DESIGN_FILES))
 NDEC_RTL_FILES ?= $(filter rtl/lod_pkg.sv rtl/lod_ndec%,$(UNIT_DESIGN_FILES))
 MMU_RTL_FILES ?= $(filter rtl/lod_pkg.sv rtl/lod_ram_sp.sv rtl/lod_mmu%,$(UNIT_DESIGN_FILES)) \
   formal/lod_mmu_walk_formal_checker.sv
+LSU_ALIAS_RTL_FILES ?= $(filter rtl/lod_pkg.sv rtl/lod_lsu_pkg.sv rtl/lod_lsu_alias.sv,$(UNIT_DESIGN_FILES))
 NATIVE_MODEL_LIST := dv/model/lod_model.f
 
 UNIT_FPU_SEEDS ?= 1 2 3
@@ -26,6 +27,7 @@ UNIT_FPU_RUNS := $(addprefix unit-fpu-s,$(UNIT_FPU_SEEDS))
 UNIT_NDEC_RUNS := $(addprefix unit-ndec-s,$(UNIT_NDEC_SEEDS))
 UNIT_MODEL_RUNS := unit-model
 UNIT_MMU_RUNS := unit-mmu
+UNIT_LSU_RUNS := unit-lsu-alias
 
 # PASS needs a zero exit status and TEST PASSED as the last line of the log
 unit_verdict = status=$$?; \
@@ -35,10 +37,11 @@ unit_verdict = status=$$?; \
 	  echo FAIL > $(UNIT_RESULTS)/$(1).result; echo "$(1): FAIL (see $(UNIT_RESULTS)/$(1).log)"; exit 1; \
 	fi
 
-.PHONY: test-unit test-unit-fpu test-unit-ndec test-unit-model test-unit-mmu
-.PHONY: $(UNIT_FPU_RUNS) $(UNIT_NDEC_RUNS) $(UNIT_MODEL_RUNS) $(UNIT_MMU_RUNS)
+.PHONY: test-unit test-unit-fpu test-unit-ndec test-unit-model test-unit-mmu test-unit-lsu
+.PHONY: $(UNIT_FPU_RUNS) $(UNIT_NDEC_RUNS) $(UNIT_MODEL_RUNS) $(UNIT_MMU_RUNS) $(UNIT_LSU_RUNS)
 
-test-unit: test-unit-fpu test-unit-ndec test-unit-model test-unit-mmu
+test-unit: test-unit-fpu test-unit-ndec test-unit-model test-unit-mmu test-unit-lsu
+test-unit-lsu: $(UNIT_LSU_RUNS)
 test-unit-mmu: $(UNIT_MMU_RUNS)
 test-unit-fpu: $(UNIT_FPU_RUNS)
 test-unit-ndec: $(UNIT_NDEC_RUNS)
@@ -82,4 +85,10 @@ test-unit-bpu: $(UNIT_BPU_RUNS)
 unit-bpu-profile:
 	@mkdir -p $(UNIT_RESULTS)
 	@{ $(call sim_run,rtl/lod_pkg.sv rtl/lod_bpu_pkg.sv rtl/lod_bpu_profile.sv dv/unit/bpu/lod_bpu_profile_tb.sv,lod_bpu_profile_tb,1); \
+	} > $(UNIT_RESULTS)/$@.log 2>&1; $(call unit_verdict,$@)
+
+# Alias table against a program-order model
+unit-lsu-alias:
+	@mkdir -p $(UNIT_RESULTS)
+	@{ $(call sim_run,$(LSU_ALIAS_RTL_FILES) dv/unit/lsu/lod_lsu_alias_tb.sv,lod_lsu_alias_tb,1); \
 	} > $(UNIT_RESULTS)/$@.log 2>&1; $(call unit_verdict,$@)
