@@ -1030,6 +1030,21 @@ The self-tests in ``dv/unit/model`` run hand-built bundles through the model.
    * - native exceptions
      - misaligned, device, guest-class access to the translation cache, native-class store into it
 
+Alias table bench
+^^^^^^^^^^^^^^^^^
+
+The alias table bench (``dv/unit/lsu``) drives ``lod_lsu_alias`` alone with a
+pipeline of its own from E3 to W: random bundles of protected loads and
+checking stores over four doublewords and four entries, commit points in one
+bundle of six, and a rollback in one cycle of a hundred. Its model applies each
+bundle's protected loads and then its checking stores in program order, and
+clears the region's entries at each commit point and every entry at a rollback.
+A checking store names only entries its own region has written while a commit
+point is between E4 and W, where the specification leaves older entries open,
+and any entry otherwise. 20,000 cycles give about 10,000 checked stores. Unlike
+the other benches it was written by the unit's designer, from the
+microarchitecture description.
+
 Running the tests
 ^^^^^^^^^^^^^^^^^
 
@@ -1052,6 +1067,9 @@ the log is ``TEST PASSED``.
      - each
    * - ``test-unit-model``
      - ``unit-model``
+     - 1
+   * - ``test-unit-lsu``
+     - ``unit-lsu-alias``
      - 1
 
 Each bench compiles ``lod_pkg.sv``, its unit's files and the unit's bound
