@@ -120,6 +120,7 @@ module lod_core
   logic                          mmu_fetch_itlb_ready;
   tlb_fill_t                     mmu_fetch_itlb_fill;
   tlb_req_t [1:0]                lsu_mmu_dtlb_req;
+  logic [1:0]                    lsu_mmu_dtlb_bare;
   logic [1:0]                    mmu_lsu_dtlb_ready;
   tlb_fill_t                     mmu_lsu_dtlb_fill;
   tlb_flush_t                    mmu_tlb_flush;
@@ -297,6 +298,9 @@ module lod_core
     .lsu_runahead       (lsu_runahead)
   );
 
+  // Bare-mode bitmap requests; the load/store unit does not send them yet
+  assign lsu_mmu_dtlb_bare = '0;
+
   lod_mmu u_mmu (
     .clk                  (clk),
     .rst_n                (rst_n),
@@ -305,6 +309,7 @@ module lod_core
     .mmu_fetch_itlb_ready (mmu_fetch_itlb_ready),
     .mmu_fetch_itlb_fill  (mmu_fetch_itlb_fill),
     .lsu_mmu_dtlb_req     (lsu_mmu_dtlb_req),
+    .lsu_mmu_dtlb_bare    (lsu_mmu_dtlb_bare),
     .mmu_lsu_dtlb_ready   (mmu_lsu_dtlb_ready),
     .mmu_lsu_dtlb_fill    (mmu_lsu_dtlb_fill),
     .mmu_tlb_flush        (mmu_tlb_flush),

@@ -24,6 +24,7 @@ module lod_mmu
   output tlb_fill_t       mmu_fetch_itlb_fill,
   input  tlb_req_t [1:0]  lsu_mmu_dtlb_req,
   /* verilator lint_on UNUSEDSIGNAL */
+  input  logic [1:0]      lsu_mmu_dtlb_bare,
   output logic [1:0]      mmu_lsu_dtlb_ready,
   output tlb_fill_t       mmu_lsu_dtlb_fill,
   output tlb_flush_t      mmu_tlb_flush,
@@ -65,6 +66,7 @@ module lod_mmu
   // Requests
   logic [NUM_REQUESTERS-1:0]                request_valid;
   logic [NUM_REQUESTERS-1:0][VPN_W-1:0]     request_vpn;
+  logic [NUM_REQUESTERS-1:0]                request_bare;
   logic [NUM_REQUESTERS-1:0][NUM_WALKS-1:0] request_match;
   logic [NUM_REQUESTERS-1:0]                request_joins;
   logic [NUM_REQUESTERS-1:0]                request_new;
@@ -73,6 +75,7 @@ module lod_mmu
   logic [REQUESTER_W-1:0]                   round_robin_q;
   logic [NUM_REQUESTERS-1:0]                winner;
   logic [VPN_W-1:0]                         winner_vpn;
+  logic                                     winner_bare;
   logic                                     winner_found;
   logic                                     allocate;
   logic [NUM_WALKS-1:0]                     walk_start;
@@ -82,6 +85,7 @@ module lod_mmu
   logic [NUM_WALKS-1:0][VPN_W-1:0]          walk_vpn;
   logic [NUM_WALKS-1:0][ASID_W-1:0]         walk_asid;
   logic [NUM_WALKS-1:0][ASID_W-1:0]         walk_key_asid;
+  logic [NUM_WALKS-1:0]                     walk_bare;
   logic [NUM_WALKS-1:0]                     walk_restarting;
   logic [NUM_WALKS-1:0]                     walk_handover;
   logic [NUM_WALKS-1:0]                     walk_requester_itlb;
@@ -191,6 +195,9 @@ module lod_mmu
   assign request_vpn[REQ_ITLB] = fetch_mmu_itlb_req.vpn;
   assign request_vpn[REQ_DTLB0] = lsu_mmu_dtlb_req[0].vpn;
   assign request_vpn[REQ_DTLB1] = lsu_mmu_dtlb_req[1].vpn;
+  assign request_bare[REQ_ITLB] = 1'b0;
+  assign request_bare[REQ_DTLB0] = lsu_mmu_dtlb_bare[0];
+  assign request_bare[REQ_DTLB1] = lsu_mmu_dtlb_bare[1];
 
   // A restarting walk takes the current ASID, and it hands its requesters to
   // the other walk when that one already holds the same VPN and ASID. When
@@ -203,6 +210,7 @@ module lod_mmu
       walk_handover[walk] = walk_restarting[walk]
                          && walk_busy[1-walk]
                          && walk_vpn[1-walk] == walk_vpn[walk]
+                         && walk_bare[1-walk] == walk_bare[walk]
                          && walk_key_asid[1-walk] == csr_cfg.asid
                          && (!walk_restarting[1-walk] || walk == 1);
     end
@@ -217,6 +225,7 @@ module lod_mmu
                                       && walk_busy[walk]
                                       && !walk_handover[walk]
                                       && walk_vpn[walk] == request_vpn[requester]
+                                      && walk_bare[walk] == request_bare[requester]
                                       && walk_key_asid[walk] == csr_cfg.asid;
       end
       request_joins[requester] = |request_match[requester];
@@ -241,8 +250,10 @@ module lod_mmu
 
   always_comb begin
     winner_vpn = '0;
+    winner_bare = 1'b0;
     for (int requester = 0; requester < NUM_REQUESTERS; requester++) begin
       winner_vpn = winner_vpn | ({VPN_W{winner[requester]}} & request_vpn[requester]);
+      winner_bare = winner_bare | (winner[requester] & request_bare[requester]);
     end
   end
 
@@ -255,7 +266,8 @@ module lod_mmu
   always_comb begin
     for (int requester = 0; requester < NUM_REQUESTERS; requester++) begin
       request_same_key[requester] = request_new[requester]
-                                 && request_vpn[requester] == winner_vpn;
+                                 && request_vpn[requester] == winner_vpn
+                                 && request_bare[requester] == winner_bare;
       request_accept[requester] = request_joins[requester]
                                || (allocate && request_same_key[requester]);
     end
@@ -294,11 +306,13 @@ module lod_mmu
       .start_vpn        (winner_vpn),
       .start_itlb       (request_same_key[REQ_ITLB]),
       .start_dtlb       (request_same_key[REQ_DTLB0] || request_same_key[REQ_DTLB1]),
+      .start_bare       (winner_bare),
       .merge_itlb       (walk_merge_itlb[walk]),
       .merge_dtlb       (walk_merge_dtlb[walk]),
       .busy             (walk_busy[walk]),
       .walk_vpn         (walk_vpn[walk]),
       .walk_asid        (walk_asid[walk]),
+      .walk_bare        (walk_bare[walk]),
       .restarting       (walk_restarting[walk]),
       .handover         (walk_handover[walk]),
       .requester_itlb   (walk_requester_itlb[walk]),

@@ -25,6 +25,7 @@ module lod_mmu_checker
   input  logic [1:0]              walk_busy,
   input  logic [1:0][VPN_W-1:0]   walk_vpn,
   input  logic [1:0][ASID_W-1:0]  walk_asid,
+  input  logic [1:0]              walk_bare,
   input  logic [1:0]              walk_lookup_grant,
   input  logic [1:0]              walk_fill_grant,
   input  logic [1:0]              walk_fill_dtlb,
@@ -205,7 +206,10 @@ module lod_mmu_checker
   walk_start_idle: assert property (@(posedge clk) disable iff (!rst_n)
     $onehot0(walk_start) && (walk_start & walk_busy) == '0);
   no_duplicate_walk: assert property (@(posedge clk) disable iff (!rst_n)
-    !(walk_busy[0] && walk_busy[1] && walk_vpn[0] == walk_vpn[1] && walk_asid[0] == walk_asid[1]));
+    !(walk_busy[0] && walk_busy[1] && walk_vpn[0] == walk_vpn[1] && walk_asid[0] == walk_asid[1]
+      && walk_bare[0] == walk_bare[1]));
+  bare_only_for_dtlb: assert property (@(posedge clk) disable iff (!rst_n)
+    mmu_fetch_itlb_fill.valid |-> !mmu_fetch_itlb_fill.entry.bare);
 
   // Flush requests are single pulses, each answered by one done pulse
   logic flush_open_q;
@@ -249,6 +253,7 @@ bind lod_mmu lod_mmu_checker u_mmu_checker (
   .walk_busy            (walk_busy),
   .walk_vpn             (walk_vpn),
   .walk_asid            (walk_asid),
+  .walk_bare            (walk_bare),
   .walk_lookup_grant    (walk_lookup_grant),
   .walk_fill_grant      (walk_fill_grant),
   .walk_fill_dtlb       (walk_fill_dtlb),

@@ -20,11 +20,13 @@ module lod_mmu_walk
   input  logic [VPN_W-1:0]       start_vpn,
   input  logic                   start_itlb,
   input  logic                   start_dtlb,
+  input  logic                   start_bare,
   input  logic                   merge_itlb,
   input  logic                   merge_dtlb,
   output logic                   busy,
   output logic [VPN_W-1:0]       walk_vpn,
   output logic [ASID_W-1:0]      walk_asid,
+  output logic                   walk_bare,
   output logic                   restarting,
   input  logic                   handover,
   output logic                   requester_itlb,
@@ -112,6 +114,7 @@ module lod_mmu_walk
   logic                    global_d;
   logic                    itlb_q;
   logic                    dtlb_q;
+  logic                    bare_q;
   logic                    stale_q;
   logic [PADDR_W-1:0]      address_q;
   logic [PADDR_W-1:0]      address_d;
@@ -151,6 +154,7 @@ module lod_mmu_walk
   logic [PADDR_W-1:0]      bitmap_word;
   tlb_entry_t              leaf_entry;
   tlb_entry_t              fault_entry;
+  tlb_entry_t              bare_entry;
 
   assign pte_flags = '{
     reserved_zero: ~|pte_q[XLEN-1:PTE_RESERVED_LSB],
@@ -221,6 +225,23 @@ module lod_mmu_walk
     leaf_entry.translated = 1'b0;
   end
 
+  // Identity entry of a bare-mode request, kept only for its bitmap bit
+  always_comb begin
+    bare_entry = '0;
+    bare_entry.valid = 1'b1;
+    bare_entry.vpn = vpn_q;
+    bare_entry.ppn = PPN_W'(vpn_q);
+    bare_entry.asid = asid_q;
+    bare_entry.global_page = 1'b1;
+    bare_entry.user = 1'b1;
+    bare_entry.readable = 1'b1;
+    bare_entry.writable = 1'b1;
+    bare_entry.executable = 1'b1;
+    bare_entry.accessed = 1'b1;
+    bare_entry.dirty = 1'b1;
+    bare_entry.bare = 1'b1;
+  end
+
   always_comb begin
     fault_entry = '0;
     fault_entry.vpn = vpn_q;
@@ -271,6 +292,9 @@ module lod_mmu_walk
           state_d = WALK_IDLE;
         end else if (restart) begin
           state_d = WALK_LOOKUP;
+        end else if (bare_q) begin
+          state_d = WALK_FILL;
+          entry_d = bare_entry;
         end else if (lookup_hit) begin
           state_d = WALK_FILL;
           entry_d = lookup_entry;
@@ -435,6 +459,7 @@ module lod_mmu_walk
   always_ff @(posedge clk) begin
     if (start) begin
       vpn_q <= start_vpn;
+      bare_q <= start_bare;
     end
 
     // ASID and root are taken together at the start and again on every
@@ -465,6 +490,7 @@ module lod_mmu_walk
   assign busy = (state_q != WALK_IDLE);
   assign walk_vpn = vpn_q;
   assign walk_asid = asid_q;
+  assign walk_bare = bare_q;
 
   assign lookup_request = (state_q == WALK_LOOKUP);
   assign write_request = (state_q == WALK_WRITE) && !restart;

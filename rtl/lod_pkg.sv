@@ -467,6 +467,7 @@ package lod_pkg;
     logic               accessed;
     logic               dirty;
     logic               translated;
+    logic               bare;
   } tlb_entry_t;
 
   typedef struct packed {
