@@ -544,7 +544,12 @@ error response on the bitmap read               access fault of the load or
 ==============================================  ==============================
 
 The L2 TLB does not keep the bit, so every DTLB fill reads it again, whether
-the leaf came from the L2 TLB or from the page tables. A DTLB request that
+the leaf came from the L2 TLB or from the page tables. With data translation
+off there is no page table, so a DTLB request can be marked bare
+(``lsu_mmu_dtlb_bare``, with ``vpn = PA[38:12]``). The walker then fills an
+identity entry with ``bare = 1``, ``global_page = 1`` and every permission
+set, which carries the bitmap bit and nothing else. Bare and translated
+requests for the same number are separate walks. A DTLB request that
 joins a walk after the walk has its leaf delays the fill until the bitmap has
 been read. The bitmap read is not checked against the translation cache range.
 A bitmap read that is in flight when the generation count advances (TLC

@@ -10,6 +10,7 @@ module lod_mmu_walk_formal
   input  logic                   start_dtlb,
   input  logic                   merge_itlb,
   input  logic                   merge_dtlb,
+  input  logic                   start_bare,
   input  logic                   handover,
   input  logic [ASID_W-1:0]      cfg_asid,
   input  logic [PPN_W+15:0]      cfg_root_ppn,
@@ -38,6 +39,7 @@ module lod_mmu_walk_formal
   logic                   busy;
   logic [VPN_W-1:0]       walk_vpn;
   logic [ASID_W-1:0]      walk_asid;
+  logic                   walk_bare;
   logic                   restarting;
   logic                   requester_itlb;
   logic                   requester_dtlb;

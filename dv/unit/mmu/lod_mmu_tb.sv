@@ -15,6 +15,7 @@ module lod_mmu_tb;
   logic             itlb_ready;
   tlb_fill_t        itlb_fill;
   tlb_req_t [1:0]   dtlb_req;
+  logic [1:0]       dtlb_bare;
   logic [1:0]       dtlb_ready;
   tlb_fill_t        dtlb_fill;
   tlb_flush_t       tlb_flush;
@@ -32,6 +33,7 @@ module lod_mmu_tb;
     .mmu_fetch_itlb_ready (itlb_ready),
     .mmu_fetch_itlb_fill  (itlb_fill),
     .lsu_mmu_dtlb_req     (dtlb_req),
+    .lsu_mmu_dtlb_bare    (dtlb_bare),
     .mmu_lsu_dtlb_ready   (dtlb_ready),
     .mmu_lsu_dtlb_fill    (dtlb_fill),
     .mmu_tlb_flush        (tlb_flush),
@@ -186,7 +188,7 @@ module lod_mmu_tb;
   end
 
   // Requests, held until taken
-  task automatic request(input int requester, input logic [VPN_W-1:0] vpn);
+  task automatic request(input int requester, input logic [VPN_W-1:0] vpn, input bit bare = 0);
     tlb_req_t word;
     word = '0;
     word.valid = 1'b1;
@@ -197,6 +199,7 @@ module lod_mmu_tb;
       itlb_req <= word;
     end else begin
       dtlb_req[requester-1] <= word;
+      dtlb_bare[requester-1] <= bare;
     end
     for (int cycle = 0; cycle < TIMEOUT; cycle++) begin
       @(posedge clk);
@@ -208,6 +211,7 @@ module lod_mmu_tb;
       itlb_req.valid <= 1'b0;
     end else begin
       dtlb_req[requester-1].valid <= 1'b0;
+      dtlb_bare[requester-1] <= 1'b0;
     end
   endtask
 
@@ -304,6 +308,7 @@ module lod_mmu_tb;
     csr_cfg = '0;
     itlb_req = '0;
     dtlb_req = '0;
+    dtlb_bare = '0;
     commit_ctrl = '0;
     rst_n = 1'b0;
     idle(4);
@@ -311,7 +316,7 @@ module lod_mmu_tb;
     idle(2);
 
     // Address space A (ASID 1) and B (ASID 2)
-    for (int page = 0; page < 16; page++) begin
+    for (int page = 0; page < 17; page++) begin
       map_page(ROOT_A, VPN_W'(27'h40000 + page), 40'h00_8200_0000 + 40'(page) * 40'h1000);
       map_page(ROOT_B, VPN_W'(27'h40000 + page), 40'h00_8300_0000 + 40'(page) * 40'h1000);
     end
@@ -403,6 +408,33 @@ module lod_mmu_tb;
     wait_fills(0, 27'h40007, 1);
     check_fill(0, 27'h40007, 40'h00_8200_7000, 1'b0, 1'b0, "ITLB fill beside a bitmap error");
     csr_cfg.bitmap_base <= BITMAP;
+    idle(2);
+
+    // Bare-mode requests: identity entries with the bit, never joined with a
+    // translated request for the same number
+    set_translated(BITMAP, 28'h40010, 1'b1);
+    fork
+      request(1, 27'h40010, 1'b1);
+      request(2, 27'h40010, 1'b0);
+    join
+    wait_fills(1, 27'h40010, 2);
+    begin
+      int bare_fills;
+      bare_fills = 0;
+      foreach (dtlb_fills[i]) begin
+        if (dtlb_fills[i].vpn == 27'h40010 && dtlb_fills[i].entry.bare) begin
+          bare_fills++;
+          if (dtlb_fills[i].entry.ppn != 28'h40010 || !dtlb_fills[i].entry.translated
+              || dtlb_fills[i].access_fault || dtlb_fills[i].page_fault) begin
+            fail($sformatf("bare fill %p", dtlb_fills[i]));
+          end
+        end else if (dtlb_fills[i].vpn == 27'h40010
+                     && dtlb_fills[i].entry.ppn != 28'h82010) begin
+          fail($sformatf("translated fill beside a bare one %p", dtlb_fills[i]));
+        end
+      end
+      if (bare_fills != 1) fail($sformatf("%0d bare fills", bare_fills));
+    end
     csr_cfg.native_enable <= 1'b0;
     idle(2);
 
