@@ -50,6 +50,8 @@ module lod_mmu
   logic [PADDR_W-1:0]                       tc_limit_q;
   logic [GENERATION_W-1:0]                  generation_q;
   logic                                     bitmap_enable_q;
+  logic [ASID_W-1:0]                        asid_q;
+  logic [PPN_W+15:0]                        root_ppn_q;
   logic [PADDR_W-1:0]                       bitmap_base_q;
   logic                                     generation_change;
 
@@ -138,7 +140,8 @@ module lod_mmu
     end
   end
 
-  // Configuration copies
+  // Configuration copies; satp's ASID and root are copied together, so a walk
+  // started right after a satp write uses the old pair and tags it correctly
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tc_enable_q <= 1'b0;
@@ -147,6 +150,8 @@ module lod_mmu
       generation_q <= '0;
       bitmap_enable_q <= 1'b0;
       bitmap_base_q <= '0;
+      asid_q <= '0;
+      root_ppn_q <= '0;
     end else begin
       tc_enable_q <= |csr_cfg.tc_mask;
       tc_base_q <= csr_cfg.tc_base;
@@ -154,6 +159,8 @@ module lod_mmu
       generation_q <= csr_cfg.generation;
       bitmap_enable_q <= csr_cfg.native_enable && |csr_cfg.bitmap_base;
       bitmap_base_q <= csr_cfg.bitmap_base;
+      asid_q <= csr_cfg.asid;
+      root_ppn_q <= csr_cfg.root_ppn;
     end
   end
 
@@ -204,14 +211,14 @@ module lod_mmu
   // both restart together, walk 1 hands over to walk 0.
   always_comb begin
     for (int walk = 0; walk < NUM_WALKS; walk++) begin
-      walk_key_asid[walk] = walk_restarting[walk] ? csr_cfg.asid : walk_asid[walk];
+      walk_key_asid[walk] = walk_restarting[walk] ? asid_q : walk_asid[walk];
     end
     for (int walk = 0; walk < NUM_WALKS; walk++) begin
       walk_handover[walk] = walk_restarting[walk]
                          && walk_busy[1-walk]
                          && walk_vpn[1-walk] == walk_vpn[walk]
                          && walk_bare[1-walk] == walk_bare[walk]
-                         && walk_key_asid[1-walk] == csr_cfg.asid
+                         && walk_key_asid[1-walk] == asid_q
                          && (!walk_restarting[1-walk] || walk == 1);
     end
   end
@@ -226,7 +233,7 @@ module lod_mmu
                                       && !walk_handover[walk]
                                       && walk_vpn[walk] == request_vpn[requester]
                                       && walk_bare[walk] == request_bare[requester]
-                                      && walk_key_asid[walk] == csr_cfg.asid;
+                                      && walk_key_asid[walk] == asid_q;
       end
       request_joins[requester] = |request_match[requester];
       request_new[requester] = request_valid[requester] && !request_joins[requester];
@@ -317,8 +324,8 @@ module lod_mmu
       .handover         (walk_handover[walk]),
       .requester_itlb   (walk_requester_itlb[walk]),
       .requester_dtlb   (walk_requester_dtlb[walk]),
-      .cfg_asid         (csr_cfg.asid),
-      .cfg_root_ppn     (csr_cfg.root_ppn),
+      .cfg_asid         (asid_q),
+      .cfg_root_ppn     (root_ppn_q),
       .tc_enable        (tc_enable_q),
       .tc_base          (tc_base_q),
       .tc_limit         (tc_limit_q),

@@ -248,9 +248,12 @@ module lod_mmu_walk
     fault_entry.asid = asid_q;
   end
 
-  // A stale walk restarts at the first point where nothing of it is in flight
+  // A stale walk restarts at the first point where nothing of it is in flight.
+  // The flush itself only holds back the L2 write and the fill; the restart
+  // follows a cycle later from the stale flag, which keeps the flush off the
+  // request and join paths.
   assign restart = stale_q || flush_event;
-  assign restarting = restart && (state_q == WALK_COMPARE || state_q == WALK_PTE_CHECK
+  assign restarting = stale_q && (state_q == WALK_COMPARE || state_q == WALK_PTE_CHECK
                                   || state_q == WALK_WRITE || state_q == WALK_FILL);
   assign leave = restarting && handover;
 
@@ -290,7 +293,7 @@ module lod_mmu_walk
         access_fault_d = 1'b0;
         if (leave) begin
           state_d = WALK_IDLE;
-        end else if (restart) begin
+        end else if (stale_q) begin
           state_d = WALK_LOOKUP;
         end else if (bare_q) begin
           state_d = WALK_FILL;
@@ -327,7 +330,7 @@ module lod_mmu_walk
       WALK_PTE_CHECK: begin
         if (leave) begin
           state_d = WALK_IDLE;
-        end else if (restart) begin
+        end else if (stale_q) begin
           state_d = WALK_LOOKUP;
         end else if (pte_fault_q) begin
           state_d = WALK_FILL;
@@ -369,9 +372,9 @@ module lod_mmu_walk
       WALK_WRITE: begin
         if (leave) begin
           state_d = WALK_IDLE;
-        end else if (restart) begin
+        end else if (stale_q) begin
           state_d = WALK_LOOKUP;
-        end else if (write_grant) begin
+        end else if (write_request && write_grant) begin
           state_d = WALK_FILL;
         end
       end
@@ -379,12 +382,12 @@ module lod_mmu_walk
       WALK_FILL: begin
         if (leave) begin
           state_d = WALK_IDLE;
-        end else if (restart) begin
+        end else if (stale_q) begin
           state_d = WALK_LOOKUP;
-        end else if (bitmap_needed) begin
+        end else if (bitmap_needed && !flush_event) begin
           state_d = WALK_BITMAP_REQUEST;
           address_d = bitmap_word;
-        end else if (fill_grant) begin
+        end else if (fill_request && fill_grant) begin
           state_d = WALK_IDLE;
         end
       end
@@ -445,7 +448,7 @@ module lod_mmu_walk
       if (start) begin
         itlb_q <= start_itlb;
         dtlb_q <= start_dtlb;
-      end else if (leave || (state_q == WALK_FILL && fill_grant)) begin
+      end else if (leave || (fill_request && fill_grant)) begin
         itlb_q <= 1'b0;
         dtlb_q <= 1'b0;
       end else begin
