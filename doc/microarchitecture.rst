@@ -579,13 +579,17 @@ of one page reads and compares that set, and a flush of one ASID sweeps all 256
 sets in about 258 cycles. A flush or a change of the generation count marks
 every walk in flight stale; a stale walk lets its PTE or bitmap read return,
 drops the result and starts again from the lookup. No fill, L2 write or bitmap
-bit from before the change survives it.
+bit from before the change survives it. In the cycle of the flush the walks
+only hold back their L2 writes and fills, and the restart itself follows from
+the stale flag a cycle later, so the flush stays off the request paths.
 
 A walk takes the ASID and the root page number of ``satp`` together when it
 starts and again when it restarts, so it never tags a translation from one
-page table with the ASID of another. A miss request joins a walk whose VPN
-matches and whose ASID equals the current ``satp`` ASID, which is the ASID a
-new walk would take, and the ASID carried by the request is not used. After a
+page table with the ASID of another. Both come from a copy of ``satp`` that
+is one cycle old, which is safe because a ``satp`` write flushes the pipeline
+and no request reaches the walker in the cycle after it. A miss request joins a walk whose VPN
+matches and whose ASID equals the ``satp`` ASID of that copy, which is the
+ASID a new walk would take, and the ASID carried by the request is not used. After a
 ``satp`` write without a flush, a restarting walk can take the same VPN and
 ASID as the other walk in flight. It then hands its requesters over to that
 walk and ends without a fill. When both restart in the same cycle, walk 1 hands
