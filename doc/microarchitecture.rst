@@ -584,16 +584,17 @@ only hold back their L2 writes and fills, and the restart itself follows from
 the stale flag a cycle later, so the flush stays off the request paths.
 
 A walk takes the ASID and the root page number of ``satp`` together when it
-starts and again when it restarts, so it never tags a translation from one
-page table with the ASID of another. Both come from a copy of ``satp`` that
-is one cycle old, which is safe because a ``satp`` write flushes the pipeline
-and no access after the write reaches the walker in the cycle after it. A miss request joins a walk whose VPN
-matches and whose ASID equals the ``satp`` ASID of that copy, which is the
-ASID a new walk would take, and the ASID carried by the request is not used. After a
-``satp`` write without a flush, a restarting walk can take the same VPN and
-ASID as the other walk in flight. It then hands its requesters over to that
-walk and ends without a fill. When both restart in the same cycle, walk 1 hands
-over to walk 0. Two walks in flight therefore never hold the same VPN and ASID.
+starts and again when it restarts, so it never tags a translation from one page
+table with the ASID of another. Both come from a copy of ``satp`` that is one
+cycle old, which is safe because a ``satp`` write flushes the pipeline and no
+access after the write reaches the walker in the cycle after it. A miss request
+joins a walk whose VPN matches and whose ASID equals the ``satp`` ASID of that
+copy, which is the ASID a new walk would take, and the ASID carried by the
+request is not used. After a ``satp`` write without a flush, a restarting walk
+can take the same VPN and ASID as the other walk in flight. It then hands its
+requesters over to that walk and ends without a fill. When both restart in the
+same cycle, walk 1 hands over to walk 0. Two walks in flight therefore never
+hold the same VPN and ASID.
 
 Bus interface
 -------------
