@@ -223,11 +223,69 @@ NATIVE_EXPECT_native_sb_full := --expect-rollback xlate_stores_mid:34 --expect-r
 NATIVE_XLATE_native_alias := --hoist-loads
 NATIVE_EXPECT_native_alias := --expect-rollback xlate_alias_mid:32 --expect-rollback xlate_alias_last:32
 
+# Corner cases and design-review rows in native mode
+NATIVE_SPIKE_TESTS += native_page_fault native_store_load native_same_bundle native_remap
+NATIVE_SELF_TESTS += native_interrupt native_commit_regions native_bus_error native_firmware
+NATIVE_XLATE_native_page_fault := --default-priv S
+NATIVE_EXPECT_native_page_fault := --expect-rollback xlate_fault_mid:13 --expect-rollback xlate_fault_last:15
+NATIVE_XLATE_native_store_load := --mode single
+NATIVE_EXPECT_native_store_load := --expect-rollback xlate_sl_partial_0:35 --expect-rollback xlate_sl_partial_3:35
+NATIVE_XLATE_native_same_bundle := --same-bundle
+NATIVE_EXPECT_native_same_bundle := --expect-rollback xlate_pair_full:33 --expect-rollback xlate_pair_partial:33
+NATIVE_XLATE_native_remap := --default-priv S --va xlate_remap_a=c0000ff0 --va xlate_remap_b1=c0001000
+NATIVE_ARGS_native_interrupt := +time_divider=1
+NATIVE_EXPECT_native_interrupt := --expect 'interrupt 1'
+NATIVE_XLATE_native_commit_regions := --commit-every 1
+NATIVE_ARGS_native_commit_regions := +time_divider=1
+NATIVE_EXPECT_native_commit_regions := --expect 'interrupt 1'
+NATIVE_ARGS_native_bus_error := +slverr_low=80800000 +slverr_high=808000ff
+NATIVE_EXPECT_native_bus_error := --expect-rollback xlate_error_mid:5 --expect-rollback xlate_error_last:5
+NATIVE_XLATE_native_firmware := --native $(TOP_CASES)/native_firmware.nat
+NATIVE_MIN_COMMITS_native_firmware := 0
+
+# Random native streams on fixed seeds: random blocks with random illegal bundles,
+# checked against the reference simulator, and with random interrupts, checked
+# against a guest-mode run of the same program
+NATIVE_RANDOM_SEEDS := 1 2 3 4
+NATIVE_RANDOM_IRQ_SEEDS := 1 2
+NATIVE_SPIKE_TESTS += $(addprefix native_random_,$(NATIVE_RANDOM_SEEDS))
+NATIVE_SELF_TESTS += $(addprefix native_random_irq_,$(NATIVE_RANDOM_IRQ_SEEDS))
+$(foreach seed,$(NATIVE_RANDOM_SEEDS),$(eval NATIVE_XLATE_native_random_$(seed) := @$(NATIVE_PROG)/native_random_$(seed).opts))
+$(foreach seed,$(NATIVE_RANDOM_IRQ_SEEDS),$(eval NATIVE_XLATE_native_random_irq_$(seed) := @$(NATIVE_PROG)/native_random_irq_$(seed).opts))
+$(foreach seed,$(NATIVE_RANDOM_IRQ_SEEDS),$(eval NATIVE_ARGS_native_random_irq_$(seed) := +irq_period=150))
+
+# Figures: micro-ops per cycle on the seven-slot loop, its head placed after 0 to
+# 7 words of padding so that every 4-byte alignment is tried (design-review row
+# 14), and the bubbles on a lookup hit
+NATIVE_LOOP_ALIGNMENTS := 0 1 2 3 4 5 6 7
+NATIVE_FIGURE_TESTS += $(addprefix native_loop_a,$(NATIVE_LOOP_ALIGNMENTS)) native_lookup
+$(foreach a,$(NATIVE_LOOP_ALIGNMENTS),$(eval NATIVE_PROGRAM_native_loop_a$(a) := native_loop))
+$(foreach a,$(NATIVE_LOOP_ALIGNMENTS),$(eval NATIVE_XLATE_native_loop_a$(a) := --prologue-words xlate_figure_loop=$(a)))
+$(foreach a,$(NATIVE_LOOP_ALIGNMENTS),$(eval NATIVE_CHECK_native_loop_a$(a) := native-uops))
+$(foreach a,$(NATIVE_LOOP_ALIGNMENTS),$(eval NATIVE_ARGS_native_loop_a$(a) := +ready_percent=100 +valid_percent=100))
+NATIVE_CHECK_native_lookup := lookup-bubbles
+NATIVE_ARGS_native_lookup := +ready_percent=100 +valid_percent=100
+
+native-figure: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(addprefix native_loop_a,$(NATIVE_LOOP_ALIGNMENTS))))
+	@grep -h '^figure: micro' $^
+
+lookup-figure: $(TOP_RUN)/native_lookup.result
+	@grep -h '^figure' $^
+
+$(NATIVE_PROG)/native_random_irq_%.c: $(TOP_CASES)/native_random.py | $(NATIVE_PROG)
+	$(PYTHON) $< --seed 1$* --interrupts $@ $(NATIVE_PROG)/native_random_irq_$*.opts
+
+$(NATIVE_PROG)/native_random_%.c: $(TOP_CASES)/native_random.py | $(NATIVE_PROG)
+	$(PYTHON) $< --seed $* $@ $(NATIVE_PROG)/native_random_$*.opts
+
+$(NATIVE_PROG)/native_random_%.elf: $(NATIVE_PROG)/native_random_%.c $(TOP_RUNTIME) $(TOP_CASES)/native.h
+	$(RISCV_CC) $(NATIVE_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
+
 native_program = $(or $(NATIVE_PROGRAM_$(1)),$(1))
 native_check = $(or $(NATIVE_CHECK_$(1)),$(if $(filter $(1),$(NATIVE_SELF_TESTS)),nself,nspike))
 native_sim_args = -f $(TOP_CORE_LIST) $(addprefix -f ,$(TOP_CHECKER_LIST)) -f dv/tb/tb.f \
   +image=$(NATIVE_PROG)/$(call native_program,$(1)).hex +native_image=$(NATIVE_PROG)/$(1).tc.hex \
-  +commit_log=$(TOP_RUN)/$(1).commit $(NATIVE_ARGS_$(1))
+  +commit_log=$(TOP_RUN)/$(1).commit $(NATIVE_ARGS_$(1)) $$$$(cat $(NATIVE_PROG)/$(1).tc.window)
 
 $(NATIVE_PROG):
 	mkdir -p $@
@@ -248,7 +306,8 @@ $(NATIVE_PROG)/%.skip: $(NATIVE_PROG)/%.elf
 	  if len(f) == 4 and f[3] in ("native_setup", "native_off")))' > $@
 
 define native_test_rule
-$(NATIVE_PROG)/$(1).tc.hex: $(NATIVE_PROG)/$(call native_program,$(1)).elf $(TOP_SCRIPTS)/translate.py
+$(NATIVE_PROG)/$(1).tc.hex: $(NATIVE_PROG)/$(call native_program,$(1)).elf $(TOP_SCRIPTS)/translate.py \
+  $(wildcard $(TOP_CASES)/$(1).nat)
 	$(PYTHON) $(TOP_SCRIPTS)/translate.py $$< $$@ --map $(NATIVE_PROG)/$(1).map $(NATIVE_XLATE_$(1)) > /dev/null
 
 $(TOP_RUN)/$(1).result: $(NATIVE_PROG)/$(call native_program,$(1)).hex $(NATIVE_PROG)/$(1).tc.hex \
@@ -266,6 +325,7 @@ $(TOP_RUN)/$(1).result: $(NATIVE_PROG)/$(call native_program,$(1)).hex $(NATIVE_
 	          $(NATIVE_EXPECT_$(1)) --name top.$(1) > $$@ ;; \
 	nself) $(PYTHON) $(TOP_SCRIPTS)/native_compare.py $(TOP_RUN)/$(1).commit /dev/null \
 	          --sim-log $(TOP_RUN)/$(1).log --sim-status $$$$status --self-checked \
+	          --min-native-commits $(or $(NATIVE_MIN_COMMITS_$(1)),1) \
 	          --symbols $(NATIVE_PROG)/$(call native_program,$(1)).syms \
 	          $(NATIVE_EXPECT_$(1)) --name top.$(1) > $$@ ;; \
 	*) $(PYTHON) $(TOP_SCRIPTS)/figures.py $(call native_check,$(1)) $(TOP_RUN)/$(1).log \
@@ -274,7 +334,7 @@ $(TOP_RUN)/$(1).result: $(NATIVE_PROG)/$(call native_program,$(1)).hex $(NATIVE_
 endef
 $(foreach test,$(NATIVE_TESTS),$(eval $(call native_test_rule,$(test))))
 
-.PRECIOUS: $(NATIVE_PROG)/%.elf $(NATIVE_PROG)/%.hex $(NATIVE_PROG)/%.spike $(NATIVE_PROG)/%.skip $(NATIVE_PROG)/%.syms \
+.PRECIOUS: $(NATIVE_PROG)/%.c $(NATIVE_PROG)/%.elf $(NATIVE_PROG)/%.hex $(NATIVE_PROG)/%.spike $(NATIVE_PROG)/%.skip $(NATIVE_PROG)/%.syms \
   $(NATIVE_PROG)/%.tc.hex
 
 .PHONY: test-native native-figure lookup-figure
@@ -285,12 +345,15 @@ test-native: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(NATIVE_TESTS)))
 	failed=$$(cat $^ | grep '^TEST FAILED' | sed 's/TEST FAILED //' | tr '\n' ' '); \
 	if [ -n "$$failed" ]; then echo "native tests failed: $$failed"; exit 1; fi
 
-# The translator's image against the reference decoder and the package's lookup functions
-$(TOP_RUN)/native_image_selftest.result: $(NATIVE_PROG)/native_basic.tc.hex dv/tb/lod_tb_native_image.sv \
-  $(NATIVE_MODEL_LIST) | $(TOP_RUN)
-	@$(PYTHON) $(TOP_SCRIPTS)/translate.py --selftest > $(TOP_RUN)/native_image_selftest.log 2>&1; status=$$?; \
+# Every native test's translation against the reference decoder and the
+# package's lookup functions
+NATIVE_IMAGES = $(foreach test,$(NATIVE_TESTS),$(NATIVE_PROG)/$(test).tc.hex)
+$(TOP_RUN)/native_image_selftest.result: $(NATIVE_IMAGES) dv/tb/lod_tb_native_image.sv \
+  dv/model/lod_native_pkg.sv | $(TOP_RUN)
+	@for image in $(NATIVE_IMAGES); do echo "$$image $${image%.tc.hex}.map"; done > $(TOP_RUN)/native_images.txt; \
+	$(PYTHON) $(TOP_SCRIPTS)/translate.py --selftest > $(TOP_RUN)/native_image_selftest.log 2>&1; status=$$?; \
 	$(call sim_run,rtl/lod_pkg.sv dv/model/lod_native_pkg.sv dv/tb/lod_tb_native_image.sv \
-	  +native_image=$< +native_map=$(NATIVE_PROG)/native_basic.map,lod_tb_native_image,1) \
+	  +native_list=$(TOP_RUN)/native_images.txt,lod_tb_native_image,1) \
 	  >> $(TOP_RUN)/native_image_selftest.log 2>&1 && [ $$status -eq 0 ] \
 	  && grep -q '^TEST PASSED' $(TOP_RUN)/native_image_selftest.log \
 	  && echo "TEST PASSED top.native_image_selftest" > $@ \

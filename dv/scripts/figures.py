@@ -9,6 +9,8 @@ TARGETS = {
     "bubble-nfp": ("bubbles per taken branch, next-fetch hit", "<=", 0.1),
     "bubble-btb": ("bubbles per taken branch, BTB hit", "<=", 1.1),
     "runahead": ("most data refills outstanding in one runahead episode", ">=", 4),
+    "native-uops": ("micro-ops per cycle, seven-slot bundle loop", ">=", 6.0),
+    "lookup-bubbles": ("bubbles on a translation lookup hit", "<=", 2),
 }
 
 
@@ -30,7 +32,21 @@ def main():
 
     if args.sim_status != 0 or "TEST PASSED" not in text:
         problems.append("the measurement run did not pass")
-    if args.kind == "runahead":
+    if args.kind == "native-uops":
+        match = re.search(r"native window: iterations (\d+) bundles (\d+) micro-ops (\d+) cycles (\d+)", text)
+        if match:
+            iterations, bundles, uops, cycles = (int(group) for group in match.groups())
+            if iterations > 0 and cycles > 0:
+                value = uops / cycles
+            print(f"figure: {iterations} iterations, {bundles} bundles, {uops} micro-ops, {cycles} cycles")
+    elif args.kind == "lookup-bubbles":
+        match = re.search(r"lookup: (\d+) entries from guest mode, (\d+) cycles", text)
+        if match:
+            entries, cycles = int(match.group(1)), int(match.group(2))
+            if entries > 0:
+                value = cycles / entries - 1
+            print(f"figure: {entries} entries, {cycles} cycles from the guest bundle to the native one")
+    elif args.kind == "runahead":
         match = re.search(r"runahead: episodes (\d+), most refills outstanding in one episode (\d+)", text)
         if match:
             value = int(match.group(2))

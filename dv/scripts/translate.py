@@ -365,6 +365,8 @@ class Bundle:
             if op.divsqrt and any(o.divsqrt for o in trial.values()):
                 return False
             trial[free] = op
+            if 1 + sum(len(o.words()) for o in trial.values()) > 8:
+                return False
             reads |= op.reads
             writes |= op.writes
             has_store |= op.mem == "store"
@@ -380,6 +382,7 @@ class Bundle:
         return 1 + sum(len(o.words()) for o in self.ops.values())
 
     def encode(self):
+        assert self.words_count() <= 8 or self.illegal, "bundle over 32 bytes"
         slots = 0
         for slot in self.ops:
             slots |= 1 << slot
@@ -765,7 +768,7 @@ def selftest():
 
 
 def main():
-    parser = argparse.ArgumentParser()
+    parser = argparse.ArgumentParser(fromfile_prefix_chars="@")
     parser.add_argument("elf", nargs="?")
     parser.add_argument("hex", nargs="?")
     parser.add_argument("--map", help="routine and bundle listing")
@@ -913,6 +916,11 @@ def main():
         lines.append(f"{words[index]:032x}")
         previous = index
     pathlib.Path(options.hex).write_text("\n".join(lines) + "\n")
+
+    # Head of the first native loop, for the bench's micro-ops-per-cycle window
+    heads = [b.address for r in routines if r.loop for b in r.bundles if b.label == "head"]
+    window = pathlib.Path(options.hex).with_suffix(".window")
+    window.write_text(f"+native_window={heads[0]:x}\n" if heads else "\n")
 
     if options.map:
         text = [f"layout tc_base {TC_BASE:x} tc_mask {TC_MASK:x} hash_base {HASH_BASE:x} "

@@ -86,6 +86,21 @@ module lod_tb_commit_monitor
   longint      model_rollbacks = 0;
   longint      model_slots = 0;
 
+  // Figures: micro-ops per cycle over the iterations of a native loop whose head
+  // is +native_window, and the W gap from a guest bundle to the native bundle
+  // that follows it, which a lookup hit sets
+  logic [63:0] native_window_pc = '1;
+  longint      window_visits = 0;
+  longint      window_start_cycle = 0;
+  longint      window_end_cycle = 0;
+  longint      window_run_slots = 0;
+  longint      window_run_bundles = 0;
+  longint      window_slots = 0;
+  longint      window_bundles = 0;
+  longint      lookup_entries = 0;
+  longint      lookup_cycles = 0;
+  longint      last_guest_w_cycle = -1;
+
   initial begin
     if ($value$plusargs("commit_log=%s", log_name)) begin
       log_file = $fopen(log_name, "w");
@@ -93,6 +108,7 @@ module lod_tb_commit_monitor
     void'($value$plusargs("window_begin=%h", window_begin_pc));
     void'($value$plusargs("window_end=%h", window_end_pc));
     void'($value$plusargs("native_trace=%d", native_trace));
+    void'($value$plusargs("native_window=%h", native_window_pc));
     load_native_image();
     model = new();
     model.learn_loads = 1'b1;
@@ -313,6 +329,40 @@ module lod_tb_commit_monitor
     end
   endfunction
 
+  function automatic void count_figures(written_t bundle);
+    logic [31:0] words[$];
+    bundle_t decoded;
+    decode_info_t info;
+    int slots = 0;
+    for (int i = 0; i < MAX_BUNDLE_WORDS; i++) begin
+      words.push_back(native_word(bundle.pc[PADDR_W-1:0] + PADDR_W'(4 * i)));
+    end
+    decoded = decode_bundle(words, bundle.pc, csr_cfg.firmware, csr_cfg.frm, info);
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      slots += decoded.slot[s].valid;
+    end
+    native_slots += slots;
+    if (last_guest_w_cycle >= 0) begin
+      lookup_entries++;
+      lookup_cycles += cycle - last_guest_w_cycle;
+      last_guest_w_cycle = -1;
+    end
+    if (bundle.pc == native_window_pc) begin
+      window_visits++;
+      if (window_visits == 2) begin
+        window_start_cycle = cycle;
+        window_run_slots = 0;
+        window_run_bundles = 0;
+      end else if (window_visits > 2) begin
+        window_end_cycle = cycle;
+        window_slots = window_run_slots;
+        window_bundles = window_run_bundles;
+      end
+    end
+    window_run_slots += slots;
+    window_run_bundles++;
+  endfunction
+
   // A rollback the core reports: the model's own fault, or an interrupt
   function automatic void model_rollback();
     logic [63:0] expected;
@@ -426,7 +476,9 @@ module lod_tb_commit_monitor
                       issue_commit_w.fault.valid ? $sformatf(" fault %0d", issue_commit_w.fault.cause) : "");
           end
           model_step(current);
+          count_figures(current);
         end else begin
+          last_guest_w_cycle = cycle;
           model.native_mode = 1'b0;
           guest_next_known = current.taken;
           guest_next_pc = current.next_pc;
@@ -603,6 +655,12 @@ module lod_tb_commit_monitor
     $display("monitor: %0d native bundles, %0d native commits, %0d rollbacks, %0d rollback state errors",
              native_bundles, native_commits, rollbacks, rollback_errors);
     $display("monitor: %0d interrupts taken that ended runahead", runahead_interrupts);
+    $display("lookup: %0d entries from guest mode, %0d cycles from the guest bundle to the native one",
+             lookup_entries, lookup_cycles);
+    if (native_window_pc != '1) begin
+      $display("native window: iterations %0d bundles %0d micro-ops %0d cycles %0d", window_visits > 2 ? window_visits - 2 : 0,
+               window_bundles, window_slots, window_end_cycle - window_start_cycle);
+    end
     if (model_on) begin
       $display("model: %0d bundles, %0d micro-ops, %0d rollbacks, %0d loads learned, %0d results taken, %0d errors",
                model_bundles, model_slots, model_rollbacks, model.learned_loads, model.given_results,

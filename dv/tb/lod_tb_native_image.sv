@@ -38,23 +38,45 @@ module lod_tb_native_image;
   endtask
 
   initial begin
-    string image_file;
-    string map_file;
-    string line;
-    int map;
-    foreach (image[i]) image[i] = '0;
-    if (!$value$plusargs("native_image=%s", image_file) || !$value$plusargs("native_map=%s", map_file)) begin
-      $fatal(1, "image: +native_image and +native_map are required");
+    string list_file;
+    string pair;
+    int list;
+    if (!$value$plusargs("native_list=%s", list_file)) begin
+      $fatal(1, "image: +native_list is required");
     end
-    $readmemh(image_file, image);
-    map = $fopen(map_file, "r");
-    if (map == 0) $fatal(1, "image: cannot open %s", map_file);
+    list = $fopen(list_file, "r");
+    if (list == 0) $fatal(1, "image: cannot open %s", list_file);
 
     // The contract's hash example, computed by the package
     if (hash_bucket(40'h00_8010_0000, 10, 40'h00_8000_1A3E) != 40'h00_8010_47C0) begin
       fail("hash of the contract's example");
     end
 
+    while ($fgets(pair, list) > 0) begin
+      string image_file;
+      string map_file;
+      if ($sscanf(pair, "%s %s", image_file, map_file) == 2) begin
+        check_image(image_file, map_file);
+      end
+    end
+    $display("image: %0d routines and %0d bundles checked, %0d errors", routines, bundles, errors);
+    if (routines == 0 || bundles == 0) fail("nothing checked");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  task automatic check_image(string image_file, string map_file);
+    string line;
+    int map;
+    foreach (image[i]) image[i] = '0;
+    $readmemh(image_file, image);
+    map = $fopen(map_file, "r");
+    if (map == 0) begin
+      fail($sformatf("cannot open %s", map_file));
+      return;
+    end
+    in_firmware = 0;
     while ($fgets(line, map) > 0) begin
       string kind;
       string name;
@@ -128,10 +150,6 @@ module lod_tb_native_image;
         if (decoded.pc_next - address > 32 || address[1:0] != 0) fail($sformatf("bundle %h: length", address));
       end
     end
-    $display("image: %0d routines and %0d bundles checked, %0d errors", routines, bundles, errors);
-    if (routines == 0 || bundles == 0) fail("nothing checked");
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
-    $finish;
-  end
+    $fclose(map);
+  endtask
 endmodule

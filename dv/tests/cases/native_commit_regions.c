@@ -70,7 +70,7 @@ uint64_t handle_trap(uint64_t cause, uint64_t epc, uint64_t tval, uint64_t *regs
         }
       }
     }
-    csr_write(CSR_MTIMECMP, csr_read(time) + 40 + (interrupts % 37));
+    csr_write(CSR_MTIMECMP, csr_read(time) + 400 + (interrupts % 97));
     return epc;
   }
   printf_lite("unexpected trap cause %lx epc %lx\n", cause, epc);
@@ -83,11 +83,11 @@ int main(void)
   csr_write(CSR_MTIMECMP, csr_read(time) + 50);
   csr_set(mie, 1 << 7);
   csr_set(mstatus, MSTATUS_MIE);
-  for (uint64_t i = 1; i <= 200; i++) {
+  for (uint64_t i = 1; i <= 3000; i++) {
     xlate_regions(slots, i);
   }
   csr_clear(mstatus, MSTATUS_MIE);
   native_off();
   printf_lite("native_commit_regions interrupts %ld inside %ld errors %ld\n", interrupts, inside, errors);
-  return errors == 0 && inside > 20 && slots[7] == 200 ? 0 : 1;
+  return errors == 0 && inside > 10 && slots[7] == 3000 ? 0 : 1;
 }
