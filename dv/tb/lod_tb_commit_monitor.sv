@@ -99,6 +99,8 @@ module lod_tb_commit_monitor
   longint      window_bundles = 0;
   longint      lookup_entries = 0;
   longint      lookup_cycles = 0;
+  longint      lookup_warmup = 0;
+  longint      lookup_longest = 0;
   longint      last_guest_w_cycle = -1;
 
   initial begin
@@ -342,9 +344,18 @@ module lod_tb_commit_monitor
       slots += decoded.slot[s].valid;
     end
     native_slots += slots;
+    // The first entries fetch the routine into the I-cache; the figure is for
+    // cache-resident code, so they are left out
     if (last_guest_w_cycle >= 0) begin
-      lookup_entries++;
-      lookup_cycles += cycle - last_guest_w_cycle;
+      if (lookup_warmup < 4) begin
+        lookup_warmup++;
+      end else begin
+        lookup_entries++;
+        lookup_cycles += cycle - last_guest_w_cycle;
+        if (cycle - last_guest_w_cycle > lookup_longest) begin
+          lookup_longest = cycle - last_guest_w_cycle;
+        end
+      end
       last_guest_w_cycle = -1;
     end
     if (bundle.pc == native_window_pc) begin
@@ -655,8 +666,8 @@ module lod_tb_commit_monitor
     $display("monitor: %0d native bundles, %0d native commits, %0d rollbacks, %0d rollback state errors",
              native_bundles, native_commits, rollbacks, rollback_errors);
     $display("monitor: %0d interrupts taken that ended runahead", runahead_interrupts);
-    $display("lookup: %0d entries from guest mode, %0d cycles from the guest bundle to the native one",
-             lookup_entries, lookup_cycles);
+    $display("lookup: %0d entries from guest mode, %0d cycles from the guest bundle to the native one, longest %0d",
+             lookup_entries, lookup_cycles, lookup_longest);
     if (native_window_pc != '1) begin
       $display("native window: iterations %0d bundles %0d micro-ops %0d cycles %0d", window_visits > 2 ? window_visits - 2 : 0,
                window_bundles, window_slots, window_end_cycle - window_start_cycle);

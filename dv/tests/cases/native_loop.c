@@ -139,7 +139,6 @@ asm(
 int main(void)
 {
   native_setup();
-  figure_loop(buffer, 8);
   figure_loop(buffer, 400);
   native_off();
   return 0;
