@@ -31,7 +31,7 @@ plan. A row whose test is not yet in the suite says so.
      - Region number per bundle, kept in store buffer and alias entries; a
        commit acts on its own region; a rollback first lets older bundles up to
        the last commit finish W.
-     - needs native mode; not yet in the suite
+     - ``top.native_commit_regions``: every guest instruction of a translated region is a commit point and writes one slot, and timer interrupts roll back to the last commit while younger regions' stores are in flight; the handler checks that exactly the stores before the interrupted PC reached memory
    * - 3
      - Guest pair ``sd t0,0(a0); ld t0,8(a1)`` in memcpy: the store data read the
        paired load's result.
@@ -46,7 +46,7 @@ plan. A row whose test is not yet in the suite says so.
      - Store address and mask written in E3, visible the same cycle; a load
        whose store has no data yet completes up to two cycles late; no
        store-then-load guest pairs; same-bundle overlap is an illegal bundle.
-     - ``top.store_load``: store then load of the same bytes at distances 0 to 3 bundles, full and partial overlap, guest mode; native mode not yet in the suite
+     - ``top.store_load``: store then load of the same bytes at distances 0 to 3 bundles, full and partial overlap, guest mode; ``top.native_store_load``: the same at distances of one to four native bundles, where a full overlap forwards from the gated store and a partial one rolls back, against Spike at every commit point
    * - 5
      - A missing ``ld a5`` followed by a younger ``li a5,0``; the late load result
        overwrites it.
@@ -59,7 +59,7 @@ plan. A row whose test is not yet in the suite says so.
        so the access fault cannot be precise.
      - imprecise fault
      - The load waits in W, so the fault is precise.
-     - ``top.axi_error``: an error response on a load refill gives a precise access fault in guest mode; native mode not yet in the suite
+     - ``top.axi_error``: an error response on a load refill gives a precise access fault in guest mode; ``top.native_bus_error``: the same inside a translated region, in its middle and on its commit bundle, rolls back and then faults precisely in guest mode
    * - 7
      - Native runahead exit kept the region's gated stores and wrote the returned
        data into a restored register.
@@ -73,7 +73,7 @@ plan. A row whose test is not yet in the suite says so.
      - hang or security
      - Firmware context never rolls back; its exceptions go to the firmware
        exception vector.
-     - needs native mode; not yet in the suite
+     - ``top.native_firmware``: an illegal bundle and a load access fault in firmware context, entered through ``dbtswuint``, reach the firmware exception vector with their cause, address and PC, and the firmware returns; a page fault in firmware context is not in the test, because the firmware's data accesses run with M-mode privilege there
    * - 9
      - A lookup refill, walk or bitmap read in flight across an invalidate or
        SFENCE.VMA installs a stale entry.
@@ -91,7 +91,7 @@ plan. A row whose test is not yet in the suite says so.
      - livelock
      - The lookup is skipped for the checkpoint PC until an instruction there has
        retired in guest mode.
-     - needs native mode; not yet in the suite
+     - ``top.native_interrupt``: timer interrupts every 1,200 cycles against a region of 32 dependent divides and multiplies; the run must finish and match a run in guest mode
    * - 12
      - A guest page-table entry pointing into the translation cache lets the
        walker read firmware words as entries.
@@ -111,7 +111,7 @@ plan. A row whose test is not yet in the suite says so.
      - Entry points and branch targets end in their first fetch block; the
        next-fetch predictor makes loop branches free; predictor updates never
        take an F1 cycle.
-     - needs native mode; not yet in the suite
+     - ``make native-figure`` (``top.native_loop_a0`` to ``_a7``): a loop of seven-slot bundles whose head the translator places after 0 to 7 words, so every 4-byte alignment is laid out, at least 6.0 micro-ops per cycle each; ``make lookup-figure`` (``top.native_lookup``): at most 2 bubbles on a lookup hit
    * - 15
      - Two load streams sharing bits 5:3 collide in one D-cache bank.
      - missed target
@@ -153,7 +153,7 @@ plan. A row whose test is not yet in the suite says so.
      - data corruption
      - Native code stays within one guest page between lookups; a crossing goes
        through an exit (native code contract).
-     - needs native mode; not yet in the suite
+     - ``top.native_remap``: in S-mode, a translation at the end of page A exits into page B, whose mapping alternates between two frames with SFENCE.VMA; checked against Spike at every commit point
    * - B4
      - Runahead repeats a device read paired with a missing load.
      - data corruption
@@ -173,4 +173,4 @@ plan. A row whose test is not yet in the suite says so.
      - hang
      - Any overlap between a load and an older store of the same bundle is an
        illegal bundle.
-     - needs native mode; not yet in the suite
+     - ``top.native_same_bundle``: a store in LS0 and a load in LS1 of one bundle, the load feeding an ALU of the bundle, with full, partial and no overlap; the overlapping ones must roll back as illegal bundles

@@ -360,6 +360,180 @@ line) the program waits with a bounded loop until the count moves, and fails if
 it does not. For random arrivals it runs the same computation with interrupts
 off and on and requires equal results and at least one arrival.
 
+Native tests
+------------
+
+A native test is a gcc-built guest program together with its translation. The
+translator ``dv/scripts/translate.py`` reads the ELF and turns straight-line
+blocks into native routines, then writes the translation cache image that the
+memory model loads on top of the program (``+native_image``). The program
+enables translation with ``native_setup()`` from ``native.h``, so the core
+reaches every routine through a real lookup and a bucket refill. Spike runs the
+same ELF. ``native_setup()`` skips its DBT CSR writes when ``marchid`` is not
+zero, which is the case on Spike, and the comparison leaves its records out.
+
+Translation
+^^^^^^^^^^^
+
+Blocks start at every symbol named ``xlate_*`` and, with ``--function``, at a
+function's entry and at every direct branch target inside it. Each guest
+instruction becomes one micro-op, and instructions without a dependence on each
+other share a bundle. A block ends with an exit, which carries the commit
+attribute, the guest instruction count and the register holding the next guest
+PC:
+
+* at a branch or jump, with the exit targets in x62 and x63;
+* before any instruction without a native encoding (system instructions,
+  atomics, fences, CSR accesses and compressed instructions);
+* at the end of the guest page, as the native code contract requires.
+
+A conditional branch back to the block's entry becomes a native loop with one
+commit point per iteration. Programs are built with ``-march=rv64g``, so the
+translator sees no compressed code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Effect
+   * - ``--mode single``
+     - one guest instruction a bundle
+   * - ``--commit-every N``
+     - a commit point after every N guest instructions, its guest PC written
+       into x60 or x61 by an earlier bundle
+   * - ``--same-bundle``
+     - use the contract's same-bundle results, and let a load share a bundle
+       with an older store
+   * - ``--hoist-loads``
+     - move a load above the store before it, as a protected load and a
+       checking store
+   * - ``--illegal SYMBOL=N``
+     - set a reserved header bit in bundle N of that routine (-1 is the last)
+   * - ``--priv``, ``--va``, ``--ppn``
+     - privilege, guest virtual address and guest page of an entry
+   * - ``--prologue-words SYMBOL=N``
+     - N empty bundles at the entry, which move the rest of the routine
+   * - ``--native FILE``
+     - hand-written routines, for firmware and for cases no translation
+       produces
+
+The translation cache is ``0x8030_0000`` to ``0x803F_FFFF``, with the hash table
+of 1,024 buckets at its base, the bitmap at ``0x8031_0000`` and the routines from
+``0x8034_0000``. A map file lists every routine and bundle.
+``top.native_image_selftest`` decodes every bundle of every native test with the
+reference decoder and checks each lookup entry, bucket address and bitmap bit
+with the functions of ``lod_native_pkg``. It also checks the contract's hash
+example.
+
+Checks
+^^^^^^
+
+The commit monitor writes two lines at each native commit: the bundle address
+and guest count, then the guest PC and the registers x1 to x31 and f0 to f31 as
+the W writes leave them. ``dv/scripts/native_compare.py`` compares guest-mode
+records one by one, as for the guest tests. At a native commit it advances by
+the guest count and compares the state line with Spike's state after the same
+number of instructions, and the guest PC with Spike's next PC. So at every
+commit point the guest state must equal Spike's. A run also fails without a
+native commit, or when a rollback named by ``--expect-rollback SYMBOL:CAUSE``
+did not happen.
+
+At every rollback the monitor compares the shadow copy (``lod_commit``'s
+``commit_issue_shadow_x`` and ``commit_issue_shadow_f``) with the registers at
+the last commit point.
+
+The reference model runs inside the monitor. At the first native bundle after
+guest mode it takes the registers from the monitor, and it executes every
+native bundle that writes at W. It then compares the bundle's register writes,
+its fault cause, its commit attribute and guest PC, and the next native
+address. Loads of bytes that the model has not seen written in the current
+native episode take the core's value, which the model then remembers. FP and
+firmware operations outside the model's subset take the core's result. A
+fault that the model cannot predict (page faults, access faults, code
+modification) is followed. The model does not see the core's stores directly.
+A gated store is checked through later loads of the same episode and through
+Spike's state at the commit points.
+
+Tests
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Check
+     - What it covers
+   * - ``native_basic``
+     - Spike
+     - gcc loops, calls, loads, stores, multiply, divide and FP, translated by function
+   * - ``native_device``
+     - Spike
+     - a device load and store in the middle of a region and a device load on its commit bundle
+   * - ``native_misaligned``
+     - Spike
+     - a misaligned load in mid-region and a misaligned store on the commit bundle, then the precise trap
+   * - ``native_illegal``
+     - Spike
+     - an illegal bundle in mid-region and as the commit bundle
+   * - ``native_no_forward``
+     - Spike
+     - loads over gated stores: full overlaps forward, partial ones roll back, in mid-region and on the commit bundle
+   * - ``native_sb_full``
+     - Spike
+     - 40 stores in one region, and 33 with the last on the commit bundle
+   * - ``native_alias``
+     - Spike
+     - hoisted loads with pointers that alternate between equal and distinct
+   * - ``native_page_fault``
+     - Spike
+     - a page fault inside a translated region in S-mode, the handler maps the page, the region is re-entered
+   * - ``native_store_load``
+     - Spike
+     - row 4 in native mode
+   * - ``native_same_bundle``
+     - Spike
+     - case B6
+   * - ``native_remap``
+     - Spike
+     - case B3
+   * - ``native_interrupt``
+     - self
+     - row 11
+   * - ``native_commit_regions``
+     - self
+     - row 2
+   * - ``native_bus_error``
+     - self
+     - row 6 in native mode
+   * - ``native_firmware``
+     - self
+     - row 8
+   * - ``native_random_1`` to ``_4``
+     - Spike
+     - 24 random blocks called in a data-dependent order, a fifth of them with an illegal bundle
+   * - ``native_random_irq_1``, ``_2``
+     - self
+     - the same with random software interrupts, against a run in guest mode
+   * - ``native_loop_a0`` to ``_a7``
+     - figure
+     - micro-ops per cycle on a loop of seven-slot bundles
+   * - ``native_lookup``
+     - figure
+     - bubbles on a lookup hit
+
+Interrupts, the DBT CSRs, bus errors and firmware are outside Spike, so those
+tests judge themselves, and the model still checks every native bundle.
+``native_random.py`` writes the random programs. Each block reads only
+registers it has written, so a run with interrupts can be compared with a
+run without.
+
+The micro-ops figure counts the valid slots of the native bundles at W from
+the second visit of the loop head (``+native_window``, written by the
+translator) to the last, over the cycles between. The lookup figure takes the
+cycles from a guest bundle at W to the native bundle after it, minus one,
+averaged over the entries after the first four, which fetch the routine into
+the I-cache.
+
 Cover points
 ------------
 
@@ -433,6 +607,12 @@ Figures
    * - runahead misses
      - ``runahead_64`` and ``runahead_4k``: a strided sum over lines that all miss, 150-cycle memory, runahead enabled through the DBT control CSR
      - at least 4
+   * - native micro-ops per cycle
+     - ``native_loop_a0`` to ``_a7``: 400 iterations of sixteen bundles of independent loads, ALU operations, multiplies and FP operations (fifteen of them seven-slot), the loop head after 0 to 7 words of padding
+     - at least 6.0
+   * - lookup-hit bubbles
+     - ``native_lookup``: 300 calls of a translated two-bundle routine
+     - at most 2
 
 Every block in the branch loops holds two instructions, one decode cycle, so
 fetch rather than decode sets the pace and a fetch bubble shows up in the cycle
@@ -463,6 +643,12 @@ the simulator only through the macros in ``tools/``.
      - the IPC and branch bubble figures
    * - ``runahead-figure``
      - the runahead figure at both strides
+   * - ``native-figure``
+     - the micro-ops per cycle at the eight alignments
+   * - ``lookup-figure``
+     - the lookup-hit bubbles
+   * - ``test-native``
+     - the native tests alone
    * - ``spike-logs``
      - builds the programs and Spike logs only
    * - ``mem-selftest``
@@ -484,27 +670,13 @@ checkers, so their assertions are on. The bench and the memory model self-test
 also build and run in Verilator, which the coverage run uses. The cover
 points are collected only there, because the simulator counts no coverage.
 
-Not covered at the top level yet: native bundles, commit and rollback, alias
-faults, micro-interrupts and the translation lookup. Their tests need the
-bundle-builder tasks and the transaction-level reference model. The plan for
-them holds these cases, each against the reference model:
-
-- a store and a protected load in the first bundles after a commit, then an
-  interrupt, a fault or an overlapping checking store (design-review row 2);
-- a native region with a gated store before a miss that starts runahead, and
-  an interrupt in mid-region during runahead (row 7);
-- a page fault and an illegal bundle in firmware context (row 8);
-- interrupts arriving faster than a long region completes (row 11);
-- the lookup-hit bubble count and a seven-slot loop at every 4-byte alignment
-  (row 14);
-- a translation whose second guest page is remapped, which must leave the
-  region through an exit (case B3);
-- a store in ``LS0`` and an overlapping load in ``LS1`` of one bundle, full and
-  partial overlap, with the load feeding an ALU of the same bundle, which must
-  roll back as an illegal bundle (case B6);
-- an alias fault on the last store before a commit, a guest store to a page
-  whose translation is executing, a page fault inside a translated region, and
-  a miss returning while runahead resolves a mispredicted branch.
+The native tests (below) cover native bundles, commit and rollback, the
+translation lookup and firmware context. Not covered at the top level yet by
+them: a native region with a gated store before a miss that starts runahead
+(design-review row 7), a page fault in firmware context (row 8 is tested with
+an illegal bundle and an access fault), and a miss returning while runahead
+resolves a mispredicted branch. The alias, code-modification, profiling and
+runahead feature tests use the same bench.
 
 Reset in mid-traffic is run once, at one cycle. Random hold injection inside the pipeline
 (review row 1) is not in the suite, because the top level can only hold the
