@@ -558,7 +558,7 @@ module lod_tb_commit_monitor
         end
 
         if (commit_retire.native) begin
-          if (commit_retire.commit_point && !commit_retire.rollback && csr_cfg.firmware) begin
+          if (commit_retire.commit_point && !commit_retire.rollback && commit_retire.firmware) begin
             // Firmware bundles are commit points of their own, outside the guest's count
             if (log_file != 0) begin
               $fdisplay(log_file, "# firmware commit 0x%016h", commit_retire.pc);
