@@ -222,13 +222,17 @@ NATIVE_XLATE_native_basic := --function mix --function fill --function checksum 
 # Rollback causes, each in the middle of a region and on its commit bundle
 NATIVE_SPIKE_TESTS += native_device native_misaligned native_illegal native_no_forward native_sb_full \
   native_alias
-NATIVE_EXPECT_native_device := --expect-rollback xlate_device_mid:36 --expect-rollback xlate_device_last:36
+NATIVE_EXPECT_native_device := --expect-rollback xlate_device_mid:36 --expect-rollback xlate_device_last:36 \
+  --min-native-commits 0
 NATIVE_XLATE_native_illegal := --illegal xlate_device_mid=2 --illegal xlate_device_last=-1
 NATIVE_PROGRAM_native_illegal := native_device
-NATIVE_EXPECT_native_illegal := --expect-rollback xlate_device_mid:33 --expect-rollback xlate_device_last:33
+NATIVE_EXPECT_native_illegal := --expect-rollback xlate_device_mid:33 --expect-rollback xlate_device_last:33 \
+  --min-native-commits 0
 NATIVE_EXPECT_native_misaligned := --expect-rollback xlate_misaligned_mid:4 --expect-rollback xlate_misaligned_last:6
-NATIVE_EXPECT_native_no_forward := --expect-rollback xlate_forward_mid:35 --expect-rollback xlate_forward_last:35
-NATIVE_EXPECT_native_sb_full := --expect-rollback xlate_stores_mid:34 --expect-rollback xlate_stores_last:34
+NATIVE_EXPECT_native_no_forward := --expect-rollback xlate_forward_mid:35 --expect-rollback xlate_forward_last:35 \
+  --min-native-commits 0
+NATIVE_EXPECT_native_sb_full := --expect-rollback xlate_stores_mid:34 --expect-rollback xlate_stores_last:34 \
+  --min-native-commits 0
 NATIVE_XLATE_native_alias := --hoist-loads
 NATIVE_EXPECT_native_alias := --expect-rollback xlate_alias_mid:32 --expect-rollback xlate_alias_last:32
 
@@ -249,6 +253,7 @@ NATIVE_ARGS_native_commit_regions := +time_divider=1
 NATIVE_EXPECT_native_commit_regions := --expect 'interrupt 1'
 NATIVE_ARGS_native_bus_error := +slverr_low=80800000 +slverr_high=808000ff
 NATIVE_EXPECT_native_bus_error := --expect-rollback xlate_error_mid:5 --expect-rollback xlate_error_last:5
+NATIVE_MIN_COMMITS_native_bus_error := 0
 NATIVE_XLATE_native_firmware := --native $(TOP_CASES)/native_firmware.nat
 NATIVE_MIN_COMMITS_native_firmware := 0
 

@@ -80,6 +80,7 @@ module lod_tb_commit_monitor
   bit          model_on = 0;
   bit          model_fault_pending = 0;
   bit          guest_next_known = 0;
+  bit          in_firmware = 0;
   logic [63:0] guest_next_pc = '0;
   longint      model_bundles = 0;
   longint      model_errors = 0;
@@ -225,7 +226,7 @@ module lod_tb_commit_monitor
       model.enter_native(bundle.pc, guest_next_known ? guest_next_pc : '1);
       model_fault_pending = 0;
     end
-    model.firmware = csr_cfg.firmware;
+    model.firmware = in_firmware;
     model.frm = csr_cfg.frm;
     model.tc_base = csr_cfg.tc_base;
     model.tc_mask = csr_cfg.tc_mask;
@@ -258,7 +259,8 @@ module lod_tb_commit_monitor
         model_error($sformatf("bundle 0x%h faults with cause %0d; the model gives %0d (%s)", bundle.pc,
                               bundle.cause, result.cause, result.detail));
       end
-      model_fault_pending = 1;
+      // A firmware exception goes to the firmware vector; no rollback follows
+      model_fault_pending = result.kind == MODEL_ROLLBACK;
       return;
     end
     if (bundle.fault) begin
@@ -339,7 +341,7 @@ module lod_tb_commit_monitor
     for (int i = 0; i < MAX_BUNDLE_WORDS; i++) begin
       words.push_back(native_word(bundle.pc[PADDR_W-1:0] + PADDR_W'(4 * i)));
     end
-    decoded = decode_bundle(words, bundle.pc, csr_cfg.firmware, csr_cfg.frm, info);
+    decoded = decode_bundle(words, bundle.pc, in_firmware, csr_cfg.frm, info);
     for (int s = 0; s < NUM_SLOTS; s++) begin
       slots += decoded.slot[s].valid;
     end
@@ -515,6 +517,15 @@ module lod_tb_commit_monitor
           runahead_interrupt_taken <= 1'b1;
         end
         runahead_interrupted = 0;
+      end
+
+      // Firmware context: from a micro-interrupt entry to the bundle that returns
+      if (current.valid && current.native && in_firmware && issue_commit_w.sys_valid
+          && issue_commit_w.sys_op == SYS_UINT_RETURN) begin
+        in_firmware = 0;
+      end
+      if (commit_retire.valid && commit_retire.uint_entry) begin
+        in_firmware = 1;
       end
 
       if (commit_retire.valid) begin
