@@ -248,6 +248,17 @@ module lod_tb_commit_monitor
     end
     model.native_pc = bundle.pc;
     model_bundles++;
+
+    // Translation faults, bus errors and code modification are outside the model:
+    // it follows the core and rolls back without executing the bundle
+    if (bundle.fault && bundle.cause inside {EXC_LOAD_PAGE_FAULT, EXC_STORE_PAGE_FAULT, EXC_LOAD_ACCESS,
+                                             EXC_STORE_ACCESS, EXC_INST_PAGE_FAULT, EXC_INST_ACCESS,
+                                             EVT_CODE_MODIFIED}) begin
+      result = model.fault(cause_e'(bundle.cause), bundle.pc, "fault outside the model");
+      model_rollbacks++;
+      model_fault_pending = result.kind == MODEL_ROLLBACK;
+      return;
+    end
     result = model.execute_words(words, bundle.pc);
 
     if (result.kind == MODEL_ROLLBACK || result.kind == MODEL_FIRMWARE_EXCEPTION) begin
@@ -264,14 +275,6 @@ module lod_tb_commit_monitor
       return;
     end
     if (bundle.fault) begin
-      // Translation faults and bus errors are outside the model: follow the core
-      if (bundle.cause inside {EXC_LOAD_PAGE_FAULT, EXC_STORE_PAGE_FAULT, EXC_LOAD_ACCESS, EXC_STORE_ACCESS,
-                               EXC_INST_PAGE_FAULT, EXC_INST_ACCESS, EVT_CODE_MODIFIED}) begin
-        void'(model.fault(cause_e'(bundle.cause), bundle.pc, "fault outside the model"));
-        model_rollbacks++;
-        model_fault_pending = 1;
-        return;
-      end
       model_error($sformatf("bundle 0x%h faults with cause %0d; the model completes it", bundle.pc, bundle.cause));
       void'(model.fault(cause_e'(bundle.cause), bundle.pc, "fault the model does not expect"));
       model_fault_pending = 1;
