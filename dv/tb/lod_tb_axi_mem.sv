@@ -8,6 +8,7 @@
 /* verilator lint_off UNUSEDSIGNAL */ // models read only the fields they check
 module lod_tb_axi_mem
   import lod_tb_pkg::*;
+  import lod_tb_store_pkg::*;
 #(
   parameter int unsigned IMAGE_WORDS = 262144,
   parameter int unsigned L2_LINES = 4096
@@ -107,6 +108,8 @@ module lod_tb_axi_mem
   logic [39:0] slverr_high = '0;
   logic [39:0] decerr_low = '1;
   logic [39:0] decerr_high = '0;
+  logic [39:0] write_error_low = '1;
+  logic [39:0] write_error_high = '0;
   string       image_file;
 
   // Channel state
@@ -140,6 +143,8 @@ module lod_tb_axi_mem
     void'($value$plusargs("slverr_high=%h", slverr_high));
     void'($value$plusargs("decerr_low=%h", decerr_low));
     void'($value$plusargs("decerr_high=%h", decerr_high));
+    void'($value$plusargs("write_error_low=%h", write_error_low));
+    void'($value$plusargs("write_error_high=%h", write_error_high));
     for (int i = 0; i < L2_LINES; i++) begin
       l2_valid[i] = 0;
       l2_tag[i] = '0;
@@ -210,6 +215,27 @@ module lod_tb_axi_mem
     return id >= 4'd2 && id <= 4'd9;
   endfunction
 
+  // Row writes wait while no committed store explains them, up to the window
+  function automatic void check_rows();
+    row_write_t waiting [$];
+    lod_tb_store_pkg::cycle = cycle;
+    foreach (row_suspect[i]) begin
+      if (!check_row(row_suspect[i], read_word(row_suspect[i].address),
+                     cycle - row_suspect[i].cycle > ROW_WINDOW)
+          && cycle - row_suspect[i].cycle <= ROW_WINDOW) begin
+        waiting.push_back(row_suspect[i]);
+      end
+    end
+    while (row_queue.size() != 0) begin
+      automatic row_write_t write = row_queue.pop_front();
+      write.cycle = cycle;
+      if (!check_row(write, read_word(write.address), 0)) begin
+        waiting.push_back(write);
+      end
+    end
+    row_suspect = waiting;
+  endfunction
+
   // Device read decode, sampled at the AR handshake
   assign dev_read_valid = axi_arvalid && axi_arready && is_device(axi_araddr)
                           && response_for(axi_araddr) == RESP_OKAY;
@@ -259,6 +285,9 @@ module lod_tb_axi_mem
         burst.size = axi_arsize;
         burst.resp = response_for(axi_araddr);
         burst.due = cycle + latency_for(axi_araddr);
+        if (burst.resp != RESP_OKAY && is_memory(axi_araddr)) begin
+          line_error(axi_araddr);
+        end
         burst.device_data = '0;
         if (is_device(axi_araddr)) begin
           burst.device_data = {dev_read_data, dev_read_data};
@@ -324,6 +353,9 @@ module lod_tb_axi_mem
         burst.len = axi_awlen;
         burst.size = axi_awsize;
         burst.resp = response_for(axi_awaddr);
+        if (axi_awaddr >= write_error_low && axi_awaddr <= write_error_high) begin
+          burst.resp = RESP_SLVERR;
+        end
         burst.due = 0;
         burst.device_data = '0;
         aw_queue.push_back(burst);
@@ -348,6 +380,13 @@ module lod_tb_axi_mem
         if (beat.last != (w_beat == int'(burst.len))) begin
           $error("memory: WLAST %0d on beat %0d of a burst of %0d at %h",
                  beat.last, w_beat, burst.len + 1, burst.addr);
+        end
+        if (burst.resp == RESP_OKAY || !is_memory(burst.addr)) begin
+          bus_write(address, beat.data, beat.strb, is_memory(address) ? read_word(address) : '0,
+                    burst.id);
+        end
+        if (burst.resp != RESP_OKAY && is_memory(burst.addr)) begin
+          line_error(address);
         end
         if (burst.resp == RESP_OKAY) begin
           if (is_device(burst.addr)) begin
@@ -375,6 +414,9 @@ module lod_tb_axi_mem
           break;
         end
       end
+
+      // D-cache row writes against memory and the committed stores
+      check_rows();
 
       // Write response
       if (axi_bvalid && axi_bready) begin
@@ -415,6 +457,21 @@ module lod_tb_axi_mem
   c_reset_in_traffic: cover property (@(posedge clk) $fell(rst_n) && $past(axi_arvalid || axi_rvalid));
 
   // Slave-side protocol checks
+
+  // Once the core has raised rready after a reset, it keeps it high until the
+  // next reset, so R is never held by the core
+  bit rready_raised = 0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rready_raised <= 0;
+    end else if (axi_rready) begin
+      rready_raised <= 1;
+    end
+  end
+  a_rready_held: assert property (@(posedge clk) disable iff (!rst_n || !lod_tb_store_pkg::enabled)
+    rready_raised |-> axi_rready)
+    else $error("memory: rready dropped after it was raised");
+
   a_no_valid_in_reset: assert property (@(posedge clk)
     !rst_n |-> !axi_arvalid && !axi_awvalid && !axi_wvalid)
     else $error("memory: master valid asserted in reset");

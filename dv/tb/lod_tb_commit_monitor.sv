@@ -36,6 +36,7 @@ module lod_tb_commit_monitor
   longint      window_cycle = 0;
   longint      window_instructions = 0;
   longint      window_taken = 0;
+  longint      window_pairs = 0;
   longint      retired = 0;
   longint      traps = 0;
   longint      runahead_episodes = 0;
@@ -160,17 +161,23 @@ module lod_tb_commit_monitor
                 && (bundle.pc == window_begin_pc
                     || (commit_retire.guest_count == 2'd2 && bundle.pc_second == window_begin_pc))) begin
               window_open = 1;
+              lod_tb_pkg::measuring = 1;
               window_cycle = cycle;
               window_instructions = 0;
               window_taken = 0;
+              window_pairs = 0;
             end else if (window_open) begin
               window_instructions += longint'(commit_retire.guest_count);
+              if (commit_retire.guest_count == 2'd2) begin
+                window_pairs++;
+              end
               if (bundle.pc != previous_pc_next) begin
                 window_taken++;
               end
               if (bundle.pc == window_end_pc
                   || (commit_retire.guest_count == 2'd2 && bundle.pc_second == window_end_pc)) begin
                 window_open = 0;
+                lod_tb_pkg::measuring = 0;
                 window_done = 1;
                 window_cycle = cycle - window_cycle;
               end
@@ -227,8 +234,8 @@ module lod_tb_commit_monitor
     $display("monitor: %0d guest instructions retired, %0d traps, %0d runahead episodes",
              retired, traps, runahead_episodes);
     if (window_done) begin
-      $display("window: instructions %0d cycles %0d taken %0d", window_instructions,
-               window_cycle, window_taken);
+      $display("window: instructions %0d cycles %0d taken %0d pairs %0d", window_instructions,
+               window_cycle, window_taken, window_pairs);
     end else if (window_begin_pc != '1) begin
       $display("window: not closed");
     end

@@ -24,6 +24,9 @@ package lod_tb_pkg;
   localparam int unsigned LINE_MEI = 1;
   localparam int unsigned LINE_SEI = 2;
 
+  // Set while the commit monitor's measurement window is open
+  bit measuring = 0;
+
   function automatic bit is_device(logic [39:0] address);
     return address >= TB_DEVICE_BASE && address < TB_DEVICE_BASE + 40'(TB_DEVICE_BYTES);
   endfunction

@@ -83,6 +83,8 @@ module lod_tb_top;
   int unsigned  overall_max = 0;
   int unsigned  episodes = 0;
   bit           runahead_was_active = 0;
+  logic [33:0]  prefetch_line [$];
+  int unsigned  prefetch_episode [$];
   bit           finished = 0;
   logic         rst_n_previous = 1'b0;
 
@@ -276,6 +278,8 @@ module lod_tb_top;
       end
       if (axi_arvalid && axi_arready && axi_arid >= 4'd2 && axi_arid <= 4'd9) begin
         runahead_episode_new++;
+        prefetch_line.push_back(axi_araddr[39:6]);
+        prefetch_episode.push_back(episodes);
       end
       if (runahead_episode_max > runahead_max) begin
         runahead_max = runahead_episode_max;
@@ -297,17 +301,47 @@ module lod_tb_top;
         finished = 1;
         finish_test(0, $sformatf("no instruction retired for %0d cycles (last pc 0x%h)",
                                  hang_cycles, u_core.commit_retire.pc));
+      end else if (cycle % 1024 == 0) begin
+        lod_tb_store_pkg::check_pending(0);
       end
     end
   end
+
+  // Data refills sent in runahead against the lines that loads and stores
+  // later used outside runahead
+  function automatic void report_prefetch();
+    int unsigned needed = 0;
+    int unsigned most = 0;
+    int unsigned in_episode = 0;
+    for (int i = 0; i < prefetch_line.size(); i++) begin
+      if (i == 0 || prefetch_episode[i] != prefetch_episode[i-1]) begin
+        in_episode = 0;
+      end
+      if (lod_tb_store_pkg::needed_line.exists(prefetch_line[i])) begin
+        needed++;
+        in_episode++;
+        if (in_episode > most) begin
+          most = in_episode;
+        end
+      end
+    end
+    $display("prefetch: %0d lines sent in runahead, %0d of them used by the program, most used in one episode %0d",
+             prefetch_line.size(), needed, most);
+  endfunction
 
   task automatic finish_test(bit passed, string reason);
     $display("tb: %s at cycle %0d", reason, cycle);
     $display("runahead: episodes %0d, most refills outstanding in one episode %0d, most sent in one episode %0d, most outstanding overall %0d",
              episodes, runahead_max, runahead_episode_new_max, overall_max);
+    report_prefetch();
     $display("tb: %0d reads and %0d writes accepted", u_memory.reads_accepted,
              u_memory.writes_accepted);
     u_core.u_commit.u_commit_monitor.report();
+    lod_tb_store_pkg::check_pending(1);
+    if (lod_tb_store_pkg::errors != 0) begin
+      passed = 0;
+      reason = $sformatf("%s; %0d store scoreboard errors", reason, lod_tb_store_pkg::errors);
+    end
     if (passed) begin
       $display("TEST PASSED");
     end else begin

@@ -1,5 +1,10 @@
 dv/tb/lod_tb_pkg.sv
+dv/tb/lod_tb_store_pkg.sv
 dv/tb/lod_tb_device.sv
 dv/tb/lod_tb_axi_mem.sv
 dv/tb/lod_tb_commit_monitor.sv
+dv/tb/lod_tb_store_monitor.sv
+dv/tb/lod_tb_drain_monitor.sv
+dv/tb/lod_tb_dcache_monitor.sv
+dv/tb/lod_tb_branch_monitor.sv
 dv/tb/lod_tb_top.sv
