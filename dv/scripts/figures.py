@@ -9,6 +9,9 @@ TARGETS = {
     "bubble-nfp": ("bubbles per taken branch, next-fetch hit", "<=", 0.1),
     "bubble-btb": ("bubbles per taken branch, BTB hit", "<=", 1.1),
     "runahead": ("most data refills outstanding in one runahead episode", ">=", 4),
+    "prefetch": ("most lines sent in one runahead episode that the program then used", ">=", 4),
+    "returns": ("return mispredicts in the window, nesting within the return stack", "<=", 0),
+    "pairs": ("share of instructions retired in pairs, independent code", ">=", 0.9),
 }
 
 
@@ -30,7 +33,26 @@ def main():
 
     if args.sim_status != 0 or "TEST PASSED" not in text:
         problems.append("the measurement run did not pass")
-    if args.kind == "runahead":
+    if args.kind == "prefetch":
+        match = re.search(r"prefetch: (\d+) lines sent in runahead, (\d+) of them used by the program, "
+                          r"most used in one episode (\d+)", text)
+        if match:
+            value = int(match.group(3))
+            print(f"figure: {match.group(1)} lines sent in runahead, {match.group(2)} used")
+    elif args.kind == "returns":
+        match = re.search(r"return (\d+)/(\d+) mispredicted/resolved", text)
+        if match:
+            value = int(match.group(1))
+            print(f"figure: {match.group(2)} returns resolved in the window")
+            if int(match.group(2)) == 0:
+                problems.append("no return resolved in the window")
+    elif args.kind == "pairs":
+        match = re.search(r"window: instructions (\d+) cycles (\d+) taken (\d+) pairs (\d+)", text)
+        if match:
+            instructions, pairs = int(match.group(1)), int(match.group(4))
+            value = 2 * pairs / instructions if instructions else 0.0
+            print(f"figure: {instructions} instructions, {pairs} pairs")
+    elif args.kind == "runahead":
         match = re.search(r"runahead: episodes (\d+), most refills outstanding in one episode (\d+)", text)
         if match:
             value = int(match.group(2))
