@@ -77,7 +77,7 @@ $(COVERAGE_BUILD)/fpu/seed%.dat: $(COVERAGE_FPU_BIN) $(COVERAGE_BUILD)/fpu/seed%
 	@$(call coverage_run,$(COVERAGE_FPU_BIN),+vectors=$(COVERAGE_BUILD)/fpu/seed$*.vec,$*,$@)
 
 $(COVERAGE_BUILD)/ndec/seed%.dat: $(COVERAGE_NDEC_BIN)
-	@$(call coverage_run,$(COVERAGE_NDEC_BIN),+streams=$(UNIT_NDEC_STREAMS),$*,$@)
+	@$(call coverage_run,$(COVERAGE_NDEC_BIN),+streams=$(UNIT_NDEC_STREAMS) +seed=$*,$*,$@)
 
 .PRECIOUS: $(COVERAGE_BUILD)/fpu/seed%.vec
 

@@ -54,7 +54,7 @@ $(UNIT_FPU_RUNS): unit-fpu-s%:
 $(UNIT_NDEC_RUNS): unit-ndec-s%:
 	@mkdir -p $(UNIT_RESULTS)
 	@{ $(call sim_run,$(NDEC_RTL_FILES) dv/model/lod_native_pkg.sv dv/unit/ndec/lod_ndec_tb.sv \
-	    +streams=$(UNIT_NDEC_STREAMS),lod_ndec_tb,$*); \
+	    +streams=$(UNIT_NDEC_STREAMS) +seed=$*,lod_ndec_tb,$*); \
 	} > $(UNIT_RESULTS)/$@.log 2>&1; $(call unit_verdict,$@)
 
 # Reference model self-tests

@@ -87,8 +87,39 @@ module lod_ndec_tb;
   int unsigned redirect_count;
   int unsigned control_count[8];
 
+  // The bench draws from its own generator (splitmix64), seeded by +seed, so
+  // one seed gives the same stream in every simulator. Every draw is a
+  // statement of its own, because the order in which a simulator evaluates
+  // function arguments or operands is not defined.
+  longint unsigned random_state;
+
+  function automatic logic [31:0] random_word();
+    longint unsigned mix;
+    random_state += 64'h9E37_79B9_7F4A_7C15;
+    mix = random_state;
+    mix = (mix ^ (mix >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    mix = (mix ^ (mix >> 27)) * 64'h94D0_49BB_1331_11EB;
+    mix = mix ^ (mix >> 31);
+    return mix[63:32];
+  endfunction
+
+  // Uniform enough over 0 to limit
+  function automatic int unsigned random_range(int unsigned limit);
+    logic [31:0] word;
+    word = random_word();
+    return int'(word % (limit + 1));
+  endfunction
+
+  function automatic logic [63:0] random_double();
+    logic [31:0] high;
+    logic [31:0] low;
+    high = random_word();
+    low = random_word();
+    return {high, low};
+  endfunction
+
   function automatic bit chance(int unsigned permille);
-    return $urandom_range(999) < permille;
+    return random_range(999) < permille;
   endfunction
 
   task automatic report_error(string what);
@@ -108,8 +139,8 @@ module lod_ndec_tb;
     int file;
     file = kind == RT_FP ? 1 : 0;
     repeat (20) begin
-      number = 6'($urandom_range(63));
-      if (chance(100)) number = 6'($urandom_range(7));
+      number = 6'(random_range(63));
+      if (chance(100)) number = 6'(random_range(7));
       if (file == 0 && number == 0) return number;
       if (!used[file][number]) begin
         used[file][number] = 1'b1;
@@ -120,11 +151,11 @@ module lod_ndec_tb;
   endfunction
 
   function automatic logic [31:0] random_imm();
-    case ($urandom_range(3))
-      0: return 32'($urandom_range(4095)) - 32'd2048;
-      1: return $urandom;
-      2: return 32'($urandom_range(15));
-      default: return -32'($urandom_range(16));
+    case (random_range(3))
+      0: return 32'(random_range(4095)) - 32'd2048;
+      1: return random_word();
+      2: return 32'(random_range(15));
+      default: return -32'(random_range(16));
     endcase
   endfunction
 
@@ -133,57 +164,113 @@ module lod_ndec_tb;
     bit fp_data;
     bit is_unsigned;
     mem_size_e size;
-    store_op = $urandom_range(1);
+    bit native_class;
+    logic [5:0] rd;
+    logic [5:0] rs1;
+    logic [5:0] rs2;
+    logic [15:0] mask_low;
+    logic [15:0] mask_high;
+    logic [3:0] entry;
+    logic [31:0] imm;
+    bit wide;
+    store_op = random_range(1);
     fp_data = chance(200);
-    size = mem_size_e'($urandom_range(3));
-    if (fp_data && size < SIZE_W) size = mem_size_e'(SIZE_W + $urandom_range(1));
-    is_unsigned = !store_op && !fp_data && size != SIZE_D && $urandom_range(1);
+    size = mem_size_e'(random_range(3));
+    if (fp_data && size < SIZE_W) size = mem_size_e'(SIZE_W + random_range(1));
+    is_unsigned = !store_op && !fp_data && size != SIZE_D && random_range(1);
     if (chance(150)) begin
       if (store_op) begin
-        return store_checking(slot, size, fp_data, $urandom_range(1), 6'($urandom_range(63)), 6'($urandom_range(63)),
-                              16'($urandom), 16'($urandom));
+        native_class = random_range(1);
+        rs1 = 6'(random_range(63));
+        rs2 = 6'(random_range(63));
+        mask_low = 16'(random_word());
+        mask_high = 16'(random_word());
+        return store_checking(slot, size, fp_data, native_class, rs1, rs2, mask_low, mask_high);
       end
-      return load_protected(slot, size, is_unsigned, fp_data, $urandom_range(1),
-                            pick_register(used, fp_data ? RT_FP : RT_INT), 6'($urandom_range(63)), 16'($urandom),
-                            4'($urandom));
+      native_class = random_range(1);
+      rd = pick_register(used, fp_data ? RT_FP : RT_INT);
+      rs1 = 6'(random_range(63));
+      mask_low = 16'(random_word());
+      entry = 4'(random_word());
+      return load_protected(slot, size, is_unsigned, fp_data, native_class, rd, rs1, mask_low, entry);
     end
     if (store_op) begin
-      return store(slot, size, fp_data, $urandom_range(1), 6'($urandom_range(63)), 6'($urandom_range(63)),
-                   random_imm(), chance(200));
+      native_class = random_range(1);
+      rs1 = 6'(random_range(63));
+      rs2 = 6'(random_range(63));
+      imm = random_imm();
+      wide = chance(200);
+      return store(slot, size, fp_data, native_class, rs1, rs2, imm, wide);
     end
-    return load(slot, size, is_unsigned, fp_data, $urandom_range(1), pick_register(used, fp_data ? RT_FP : RT_INT),
-                6'($urandom_range(63)), random_imm(), chance(200));
+    native_class = random_range(1);
+    rd = pick_register(used, fp_data ? RT_FP : RT_INT);
+    rs1 = 6'(random_range(63));
+    imm = random_imm();
+    wide = chance(200);
+    return load(slot, size, is_unsigned, fp_data, native_class, rd, rs1, imm, wide);
   endfunction
 
   function automatic native_op_t random_alu_op(int slot, ref bit used[2][64], ref bit has_ctrl, ref bit needs_commit);
     logic [5:0] list[$];
     logic [5:0] opc;
+    alu_op_e condition;
+    logic [5:0] rd;
+    logic [5:0] rs1;
+    logic [5:0] rs2;
+    logic [31:0] imm;
+    bit wide;
     list = '{6'h00, 6'h01, 6'h02, 6'h03, 6'h04, 6'h05, 6'h06, 6'h07, 6'h08, 6'h09, 6'h0A, 6'h0B, 6'h0C,
              6'h20, 6'h21, 6'h22, 6'h26, 6'h27};
     if (!has_ctrl && chance(250)) begin
       has_ctrl = 1'b1;
-      case ($urandom_range(3))
-        0, 1: return branch(slot, alu_op_e'(6'h10 + $urandom_range(5)), 6'($urandom_range(63)),
-                            6'($urandom_range(63)), NO_TARGET, 32'($urandom) & ~32'd3);
-        2: return jalr(slot, pick_register(used, RT_INT), 6'($urandom_range(63)), chance(500) ? random_imm() : '0);
+      case (random_range(3))
+        0, 1: begin
+          condition = alu_op_e'(6'h10 + random_range(5));
+          rs1 = 6'(random_range(63));
+          rs2 = 6'(random_range(63));
+          imm = 32'(random_word()) & ~32'd3;
+          return branch(slot, condition, rs1, rs2, NO_TARGET, imm);
+        end
+        2: begin
+          rd = pick_register(used, RT_INT);
+          rs1 = 6'(random_range(63));
+          imm = chance(500) ? random_imm() : '0;
+          return jalr(slot, rd, rs1, imm);
+        end
         default: begin
           needs_commit = 1'b1;
-          return exit_to(slot, 6'($urandom_range(63)), chance(500) ? random_imm() : '0);
+          rs1 = 6'(random_range(63));
+          imm = chance(500) ? random_imm() : '0;
+          return exit_to(slot, rs1, imm);
         end
       endcase
     end
-    opc = list[$urandom_range(list.size() - 1)];
+    opc = list[random_range(list.size() - 1)];
     case (opc)
-      6'h01, 6'h21, OPC_PASS_A:
-        return alu_reg(slot, opc, pick_register(used, RT_INT), 6'($urandom_range(63)),
-                       opc == OPC_PASS_A ? 6'd0 : 6'($urandom_range(63)));
-      OPC_LUI, OPC_AUIPC:
-        return alu_imm(slot, opc, pick_register(used, RT_INT), 6'd0, random_imm(), chance(300));
+      6'h01, 6'h21, OPC_PASS_A: begin
+        rd = pick_register(used, RT_INT);
+        rs1 = 6'(random_range(63));
+        rs2 = opc == OPC_PASS_A ? 6'd0 : 6'(random_range(63));
+        return alu_reg(slot, opc, rd, rs1, rs2);
+      end
+      OPC_LUI, OPC_AUIPC: begin
+        rd = pick_register(used, RT_INT);
+        imm = random_imm();
+        wide = chance(300);
+        return alu_imm(slot, opc, rd, 6'd0, imm, wide);
+      end
       default: begin
-        if ($urandom_range(1)) begin
-          return alu_reg(slot, opc, pick_register(used, RT_INT), 6'($urandom_range(63)), 6'($urandom_range(63)));
+        if (random_range(1)) begin
+          rd = pick_register(used, RT_INT);
+          rs1 = 6'(random_range(63));
+          rs2 = 6'(random_range(63));
+          return alu_reg(slot, opc, rd, rs1, rs2);
         end
-        return alu_imm(slot, opc, pick_register(used, RT_INT), 6'($urandom_range(63)), random_imm(), chance(300));
+        rd = pick_register(used, RT_INT);
+        rs1 = 6'(random_range(63));
+        imm = random_imm();
+        wide = chance(300);
+        return alu_imm(slot, opc, rd, rs1, imm, wide);
       end
     endcase
   endfunction
@@ -191,33 +278,54 @@ module lod_ndec_tb;
   function automatic native_op_t random_md_op(ref bit used[2][64]);
     logic [5:0] list[$];
     logic [5:0] opc;
+    logic [5:0] rd;
+    logic [5:0] rs1;
+    logic [5:0] rs2;
     list = '{6'h00, 6'h01, 6'h02, 6'h03, 6'h04, 6'h05, 6'h06, 6'h07, 6'h20, 6'h24, 6'h25, 6'h26, 6'h27};
-    opc = list[$urandom_range(list.size() - 1)];
-    return md(md_op_e'(opc[2:0]), opc[5], pick_register(used, RT_INT), 6'($urandom_range(63)), 6'($urandom_range(63)));
+    opc = list[random_range(list.size() - 1)];
+    rd = pick_register(used, RT_INT);
+    rs1 = 6'(random_range(63));
+    rs2 = 6'(random_range(63));
+    return md(md_op_e'(opc[2:0]), opc[5], rd, rs1, rs2);
   endfunction
 
   function automatic logic [2:0] random_rm(bit rounds);
-    if (!rounds) return 3'($urandom_range(7));
+    if (!rounds) return 3'(random_range(7));
     if (chance(300)) return 3'd7;
-    return 3'($urandom_range(4));
+    return 3'(random_range(4));
   endfunction
 
   function automatic native_op_t random_fp_op(int slot, ref bit used[2][64]);
     fp_op_e kind;
     fp_fmt_e fmt;
     reg_type_e rd_kind;
-    fmt = fp_fmt_e'($urandom_range(1));
+    logic [5:0] rd;
+    logic [5:0] rs1;
+    logic [5:0] rs2;
+    logic [5:0] rs3;
+    logic [2:0] rm;
+    bit int_unsigned;
+    bit int_long;
+    fmt = fp_fmt_e'(random_range(1));
     if (chance(200)) begin
-      kind = fp_op_e'(3 + $urandom_range(3));
-      return fp_fma(slot, kind, fmt, pick_register(used, RT_FP), 6'($urandom_range(63)), 6'($urandom_range(63)),
-                    6'($urandom_range(63)), random_rm(1'b1));
+      kind = fp_op_e'(3 + random_range(3));
+      rd = pick_register(used, RT_FP);
+      rs1 = 6'(random_range(63));
+      rs2 = 6'(random_range(63));
+      rs3 = 6'(random_range(63));
+      rm = random_rm(1'b1);
+      return fp_fma(slot, kind, fmt, rd, rs1, rs2, rs3, rm);
     end
-    do kind = fp_op_e'($urandom_range(22)); while (kind inside {FP_MADD, FP_MSUB, FP_NMSUB, FP_NMADD});
+    do kind = fp_op_e'(random_range(22)); while (kind inside {FP_MADD, FP_MSUB, FP_NMSUB, FP_NMADD});
     rd_kind = kind inside {FP_CVT_IF, FP_MV_XF, FP_EQ, FP_LT, FP_LE, FP_CLASS} ? RT_INT : RT_FP;
-    return fp_op(slot, kind, fmt, pick_register(used, rd_kind), 6'($urandom_range(63)), 6'($urandom_range(63)),
-                 random_rm(fp_rounds(kind, fmt)), fp_fmt_e'(kind == FP_CVT_FF ? !fmt : fmt),
-                 kind inside {FP_CVT_IF, FP_CVT_FI} ? $urandom_range(1) : 1'b0,
-                 kind inside {FP_CVT_IF, FP_CVT_FI} ? $urandom_range(1) : 1'b0);
+    rd = pick_register(used, rd_kind);
+    rs1 = 6'(random_range(63));
+    rs2 = 6'(random_range(63));
+    rm = random_rm(fp_rounds(kind, fmt));
+    int_unsigned = kind inside {FP_CVT_IF, FP_CVT_FI} ? random_range(1) : 1'b0;
+    int_long = kind inside {FP_CVT_IF, FP_CVT_FI} ? random_range(1) : 1'b0;
+    return fp_op(slot, kind, fmt, rd, rs1, rs2, rm, fp_fmt_e'(kind == FP_CVT_FF ? !fmt : fmt), int_unsigned,
+                 int_long);
   endfunction
 
   function automatic native_bundle_t random_bundle(bit firmware);
@@ -227,6 +335,14 @@ module lod_ndec_tb;
     bit has_ctrl;
     bit needs_commit;
     int unsigned words;
+    sys_op_e operation;
+    logic [5:0] rd;
+    logic [5:0] rs1;
+    logic [11:0] csr;
+    bit immediate_form;
+    bit commit;
+    logic [5:0] guest_pc_reg;
+    logic [7:0] guest_count;
 
     foreach (used[i, j]) used[i][j] = 1'b0;
     has_ctrl = 1'b0;
@@ -234,13 +350,22 @@ module lod_ndec_tb;
 
     if (chance(50)) return empty_bundle(chance(500));
     if (firmware && chance(150)) begin
-      if ($urandom_range(1)) begin
-        ops.push_back(csr_op(sys_op_e'($urandom_range(2)), 6'($urandom_range(63)), 6'($urandom_range(63)),
-                             12'($urandom), $urandom_range(1)));
+      if (random_range(1)) begin
+        operation = sys_op_e'(random_range(2));
+        rd = 6'(random_range(63));
+        rs1 = 6'(random_range(63));
+        csr = 12'(random_word());
+        immediate_form = random_range(1);
+        ops.push_back(csr_op(operation, rd, rs1, csr, immediate_form));
       end else begin
-        ops.push_back(firmware_op(sys_op_e'(SYS_UINT_RETURN + $urandom_range(4)), 6'($urandom_range(63))));
+        operation = sys_op_e'(SYS_UINT_RETURN + random_range(4));
+        rs1 = 6'(random_range(63));
+        ops.push_back(firmware_op(operation, rs1));
       end
-      return bundle_of(ops, chance(200), 6'($urandom_range(63)), 8'($urandom));
+      commit = chance(200);
+      guest_pc_reg = 6'(random_range(63));
+      guest_count = 8'(random_word());
+      return bundle_of(ops, commit, guest_pc_reg, guest_count);
     end
 
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
@@ -259,7 +384,7 @@ module lod_ndec_tb;
       foreach (ops[i]) words += ops[i].x ? 2 : 1;
       if (words > MAX_BUNDLE_WORDS) begin
         int victim;
-        victim = $urandom_range(ops.size() - 1);
+        victim = random_range(ops.size() - 1);
         if (ops[victim].opc == OPC_EXIT && ops[victim].slot >= SLOT_ALU0 && ops[victim].slot <= SLOT_ALU1) begin
           needs_commit = 1'b0;
         end
@@ -267,7 +392,10 @@ module lod_ndec_tb;
       end
     end while (words > MAX_BUNDLE_WORDS);
 
-    bundle = bundle_of(ops, needs_commit || chance(250), 6'($urandom_range(63)), 8'($urandom));
+    commit = needs_commit || chance(250);
+    guest_pc_reg = 6'(random_range(63));
+    guest_count = 8'(random_word());
+    bundle = bundle_of(ops, commit, guest_pc_reg, guest_count);
     return bundle;
   endfunction
 
@@ -300,7 +428,7 @@ module lod_ndec_tb;
         ops.push_back(firmware_op(SYS_DCACHE_CLEAN, 6'd3));
         ops.push_back(md(MD_DIV, 1'b0, 6'd7, 6'd3, 6'd4));
       end
-      6: ops.push_back(fp_op(SLOT_FP0, FP_MUL, FMT_S, 6'd1, 6'd2, 6'd3, 3'(5 + $urandom_range(1))));
+      6: ops.push_back(fp_op(SLOT_FP0, FP_MUL, FMT_S, 6'd1, 6'd2, 6'd3, 3'(5 + random_range(1))));
       7: begin
         op = load(SLOT_LS0, SIZE_W, 1'b0, 1'b0, 1'b0, 6'd8, 6'd2, 32'd4);
         op.m = 1'b1;
@@ -311,10 +439,10 @@ module lod_ndec_tb;
         op.m = 1'b1;
         ops.push_back(op);
       end
-      9: ops.push_back(alu_reg(SLOT_ALU0, 6'h0D + 6'($urandom_range(2)), 6'd8, 6'd2, 6'd3));
+      9: ops.push_back(alu_reg(SLOT_ALU0, 6'h0D + 6'(random_range(2)), 6'd8, 6'd2, 6'd3));
       10: begin
         op = md(MD_MULH, 1'b0, 6'd8, 6'd2, 6'd3);
-        op.opc = $urandom_range(1) ? 6'h21 : 6'h08;
+        op.opc = random_range(1) ? 6'h21 : 6'h08;
         ops.push_back(op);
       end
       11: begin
@@ -353,8 +481,10 @@ module lod_ndec_tb;
   // Rare damage to a legal bundle: one flipped bit in the header or a micro-op
   function automatic void mutate(ref logic [31:0] words[$]);
     int index;
-    index = chance(400) ? 0 : $urandom_range(words.size() - 1);
-    words[index][$urandom_range(31)] ^= 1'b1;
+    int bit_index;
+    index = chance(400) ? 0 : random_range(words.size() - 1);
+    bit_index = random_range(31);
+    words[index][bit_index] ^= 1'b1;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -366,7 +496,7 @@ module lod_ndec_tb;
   function automatic logic [31:0] image_word(logic [XLEN-1:0] address);
     logic [XLEN-1:0] aligned;
     aligned = {address[XLEN-1:2], 2'b00};
-    if (!image.exists(aligned)) image[aligned] = $urandom;
+    if (!image.exists(aligned)) image[aligned] = random_word();
     return image[aligned];
   endfunction
 
@@ -385,9 +515,9 @@ module lod_ndec_tb;
     block.start = FETCH_OFFSET_W'(start);
     block.finish = (FETCH_OFFSET_W + 1)'(finish);
     for (int i = 0; i < FETCH_BYTES; i++) block.data[8*i +: 8] = image_byte(block_pc + XLEN'(i));
-    block.pred.meta = {$urandom, $urandom};
-    block.pred.kind = ctrl_kind_e'($urandom_range(6));
-    block.pred.target = {$urandom, $urandom};
+    block.pred.meta = random_double();
+    block.pred.kind = ctrl_kind_e'(random_range(6));
+    block.pred.target = random_double();
     return block;
   endfunction
 
@@ -562,14 +692,20 @@ module lod_ndec_tb;
     int unsigned count;
     image.delete();
     blocks.delete();
-    base = 64'h0000_0000_8100_0000 + XLEN'($urandom_range(1 << 16) * 4);
+    base = 64'h0000_0000_8100_0000 + XLEN'(random_range(1 << 16) * 4);
     if (chance(15)) base[1:0] = 2'd2;
     address = base;
-    count = 1 + $urandom_range(40);
+    count = 1 + random_range(40);
     for (int i = 0; i < int'(count); i++) begin
       native_bundle_t bundle;
       logic [31:0] words[$];
-      bundle = chance(illegal_permille) ? illegal_bundle_of_kind($urandom_range(19), firmware) : random_bundle(firmware);
+      int kind;
+      if (chance(illegal_permille)) begin
+        kind = random_range(19);
+        bundle = illegal_bundle_of_kind(kind, firmware);
+      end else begin
+        bundle = random_bundle(firmware);
+      end
       encode_bundle(bundle, words);
       if (chance(mutate_permille)) mutate(words);
       place_words(address, words);
@@ -584,9 +720,9 @@ module lod_ndec_tb;
     // Now and then one block carries a fetch fault
     if (chance(60)) begin
       int victim;
-      victim = $urandom_range(blocks.size() - 1);
+      victim = random_range(blocks.size() - 1);
       blocks[victim].fault.valid = 1'b1;
-      blocks[victim].fault.cause = $urandom_range(1) ? EXC_INST_PAGE_FAULT : EXC_INST_ACCESS;
+      blocks[victim].fault.cause = random_range(1) ? EXC_INST_PAGE_FAULT : EXC_INST_ACCESS;
       blocks[victim].fault.tval = blocks[victim].pc + XLEN'(blocks[victim].start);
     end
   endfunction
@@ -596,12 +732,12 @@ module lod_ndec_tb;
     lod_native_routine routine;
     native_op_t ops[$];
     native_bundle_t bundle;
-    routine = new(40'h00_8200_0000 + 40'($urandom_range(255) * 16));
+    routine = new(40'h00_8200_0000 + 40'(random_range(255) * 16));
     for (int i = 0; i < 8; i++) begin
       if (i == 2) begin
         ops.delete();
         ops.push_back(alu_reg(SLOT_ALU0, OPC_ADD, 6'd40, 6'd41, 6'd42));
-        ops.push_back(jal(SLOT_ALU1, $urandom_range(1) ? 6'd1 : 6'd0, 5));
+        ops.push_back(jal(SLOT_ALU1, random_range(1) ? 6'd1 : 6'd0, 5));
         bundle = bundle_of(ops);
       end else begin
         do bundle = random_bundle(firmware);
@@ -769,7 +905,7 @@ module lod_ndec_tb;
     fetch_dec_window = '0;
     for (int i = 0; i < 2; i++) begin
       if (i < queue.size()) fetch_dec_window[i] = queue[i];
-      else fetch_dec_window[i].data = {8{$urandom}};
+      else fetch_dec_window[i].data = {8{random_word()}};
     end
   endtask
 
@@ -777,10 +913,10 @@ module lod_ndec_tb;
     bit firmware;
     logic [2:0] frm;
     firmware = chance(150);
-    frm = chance(100) ? 3'(5 + $urandom_range(2)) : 3'($urandom_range(4));
+    frm = chance(100) ? 3'(5 + random_range(2)) : 3'(random_range(4));
     csr_cfg.firmware = firmware;
     csr_cfg.frm = frm;
-    case ($urandom_range(19))
+    case (random_range(19))
       0: stream_kind = STREAM_JAL_PREDICTED;
       1: stream_kind = STREAM_JAL_UNPREDICTED;
       2: stream_kind = STREAM_FALSE_PREDICTION;
@@ -808,13 +944,18 @@ module lod_ndec_tb;
     bit flush;
     bit stream_done;
 
+    if (!$value$plusargs("seed=%d", random_state)) begin
+      $display("ERROR no +seed given");
+      $display("TEST FAILED");
+      $finish;
+    end
     if (!$value$plusargs("streams=%d", streams)) streams = 400;
     if (!$value$plusargs("stall=%d", stall_permille)) stall_permille = 250;
     if (!$value$plusargs("flush=%d", flush_permille)) flush_permille = 8;
     if (!$value$plusargs("fetch=%d", fetch_permille)) fetch_permille = 700;
     if (!$value$plusargs("mutate=%d", mutate_permille)) mutate_permille = 40;
     if (!$value$plusargs("illegal=%d", illegal_permille)) illegal_permille = 30;
-    reset_stream = 1 + $urandom_range(streams - 1);
+    reset_stream = 1 + random_range(streams - 1);
 
     csr_cfg = '0;
     csr_cfg.priv = PRIV_M;
@@ -961,7 +1102,7 @@ module lod_ndec_tb;
         // End of stream: every expected bundle delivered, then a quiet spell before the flush
         if (expected_index >= expected.size() || ignore_after_redirect) begin
           quiet++;
-          if (quiet > 6 + $urandom_range(6)) stream_done = 1'b1;
+          if (quiet > 6 + random_range(6)) stream_done = 1'b1;
         end
         wait_cycles = (ndec_issue_bundle.valid === 1'b1) ? 0 : wait_cycles + 1;
         if (wait_cycles > STALL_LIMIT && expected_index < expected.size()) begin
