@@ -39,9 +39,11 @@ def span_lines(span):
 
 
 def read_exclusions(path):
+    """Excluded lines per file, and excluded cover points (lines starting with "cover")."""
     exclusions = collections.defaultdict(list)
+    excluded_covers = {}
     if not path:
-        return exclusions
+        return exclusions, excluded_covers
     with open(path) as exclusion_file:
         for number, text in enumerate(exclusion_file, 1):
             text = text.strip()
@@ -51,8 +53,11 @@ def read_exclusions(path):
             if len(parts) < 3:
                 sys.exit(f"{path}:{number}: an exclusion needs a file, lines and a reason")
             file_name, lines, reason = parts
+            if file_name == "cover":
+                excluded_covers[lines] = reason
+                continue
             exclusions[file_name].append((span_lines(lines), reason))
-    return exclusions
+    return exclusions, excluded_covers
 
 
 def unit_of(file_name):
@@ -76,7 +81,7 @@ def main():
     args = parser.parse_args()
 
     points = read_points(args.coverage)
-    exclusions = read_exclusions(args.exclusions)
+    exclusions, excluded_covers = read_exclusions(args.exclusions)
     failures = []
 
     def excluded(file_name, line):
@@ -164,9 +169,16 @@ def main():
         failures.append("the coverage file holds no cover points of the bench")
     natural = lambda name: [int(part) if part.isdigit() else part for part in re.split(r"(\d+)", name)]
     for name, count in sorted(cover_points.items(), key=lambda item: natural(item[0])):
+        if name in excluded_covers:
+            print(f"  {name:<44} {count:>10}  excluded: {excluded_covers[name]}")
+            if count != 0:
+                failures.append(f"excluded cover point {name} was hit {count} times")
+            continue
         print(f"  {name:<44} {count:>10}")
         if count == 0:
             failures.append(f"cover point {name} never hit")
+    for name in sorted(set(excluded_covers) - set(cover_points)):
+        failures.append(f"excluded cover point {name} is not in the coverage file")
 
     # Runs
     runs = 0
