@@ -37,6 +37,11 @@ TOP_FIGURE_TESTS := ipc branch_nfp branch_btb runahead_64 runahead_4k
 TOP_SPIKE_TESTS += held_drain held_drain_backpressure pte_store_walk sfence_walk synonym \
   forward_late writeback_refill trap_retry
 TOP_SELF_TESTS += device_runahead store_refill_error tc_range runahead_bundles
+
+# Directed cases of the store checks, eviction, faults and bus errors
+TOP_SPIKE_TESTS += dirty_evict dirty_evict_backpressure store_fault asid_walk vm_page0
+TOP_SELF_TESTS += write_error tc_guest_paths
+TOP_FIGURE_TESTS += btb_set ipc_jalr ipc_jalr_pairs return_stack runahead_prefetch
 TOP_TESTS := $(TOP_SPIKE_TESTS) $(TOP_SELF_TESTS) $(TOP_FIGURE_TESTS)
 
 TOP_PROGRAM_sort_slow_memory := sort
@@ -74,6 +79,22 @@ TOP_ARGS_trap_retry := +l2_latency=100 +dram_latency=200
 TOP_ARGS_device_runahead := +l2_latency=150 +dram_latency=250
 TOP_ARGS_store_refill_error := +slverr_low=80900000 +slverr_high=809000ff +dram_latency=150
 TOP_ARGS_runahead_bundles := +l2_latency=150 +dram_latency=150 +ready_percent=100 +valid_percent=100
+TOP_ARGS_dirty_evict := +l2_latency=120 +dram_latency=200 +ready_percent=100 +valid_percent=100
+TOP_PROGRAM_dirty_evict_backpressure := dirty_evict
+TOP_ARGS_dirty_evict_backpressure := +l2_latency=60 +dram_latency=150 +ready_percent=40 +valid_percent=50
+TOP_ARGS_write_error := +write_error_low=80b00000 +write_error_high=80b0ffff
+TOP_ARGS_asid_walk := +l2_latency=150 +dram_latency=250
+TOP_ARGS_tc_guest_paths := +hang_cycles=100000
+TOP_CHECK_btb_set := bubble-btb
+TOP_CHECK_ipc_jalr := ipc
+TOP_ARGS_ipc_jalr := +ready_percent=100 +valid_percent=100
+TOP_PROGRAM_ipc_jalr_pairs := ipc_jalr
+TOP_CHECK_ipc_jalr_pairs := pairs
+TOP_ARGS_ipc_jalr_pairs := $(TOP_ARGS_ipc_jalr)
+TOP_CHECK_return_stack := returns
+TOP_CHECK_runahead_prefetch := prefetch
+TOP_PROGRAM_runahead_prefetch := runahead_64
+TOP_ARGS_runahead_prefetch := +l2_latency=150 +dram_latency=150 +ready_percent=100 +valid_percent=100
 
 TOP_CHECK_ipc := ipc
 TOP_ARGS_ipc := +ready_percent=100 +valid_percent=100
@@ -88,7 +109,7 @@ top_program = $(or $(TOP_PROGRAM_$(1)),$(1))
 top_check = $(or $(TOP_CHECK_$(1)),$(if $(filter $(1),$(TOP_SELF_TESTS)),self,spike))
 top_seed = $(or $(TOP_SEED_$(1)),1)
 top_sim_args = -f $(TOP_CORE_LIST) $(addprefix -f ,$(TOP_CHECKER_LIST)) -f dv/tb/tb.f +image=$(TOP_PROG)/$(call top_program,$(1)).hex \
-  +commit_log=$(TOP_RUN)/$(1).commit $(TOP_ARGS_$(1)) $$(cat $(TOP_PROG)/$(call top_program,$(1)).window)
+  +commit_log=$(TOP_RUN)/$(1).commit +store_log=$(TOP_RUN)/$(1).stores $(TOP_ARGS_$(1)) $$(cat $(TOP_PROG)/$(call top_program,$(1)).window)
 top_simulate = $(if $(filter random,$(TOP_START_$(1))),\
   $(call sim_run_random,$(call top_sim_args,$(1)),lod_tb_top,$(call top_seed,$(1)),lod_core),\
   $(call sim_run,$(call top_sim_args,$(1)),lod_tb_top,$(call top_seed,$(1))))
@@ -140,7 +161,7 @@ $(TOP_RUN)/%.result:
 	@$(call top_simulate,$*) > $(TOP_RUN)/$*.log 2>&1; status=$$?; \
 	case "$(call top_check,$*)" in \
 	spike) $(PYTHON) $(TOP_SCRIPTS)/compare.py $(TOP_RUN)/$*.commit \
-	         $(TOP_PROG)/$(call top_program,$*).spike --sim-log $(TOP_RUN)/$*.log \
+	         $(TOP_PROG)/$(call top_program,$*).spike --stores $(TOP_RUN)/$*.stores --sim-log $(TOP_RUN)/$*.log \
 	         --sim-status $$status --reference-status $$(cat $(TOP_PROG)/$(call top_program,$*).spike.status) \
 	         --name top.$* > $@ ;; \
 	self) if [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(TOP_RUN)/$*.log \
@@ -153,7 +174,7 @@ $(TOP_RUN)/%.result:
 	esac; cat $@; tail -n 1 $@ | grep -q "^TEST PASSED"
 
 # Memory model and comparison self-tests
-$(TOP_RUN)/mem_selftest.result: dv/tb/lod_tb_pkg.sv dv/tb/lod_tb_device.sv dv/tb/lod_tb_axi_mem.sv \
+$(TOP_RUN)/mem_selftest.result: dv/tb/lod_tb_pkg.sv dv/tb/lod_tb_store_pkg.sv dv/tb/lod_tb_device.sv dv/tb/lod_tb_axi_mem.sv \
   dv/tb/lod_tb_mem_selftest.sv | $(TOP_RUN)
 	@$(call sim_run,$(filter %.sv,$^) +slverr_low=90000000 +slverr_high=90000fff,lod_tb_mem_selftest,1) \
 	  > $(TOP_RUN)/mem_selftest.log 2>&1; status=$$?; \
@@ -161,10 +182,18 @@ $(TOP_RUN)/mem_selftest.result: dv/tb/lod_tb_pkg.sv dv/tb/lod_tb_device.sv dv/tb
 	then echo "TEST PASSED top.mem_selftest" > $@; \
 	else { grep ERROR $(TOP_RUN)/mem_selftest.log | head; echo "TEST FAILED top.mem_selftest"; } > $@; fi; cat $@
 
+# A log must pass against itself and fail with a changed register write, a
+# changed store, a missing store or an early end
 $(TOP_RUN)/compare_selftest.result: $(TOP_PROG)/sort.spike $(TOP_SCRIPTS)/compare.py | $(TOP_RUN)
 	@sed '0,/x15 0x0000000000000000/s//x15 0x0000000000000001/' $< > $(TOP_RUN)/corrupt.spike; \
+	sed -E '0,/(mem 0x[0-9a-f]+ 0x[0-9a-f]*)0$$/s//\11/' $< > $(TOP_RUN)/corrupt_store.spike; \
+	sed -E '0,/ (mem 0x[0-9a-f]+) 0x[0-9a-f]+$$/s// \1/' $< > $(TOP_RUN)/missing_store.spike; \
+	head -n 2000 $< > $(TOP_RUN)/short.spike; \
 	if $(PYTHON) $(TOP_SCRIPTS)/compare.py $< $< > $(TOP_RUN)/compare_same.log \
-	   && ! $(PYTHON) $(TOP_SCRIPTS)/compare.py $(TOP_RUN)/corrupt.spike $< > $(TOP_RUN)/compare_corrupt.log; \
+	   && ! $(PYTHON) $(TOP_SCRIPTS)/compare.py $(TOP_RUN)/corrupt.spike $< > $(TOP_RUN)/compare_corrupt.log \
+	   && ! $(PYTHON) $(TOP_SCRIPTS)/compare.py $(TOP_RUN)/corrupt_store.spike $< > $(TOP_RUN)/compare_store.log \
+	   && ! $(PYTHON) $(TOP_SCRIPTS)/compare.py $(TOP_RUN)/missing_store.spike $< > $(TOP_RUN)/compare_missing.log \
+	   && ! $(PYTHON) $(TOP_SCRIPTS)/compare.py $(TOP_RUN)/short.spike $< > $(TOP_RUN)/compare_short.log; \
 	then echo "TEST PASSED top.compare_selftest" > $@; \
 	else echo "TEST FAILED top.compare_selftest" > $@; fi; cat $@
 
