@@ -61,6 +61,7 @@ module lod_ndec_tb;
   int            expected_index;
   stream_kind_e  stream_kind;
   logic [XLEN-1:0] redirect_target;
+  int unsigned     jal_redirects;
   bit            redirect_seen;
   bit            ignore_after_redirect;
 
@@ -599,8 +600,9 @@ module lod_ndec_tb;
         while (last_byte >= blocks[item.last_block].pc + XLEN'(blocks[item.last_block].finish)) item.last_block++;
       end
 
-      // Fetch fault on a byte the bundle needs
-      if (fault_block >= 0) begin
+      // Fetch fault on a byte the bundle needs. A bundle at an address that is
+      // not 4-byte aligned is illegal from its address alone, before any byte.
+      if (fault_block >= 0 && address[1:0] == 2'b00) begin
         int unsigned needed;
         needed = item.info.illegal ? 4 : 4 * item.info.words;
         if (words[0][3:0] != 0 && words[0][3:0] <= MAX_BUNDLE_WORDS) needed = 4 * words[0][3:0];
@@ -928,6 +930,7 @@ module lod_ndec_tb;
     kind_count[stream_kind]++;
     next_block = 0;
     redirect_seen = 1'b0;
+    jal_redirects = 0;
     ignore_after_redirect = 1'b0;
     stream_count++;
   endtask
@@ -1032,10 +1035,24 @@ module lod_ndec_tb;
         end
         have_held = 1'b0;
 
-        // Redirects: only for the directed JAL and prediction streams
+        // Redirects: for the directed JAL and prediction streams, and in a random
+        // stream for a legal JAL that a flipped bit made, to its own target
+        if (ndec_fetch_redirect.valid === 1'b1 && stream_kind == STREAM_RANDOM && !redirect_seen) begin
+          for (int i = (expected_index > 0 ? expected_index - 1 : 0); i <= expected_index && i < expected.size(); i++) begin
+            if (expected[i].corrected_ok && !expected[i].info.illegal && !expected[i].bundle.pred.taken) begin
+              redirect_target = expected[i].corrected_target;
+              jal_redirects++;
+            end
+          end
+        end
         if (ndec_fetch_redirect.valid === 1'b1) begin
-          if (stream_kind == STREAM_RANDOM || stream_kind == STREAM_JAL_PREDICTED) begin
+          if ((stream_kind == STREAM_RANDOM && jal_redirects == 0) || stream_kind == STREAM_JAL_PREDICTED) begin
             report_error($sformatf("unexpected decode redirect to %h", ndec_fetch_redirect.pc));
+            for (int i = (expected_index > 1 ? expected_index - 2 : 0); i <= expected_index && i < expected.size(); i++) begin
+              $display("  bundle %0d at %h: %s, illegal %b %s, kind %s", i, expected[i].bundle.pc,
+                       words_text(expected[i].bundle), expected[i].info.illegal, expected[i].info.reason,
+                       expected[i].bundle.pred.kind.name());
+            end
           end else if (!redirect_seen) begin
             redirect_seen = 1'b1;
             redirect_count++;
@@ -1073,7 +1090,9 @@ module lod_ndec_tb;
             control_count[expected[expected_index].bundle.pred.kind]++;
             if (!expected[expected_index].info.illegal &&
                 ((stream_kind == STREAM_FALSE_PREDICTION && expected[expected_index].bundle.pc_next == redirect_target) ||
-                 (stream_kind == STREAM_JAL_UNPREDICTED && expected[expected_index].bundle.pred.kind inside {CT_JAL, CT_CALL}))) begin
+                 (stream_kind == STREAM_JAL_UNPREDICTED && expected[expected_index].bundle.pred.kind inside {CT_JAL, CT_CALL}) ||
+                 (stream_kind == STREAM_RANDOM && expected[expected_index].corrected_ok
+                  && !expected[expected_index].bundle.pred.taken))) begin
               ignore_after_redirect = 1'b1;
             end
             expected_index++;
@@ -1111,7 +1130,7 @@ module lod_ndec_tb;
                                  next_block, blocks.size()));
           stream_done = 1'b1;
         end
-        if (stream_kind inside {STREAM_JAL_UNPREDICTED, STREAM_FALSE_PREDICTION} && stream_done && !redirect_seen &&
+        if (stream_kind inside {STREAM_JAL_UNPREDICTED, STREAM_FALSE_PREDICTION, STREAM_RANDOM} && stream_done && !redirect_seen &&
             ignore_after_redirect) begin
           string culprit;
           culprit = "";
