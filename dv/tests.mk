@@ -228,11 +228,12 @@ NATIVE_EXPECT_native_alias := --expect-rollback xlate_alias_mid:32 --expect-roll
 
 # Profiling in guest mode, with the logging firmware routine at the
 # micro-interrupt vector
-NATIVE_SELF_TESTS += profile_hot profile_lock
-$(foreach t,profile_hot profile_lock,$(eval NATIVE_XLATE_$(t) := --native $(TOP_CASES)/firmware_log.nat))
-$(foreach t,profile_hot profile_lock,$(eval NATIVE_EXPECT_$(t) := --min-native-commits 0))
-$(NATIVE_PROG)/profile_hot.tc.hex $(NATIVE_PROG)/profile_lock.tc.hex: $(TOP_CASES)/firmware_log.nat
-$(NATIVE_PROG)/profile_hot.elf $(NATIVE_PROG)/profile_lock.elf: $(TOP_CASES)/profile.h
+FIRMWARE_LOG_TESTS := profile_hot profile_lock codemod_guest
+NATIVE_SELF_TESTS += $(FIRMWARE_LOG_TESTS)
+$(foreach t,$(FIRMWARE_LOG_TESTS),$(eval NATIVE_XLATE_$(t) := --native $(TOP_CASES)/firmware_log.nat))
+$(foreach t,$(FIRMWARE_LOG_TESTS),$(eval NATIVE_EXPECT_$(t) := --min-native-commits 0))
+$(foreach t,$(FIRMWARE_LOG_TESTS),$(eval $(NATIVE_PROG)/$(t).tc.hex: $(TOP_CASES)/firmware_log.nat))
+$(foreach t,$(FIRMWARE_LOG_TESTS),$(eval $(NATIVE_PROG)/$(t).elf: $(TOP_CASES)/profile.h))
 
 # Alias-table corner cases. A store in LS0 over a protected load in LS1 of
 # its bundle is both an alias fault and an illegal bundle, so either cause is

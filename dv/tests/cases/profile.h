@@ -19,7 +19,8 @@
 #define UINT_LOG_COUNT          UINT_LOG[0]
 #define UINT_LOG_THRESHOLD      UINT_LOG[1]
 #define UINT_LOG_EXCEPTION      UINT_LOG[2]
-#define UINT_LOG_RECORD(i)      (&UINT_LOG[4 + 4 * (i)])
+#define UINT_LOG_BUCKET         UINT_LOG[3]
+#define UINT_LOG_RECORD(i)      (&UINT_LOG[8 + 8 * (i)])
 
 // hot_loop(n) counts n - 1 taken back edges to hot_loop_head with profiling
 // on, and turns profiling off before it returns, so its call and return are
@@ -89,6 +90,7 @@ static inline void firmware_setup(uint64_t control)
   UINT_LOG_COUNT = 0;
   UINT_LOG_THRESHOLD = 0;
   UINT_LOG_EXCEPTION = 0;
+  UINT_LOG_BUCKET = 0;
   lod_csr_write(LOD_CSR_DBTUINTVEC, FIRMWARE_LOG_ENTRY);
   lod_csr_write(LOD_CSR_DBTFWVEC, FIRMWARE_EXCEPTION);
   lod_csr_write(LOD_CSR_DBTCTRL, control);
