@@ -252,6 +252,15 @@ NATIVE_XLATE_alias_throughput := --native $(TOP_CASES)/alias_throughput.nat
 NATIVE_ARGS_alias_throughput := +ready_percent=100 +valid_percent=100
 $(NATIVE_PROG)/alias_throughput.tc.hex: $(TOP_CASES)/alias_throughput.nat
 
+# Code modification in native mode: the store rolls back, then enters the
+# firmware in guest mode; no stale translation runs afterwards
+NATIVE_SPIKE_TESTS += codemod_native
+NATIVE_XLATE_codemod_native := --native $(TOP_CASES)/firmware_log.nat \
+  --priv xlate_patch_value=S --priv xlate_patch_store=S
+NATIVE_EXPECT_codemod_native := --expect-rollback xlate_patch_store:37
+$(NATIVE_PROG)/codemod_native.tc.hex: $(TOP_CASES)/firmware_log.nat
+$(NATIVE_PROG)/codemod_native.elf: $(TOP_CASES)/native_firmware.h
+
 native_program = $(or $(NATIVE_PROGRAM_$(1)),$(1))
 native_check = $(or $(NATIVE_CHECK_$(1)),$(if $(filter $(1),$(NATIVE_SELF_TESTS)),nself,nspike))
 native_sim_args = -f $(TOP_CORE_LIST) $(addprefix -f ,$(TOP_CHECKER_LIST)) -f dv/tb/tb.f \
@@ -270,11 +279,12 @@ $(NATIVE_PROG)/%.elf: $(TOP_CASES)/%.S $(TOP_RUNTIME) $(TOP_CASES)/native.h | $(
 $(NATIVE_PROG)/%.syms: $(NATIVE_PROG)/%.elf
 	$(RISCV_NM) $< > $@
 
-# PC ranges of the DBT CSR setup, which the reference simulator does not have
+# PC ranges of the DBT CSR setup (native_setup, native_setup_* and native_off),
+# which the reference simulator does not have
 $(NATIVE_PROG)/%.skip: $(NATIVE_PROG)/%.elf
 	$(RISCV_NM) -S $< | $(PYTHON) -c 'import sys; print(" ".join("--skip %x:%x" % (int(f[0], 16), \
 	  int(f[0], 16) + int(f[1], 16)) for f in (l.split() for l in sys.stdin) \
-	  if len(f) == 4 and f[3] in ("native_setup", "native_off")))' > $@
+	  if len(f) == 4 and (f[3].startswith("native_setup") or f[3] == "native_off")))' > $@
 
 define native_test_rule
 $(NATIVE_PROG)/$(1).tc.hex: $(NATIVE_PROG)/$(call native_program,$(1)).elf $(TOP_SCRIPTS)/translate.py

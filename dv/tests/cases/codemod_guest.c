@@ -136,6 +136,7 @@ uint64_t handle_trap(uint64_t cause, uint64_t epc, uint64_t tval, uint64_t *regs
 {
   (void)regs;
   if (cause == 9) {
+    csr_set(mstatus, MSTATUS_MPP);
     return return_pc[0];
   }
   printf_lite("codemod_guest: trap cause %lx epc %lx tval %lx\n", cause, epc, tval);

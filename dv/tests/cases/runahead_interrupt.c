@@ -48,6 +48,7 @@ uint64_t handle_trap(uint64_t cause, uint64_t epc, uint64_t tval, uint64_t *regs
     return epc;
   }
   if (cause == 9) {
+    csr_set(mstatus, MSTATUS_MPP);
     return return_pc[0];
   }
   printf_lite("runahead_interrupt: trap cause %lx epc %lx\n", cause, epc);
