@@ -261,6 +261,13 @@ NATIVE_EXPECT_codemod_native := --expect-rollback xlate_patch_store:37
 $(NATIVE_PROG)/codemod_native.tc.hex: $(TOP_CASES)/firmware_log.nat
 $(NATIVE_PROG)/codemod_native.elf: $(TOP_CASES)/native_firmware.h
 
+# Translation cache protection in native mode, and review row 12 there
+NATIVE_SELF_TESTS += tcprot_native
+NATIVE_XLATE_tcprot_native := --native $(TOP_CASES)/tcprot_native.nat --priv xlate_tc_walk_load=S
+NATIVE_EXPECT_tcprot_native := --expect-rollback xlate_tc_load:5 --expect-rollback xlate_tc_store:7 \
+  --expect-rollback xlate_tc_walk_load:5
+$(NATIVE_PROG)/tcprot_native.tc.hex: $(TOP_CASES)/tcprot_native.nat
+
 native_program = $(or $(NATIVE_PROGRAM_$(1)),$(1))
 native_check = $(or $(NATIVE_CHECK_$(1)),$(if $(filter $(1),$(NATIVE_SELF_TESTS)),nself,nspike))
 native_sim_args = -f $(TOP_CORE_LIST) $(addprefix -f ,$(TOP_CHECKER_LIST)) -f dv/tb/tb.f \
