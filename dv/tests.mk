@@ -188,7 +188,8 @@ test-top: $(TOP_RESULTS)
 ipc: $(addprefix $(TOP_RUN)/,ipc.result branch_nfp.result branch_btb.result)
 	@grep -h '^figure' $^
 
-runahead-figure: $(addprefix $(TOP_RUN)/,runahead_64.result runahead_4k.result)
+runahead-figure: $(addprefix $(TOP_RUN)/,runahead_64.result runahead_4k.result \
+  runahead_native_64.result runahead_native_4k.result)
 	@grep -h '^figure' $^
 
 top-programs: $(foreach test,$(TOP_TESTS),$(TOP_PROG)/$(call top_program,$(test)).hex)
@@ -267,6 +268,32 @@ NATIVE_XLATE_tcprot_native := --native $(TOP_CASES)/tcprot_native.nat --priv xla
 NATIVE_EXPECT_tcprot_native := --expect-rollback xlate_tc_load:5 --expect-rollback xlate_tc_store:7 \
   --expect-rollback xlate_tc_walk_load:5
 $(NATIVE_PROG)/tcprot_native.tc.hex: $(TOP_CASES)/tcprot_native.nat
+
+# Native runahead: the figure at two strides with a 150-cycle memory
+NATIVE_FIGURE_TESTS += runahead_native_64 runahead_native_4k
+$(foreach t,runahead_native_64 runahead_native_4k,$(eval NATIVE_CHECK_$(t) := runahead-native))
+$(foreach t,runahead_native_64 runahead_native_4k,$(eval NATIVE_ARGS_$(t) := $(TOP_ARGS_runahead_64)))
+$(NATIVE_PROG)/runahead_native_64.elf $(NATIVE_PROG)/runahead_native_4k.elf: $(TOP_CASES)/runahead_native_kernel.h
+
+# Native runahead exit: gated store before the miss (row 7), store and
+# loads in runahead (row 18)
+NATIVE_SPIKE_TESTS += runahead_native_exit
+NATIVE_XLATE_runahead_native_exit := --native $(TOP_CASES)/runahead_native_exit.nat
+NATIVE_ARGS_runahead_native_exit := $(TOP_ARGS_runahead_64)
+NATIVE_EXPECT_runahead_native_exit := --expect "runahead: native episodes [1-9]"
+$(NATIVE_PROG)/runahead_native_exit.tc.hex: $(TOP_CASES)/runahead_native_exit.nat
+$(NATIVE_PROG)/runahead_native_exit.elf: $(TOP_CASES)/native_runahead.h
+
+# Interrupts during native runahead (row 7): rollback to the last commit,
+# interrupt taken at its guest PC
+NATIVE_SELF_TESTS += runahead_native_interrupt
+NATIVE_XLATE_runahead_native_interrupt := --native $(TOP_CASES)/runahead_native_interrupt.nat
+NATIVE_ARGS_runahead_native_interrupt := $(TOP_ARGS_runahead_64)
+NATIVE_EXPECT_runahead_native_interrupt = \
+  --expect "rollback to 0x$(call native_symbol,runahead_native_interrupt,ra_irq_checkpoint) cause 11 interrupt 1" \
+  --expect "runahead: native episodes [1-9]" --expect "monitor: [1-9][0-9]* interrupts taken that ended runahead"
+$(NATIVE_PROG)/runahead_native_interrupt.tc.hex: $(TOP_CASES)/runahead_native_interrupt.nat
+$(NATIVE_PROG)/runahead_native_interrupt.elf: $(TOP_CASES)/native_runahead.h
 
 native_program = $(or $(NATIVE_PROGRAM_$(1)),$(1))
 native_check = $(or $(NATIVE_CHECK_$(1)),$(if $(filter $(1),$(NATIVE_SELF_TESTS)),nself,nspike))

@@ -9,6 +9,7 @@ TARGETS = {
     "bubble-nfp": ("bubbles per taken branch, next-fetch hit", "<=", 0.1),
     "bubble-btb": ("bubbles per taken branch, BTB hit", "<=", 1.1),
     "runahead": ("most data refills outstanding in one runahead episode", ">=", 4),
+    "runahead-native": ("most data refills outstanding in one native runahead episode", ">=", 4),
 }
 
 
@@ -30,7 +31,13 @@ def main():
 
     if args.sim_status != 0 or "TEST PASSED" not in text:
         problems.append("the measurement run did not pass")
-    if args.kind == "runahead":
+    if args.kind == "runahead-native":
+        match = re.search(r"runahead: native episodes (\d+), most refills outstanding in one native "
+                          r"episode (\d+)", text)
+        if match:
+            value = int(match.group(2))
+            print(f"figure: {match.group(1)} native runahead episodes")
+    elif args.kind == "runahead":
         match = re.search(r"runahead: episodes (\d+), most refills outstanding in one episode (\d+)", text)
         if match:
             value = int(match.group(2))

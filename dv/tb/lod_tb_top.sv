@@ -83,6 +83,9 @@ module lod_tb_top;
   int unsigned  overall_max = 0;
   int unsigned  episodes = 0;
   bit           runahead_was_active = 0;
+  bit           runahead_native = 0;
+  int unsigned  native_episodes = 0;
+  int unsigned  runahead_native_max = 0;
   bit           finished = 0;
   logic         rst_n_previous = 1'b0;
 
@@ -272,6 +275,10 @@ module lod_tb_top;
         episodes++;
         runahead_episode_max = data_reads_outstanding;
         runahead_episode_new = 0;
+        runahead_native = u_core.csr_cfg.native_mode;
+        if (runahead_native) begin
+          native_episodes++;
+        end
       end
       if (data_reads_outstanding > runahead_episode_max) begin
         runahead_episode_max = data_reads_outstanding;
@@ -281,6 +288,9 @@ module lod_tb_top;
       end
       if (runahead_episode_max > runahead_max) begin
         runahead_max = runahead_episode_max;
+      end
+      if (runahead_native && runahead_episode_max > runahead_native_max) begin
+        runahead_native_max = runahead_episode_max;
       end
       if (runahead_episode_new > runahead_episode_new_max) begin
         runahead_episode_new_max = runahead_episode_new;
@@ -307,6 +317,8 @@ module lod_tb_top;
     $display("tb: %s at cycle %0d", reason, cycle);
     $display("runahead: episodes %0d, most refills outstanding in one episode %0d, most sent in one episode %0d, most outstanding overall %0d",
              episodes, runahead_max, runahead_episode_new_max, overall_max);
+    $display("runahead: native episodes %0d, most refills outstanding in one native episode %0d",
+             native_episodes, runahead_native_max);
     $display("tb: %0d reads and %0d writes accepted", u_memory.reads_accepted,
              u_memory.writes_accepted);
     u_core.u_commit.u_commit_monitor.report();
