@@ -118,6 +118,21 @@ wide and reset with the model.
    * - ``0x050``
      - cycle
      - cycles since reset
+   * - ``0x058``
+     - runahead delay
+     - cycles from a runahead entry to the armed raise
+   * - ``0x060``
+     - runahead mask
+     - lines raised once, the delay after the next ``runahead_ctrl.enter`` (0 raises them for the first active cycle); a write arms it and clears the status
+   * - ``0x068``
+     - runahead length
+     - active cycles of the last finished episode
+   * - ``0x070``
+     - runahead status
+     - bit 0 raised, bit 1 runahead active in the first cycle the lines were high, bits 63:32 active cycles from then on
+   * - ``0x078``
+     - runahead count
+     - runahead entries since reset
    * - ``0x100``
      - scratch
      - 32 read/write words
@@ -360,6 +375,60 @@ line) the program waits with a bounded loop until the count moves, and fails if
 it does not. For random arrivals it runs the same computation with interrupts
 off and on and requires equal results and at least one arrival.
 
+Feature tests
+^^^^^^^^^^^^^
+
+The tests of alias checks, code modification, translation cache protection,
+profiling and runahead corner cases are self-checking or run against Spike
+with the native comparison. Native routines are hand-written in ``.nat`` files
+beside the programs and entered through real lookups, so each routine's first
+call runs in guest mode and installs the lookup entry. Micro-interrupts enter
+``firmware_log.nat``, which appends a record per entry (cause, address, resume
+PC, ``dbthot``, the word at the address as the firmware found it, resume mode)
+at ``0x8050_0000``. On a code modification it clears the page's bitmap bit, and
+on every entry it can empty one named hash bucket, cleans it, and flushes the
+L1 TLBs and the lookup cache.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Check
+     - What it covers
+   * - ``runahead_interrupt``
+     - self
+     - an interrupt raised by the device 0 to 10 cycles after runahead entry, in mid-episode and on every cycle from four before the calibrated end of the episode to two after it, in M-mode and delegated in S-mode; ``mepc`` or ``sepc`` at the held load, the load's value right, the episode ended within 8 cycles of an early raise, and ``c_runahead_interrupt`` hit
+   * - ``runahead_mispredict``, ``_100``
+     - self
+     - a branch trained taken runs not taken in runahead; the miss timer is swept one cycle at a time over 69 values so the miss returns on every cycle around the branch's resolution, at 150 and 100-cycle memory. Results are checked. The returns after each episode are timed against a training call, but that timing did not move when a return-stack entry was planted in the program, so it does not show the return stack's restore
+   * - ``profile_hot``
+     - self
+     - hot-target requests at ``dbthot`` 0xFFFF (the 65,535th transfer), thresholds lowered below and raised above a count in progress, threshold 1 with four spaced jumps, a request held while native execution is off with the three after it dropped, a software request taken first and its address replaced by a second write, threshold 0
+   * - ``profile_lock``
+     - self
+     - after ``dbtctrl.LOCK`` guest reads and writes of the DBT CSRs trap, counting goes on under the old threshold, and the firmware reads and writes ``dbthot``
+   * - ``codemod_guest``
+     - self
+     - in S-mode under Sv39, a plain store, a store second in a pair, an AMO and an SC to marked pages enter the firmware at the store with its address and before it is performed; a store to an unmarked page raises nothing; then a store in M-mode without translation
+   * - ``codemod_native``
+     - Spike
+     - a translation stores into its own code page and patches another translated routine: rollback with cause 37, the firmware entered at the guest store, and after FENCE.I the patched code runs, never the old translation
+   * - ``tcprot_native``
+     - self
+     - translated guest-class loads, stores and a walk through a page-table entry inside the range roll back and fault precisely with ``mepc`` and ``mtval``; native-class accesses inside the range are allowed
+   * - ``alias_cases``
+     - Spike
+     - store in LS0 over a protected load in LS1 of the same bundle (cause 32 or 33), overlap across bundles, a protected load of the region after a commit point in flight, and the faulting store last before a commit in LS0 and LS1 with the commit on the same bundle and the next; every faulting region also writes a canary word that must never change
+   * - ``alias_throughput``
+     - self
+     - a one-bundle loop with a load and a store that do not overlap, plain and with alias attributes, must take the same cycles
+   * - ``runahead_native_exit``
+     - Spike
+     - a region whose gated store lies before the missing load (row 7), and a store beside a load followed by two loads in one bundle in runahead (row 18)
+   * - ``runahead_native_interrupt``
+     - self
+     - interrupts at entry, in mid-episode and around the return during a native episode; rollback to the region's checkpoint and the interrupt taken at its guest PC
+
 Cover points
 ------------
 
@@ -390,7 +459,7 @@ the coverage build.
    * - ``c_runahead``
      - runahead is entered
    * - ``c_runahead_interrupt``
-     - an interrupt is taken while runahead is active
+     - an interrupt is taken as the first retirement after a runahead episode during which ``commit_runahead.interrupt_pending`` was set (the exit is a rollback, so the interrupt is never taken while runahead is active)
    * - ``c_ar_stalled``
      - AR held by the model
    * - ``c_r_stalled``
@@ -433,6 +502,9 @@ Figures
    * - runahead misses
      - ``runahead_64`` and ``runahead_4k``: a strided sum over lines that all miss, 150-cycle memory, runahead enabled through the DBT control CSR
      - at least 4
+   * - native runahead misses
+     - ``runahead_native_64`` and ``runahead_native_4k``: the same sum translated into a native loop with a commit point each iteration; only episodes that start while ``csr_cfg.native_mode`` is set count
+     - at least 4
 
 Every block in the branch loops holds two instructions, one decode cycle, so
 fetch rather than decode sets the pace and a fetch bubble shows up in the cycle
@@ -462,7 +534,7 @@ the simulator only through the macros in ``tools/``.
    * - ``ipc``
      - the IPC and branch bubble figures
    * - ``runahead-figure``
-     - the runahead figure at both strides
+     - the runahead figure at both strides, in guest and in native mode
    * - ``spike-logs``
      - builds the programs and Spike logs only
    * - ``mem-selftest``
