@@ -1,4 +1,4 @@
-// Profiling after dbtctrl.LOCK: guest access to the DBT CSRs traps, counting
+// Profiling off, then on and locked with dbtctrl.LOCK: guest access to the DBT CSRs traps, counting
 // goes on with the threshold in force, and the firmware can still read and
 // write the threshold (the logging routine installs the one left in its
 // mailbox and logs what it reads back).
@@ -51,6 +51,13 @@ int main(void)
 {
   firmware_setup(LOD_DBTCTRL_GUEST | LOD_DBTCTRL_NATIVE);
   lod_csr_write(LOD_CSR_DBTHOT, 3);
+
+  // Profiling off: nothing is counted
+  (void)locked_loop(10);
+  for (int i = 0; i < 400; i++) {
+    check(UINT_LOG_COUNT == 0, 48);
+  }
+
   UINT_LOG_THRESHOLD = 5;
   lod_csr_set(LOD_CSR_DBTCTRL, LOD_DBTCTRL_PROFILE | LOD_DBTCTRL_LOCK);
 
