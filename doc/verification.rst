@@ -406,7 +406,10 @@ L1 TLBs and the lookup cache.
      - hot-target requests at ``dbthot`` 0xFFFF (the 65,535th transfer), thresholds lowered below and raised above a count in progress, threshold 1 with four spaced jumps, a request held while native execution is off with the three after it dropped, a software request taken first and its address replaced by a second write, threshold 0
    * - ``profile_lock``
      - self
-     - after ``dbtctrl.LOCK`` guest reads and writes of the DBT CSRs trap, counting goes on under the old threshold, and the firmware reads and writes ``dbthot``
+     - nothing is counted while profiling is off; after ``dbtctrl.LOCK`` guest reads and writes of the DBT CSRs trap, counting goes on under the old threshold, and the firmware reads and writes ``dbthot``
+   * - ``profile_flip``
+     - self
+     - the back edge of a translated loop, run in phases of one-iteration and 80-iteration calls, at ``dbtflip`` 0, 1, 40 and 0xFFFF: every report names the loop's translation, none comes from the firmware's own branches, and at 40 the reports are no more than one per 40 iterations
    * - ``codemod_guest``
      - self
      - in S-mode under Sv39, a plain store, a store second in a pair, an AMO and an SC to marked pages enter the firmware at the store with its address and before it is performed; a store to an unmarked page raises nothing; then a store in M-mode without translation
