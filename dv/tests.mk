@@ -43,6 +43,8 @@ TOP_SELF_TESTS += device_runahead store_refill_error tc_range runahead_bundles
 TOP_SELF_TESTS += runahead_interrupt runahead_mispredict runahead_mispredict_100
 # Lookup refills of the front end in guest mode
 TOP_SELF_TESTS += native_fetch_refill native_fetch_lookup_error
+# Directed native smoke programs of the commit unit
+TOP_SELF_TESTS += native_commit_smoke
 TOP_TESTS := $(TOP_SPIKE_TESTS) $(TOP_SELF_TESTS) $(TOP_FIGURE_TESTS)
 
 TOP_PROGRAM_sort_slow_memory := sort
