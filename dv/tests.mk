@@ -225,7 +225,8 @@ test-top: $(TOP_RESULTS)
 ipc: $(addprefix $(TOP_RUN)/,ipc.result branch_nfp.result branch_btb.result)
 	@grep -h '^figure' $^
 
-runahead-figure: $(addprefix $(TOP_RUN)/,runahead_64.result runahead_4k.result)
+runahead-figure: $(addprefix $(TOP_RUN)/,runahead_64.result runahead_4k.result \
+  runahead_native_64.result runahead_native_4k.result)
 	@grep -h '^figure' $^
 
 top-programs: $(foreach test,$(TOP_TESTS),$(TOP_PROG)/$(call top_program,$(test)).hex)
@@ -328,11 +329,12 @@ $(NATIVE_PROG)/native_random_%.elf: $(NATIVE_PROG)/native_random_%.c $(TOP_RUNTI
 
 # Profiling in guest mode, with the logging firmware routine at the
 # micro-interrupt vector
-NATIVE_SELF_TESTS += profile_hot profile_lock
-$(foreach t,profile_hot profile_lock,$(eval NATIVE_XLATE_$(t) := --native $(TOP_CASES)/firmware_log.nat))
-$(foreach t,profile_hot profile_lock,$(eval NATIVE_EXPECT_$(t) := --min-native-commits 0))
-$(NATIVE_PROG)/profile_hot.tc.hex $(NATIVE_PROG)/profile_lock.tc.hex: $(TOP_CASES)/firmware_log.nat
-$(NATIVE_PROG)/profile_hot.elf $(NATIVE_PROG)/profile_lock.elf: $(TOP_CASES)/profile.h
+FIRMWARE_LOG_TESTS := profile_hot profile_lock profile_flip codemod_guest
+NATIVE_SELF_TESTS += $(FIRMWARE_LOG_TESTS)
+$(foreach t,$(FIRMWARE_LOG_TESTS),$(eval NATIVE_XLATE_$(t) := --native $(TOP_CASES)/firmware_log.nat))
+$(foreach t,$(FIRMWARE_LOG_TESTS),$(eval NATIVE_EXPECT_$(t) := --min-native-commits 0))
+$(foreach t,$(FIRMWARE_LOG_TESTS),$(eval $(NATIVE_PROG)/$(t).tc.hex: $(TOP_CASES)/firmware_log.nat))
+$(foreach t,$(FIRMWARE_LOG_TESTS),$(eval $(NATIVE_PROG)/$(t).elf: $(TOP_CASES)/profile.h))
 
 # Alias-table corner cases. A store in LS0 over a protected load in LS1 of
 # its bundle is both an alias fault and an illegal bundle, so either cause is
@@ -355,6 +357,47 @@ $(NATIVE_PROG)/alias_throughput.tc.hex: $(TOP_CASES)/alias_throughput.nat
 NATIVE_SELF_TESTS += native_fetch_invalidate
 NATIVE_XLATE_native_fetch_invalidate := --native $(TOP_CASES)/native_fetch_invalidate.nat
 $(NATIVE_PROG)/native_fetch_invalidate.tc.hex: $(TOP_CASES)/native_fetch_invalidate.nat
+# Code modification in native mode: the store rolls back, then enters the
+# firmware in guest mode; no stale translation runs afterwards
+NATIVE_SPIKE_TESTS += codemod_native
+NATIVE_XLATE_codemod_native := --native $(TOP_CASES)/firmware_log.nat \
+  --priv xlate_patch_value=S --priv xlate_patch_store=S
+NATIVE_EXPECT_codemod_native := --expect-rollback xlate_patch_store:37
+$(NATIVE_PROG)/codemod_native.tc.hex: $(TOP_CASES)/firmware_log.nat
+$(NATIVE_PROG)/codemod_native.elf: $(TOP_CASES)/native_firmware.h
+
+# Translation cache protection in native mode, and review row 12 there
+NATIVE_SELF_TESTS += tcprot_native
+NATIVE_XLATE_tcprot_native := --native $(TOP_CASES)/tcprot_native.nat --priv xlate_tc_walk_load=S
+NATIVE_EXPECT_tcprot_native := --expect-rollback xlate_tc_load:5 --expect-rollback xlate_tc_store:7 \
+  --expect-rollback xlate_tc_walk_load:5
+$(NATIVE_PROG)/tcprot_native.tc.hex: $(TOP_CASES)/tcprot_native.nat
+
+# Native runahead: the figure at two strides with a 150-cycle memory
+NATIVE_FIGURE_TESTS += runahead_native_64 runahead_native_4k
+$(foreach t,runahead_native_64 runahead_native_4k,$(eval NATIVE_CHECK_$(t) := runahead-native))
+$(foreach t,runahead_native_64 runahead_native_4k,$(eval NATIVE_ARGS_$(t) := $(TOP_ARGS_runahead_64)))
+$(NATIVE_PROG)/runahead_native_64.elf $(NATIVE_PROG)/runahead_native_4k.elf: $(TOP_CASES)/runahead_native_kernel.h
+
+# Native runahead exit: gated store before the miss (row 7), store and
+# loads in runahead (row 18)
+NATIVE_SPIKE_TESTS += runahead_native_exit
+NATIVE_XLATE_runahead_native_exit := --native $(TOP_CASES)/runahead_native_exit.nat
+NATIVE_ARGS_runahead_native_exit := $(TOP_ARGS_runahead_64)
+NATIVE_EXPECT_runahead_native_exit := --expect "runahead: native episodes [1-9]"
+$(NATIVE_PROG)/runahead_native_exit.tc.hex: $(TOP_CASES)/runahead_native_exit.nat
+$(NATIVE_PROG)/runahead_native_exit.elf: $(TOP_CASES)/native_runahead.h
+
+# Interrupts during native runahead (row 7): rollback to the last commit,
+# interrupt taken at its guest PC
+NATIVE_SELF_TESTS += runahead_native_interrupt
+NATIVE_XLATE_runahead_native_interrupt := --native $(TOP_CASES)/runahead_native_interrupt.nat
+NATIVE_ARGS_runahead_native_interrupt := $(TOP_ARGS_runahead_64)
+NATIVE_EXPECT_runahead_native_interrupt = \
+  --expect "rollback to 0x$(call native_symbol,runahead_native_interrupt,ra_irq_checkpoint) cause 11 interrupt 1" \
+  --expect "runahead: native episodes [1-9]" --expect "monitor: [1-9][0-9]* interrupts taken that ended runahead"
+$(NATIVE_PROG)/runahead_native_interrupt.tc.hex: $(TOP_CASES)/runahead_native_interrupt.nat
+$(NATIVE_PROG)/runahead_native_interrupt.elf: $(TOP_CASES)/native_runahead.h
 
 native_program = $(or $(NATIVE_PROGRAM_$(1)),$(1))
 native_check = $(or $(NATIVE_CHECK_$(1)),$(if $(filter $(1),$(NATIVE_SELF_TESTS)),nself,nspike))
@@ -374,11 +417,12 @@ $(NATIVE_PROG)/%.elf: $(TOP_CASES)/%.S $(TOP_RUNTIME) $(TOP_CASES)/native.h | $(
 $(NATIVE_PROG)/%.syms: $(NATIVE_PROG)/%.elf
 	$(RISCV_NM) $< > $@
 
-# PC ranges of the DBT CSR setup, which the reference simulator does not have
+# PC ranges of the DBT CSR setup (native_setup, native_setup_* and native_off),
+# which the reference simulator does not have
 $(NATIVE_PROG)/%.skip: $(NATIVE_PROG)/%.elf
 	$(RISCV_NM) -S $< | $(PYTHON) -c 'import sys; print(" ".join("--skip %x:%x" % (int(f[0], 16), \
 	  int(f[0], 16) + int(f[1], 16)) for f in (l.split() for l in sys.stdin) \
-	  if len(f) == 4 and f[3] in ("native_setup", "native_off")))' > $@
+	  if len(f) == 4 and (f[3].startswith("native_setup") or f[3] == "native_off")))' > $@
 
 define native_test_rule
 $(NATIVE_PROG)/$(1).tc.hex: $(NATIVE_PROG)/$(call native_program,$(1)).elf $(TOP_SCRIPTS)/translate.py \

@@ -14,6 +14,7 @@ TARGETS = {
     "prefetch": ("most lines sent in one runahead episode that the program then used", ">=", 4),
     "returns": ("return mispredicts in the window, nesting within the return stack", "<=", 0),
     "pairs": ("share of instructions retired in pairs, independent code", ">=", 0.9),
+    "runahead-native": ("most data refills outstanding in one native runahead episode", ">=", 4),
 }
 
 
@@ -68,6 +69,12 @@ def main():
             instructions, pairs = int(match.group(1)), int(match.group(4))
             value = 2 * pairs / instructions if instructions else 0.0
             print(f"figure: {instructions} instructions, {pairs} pairs")
+    elif args.kind == "runahead-native":
+        match = re.search(r"runahead: native episodes (\d+), most refills outstanding in one native "
+                          r"episode (\d+)", text)
+        if match:
+            value = int(match.group(2))
+            print(f"figure: {match.group(1)} native runahead episodes")
     elif args.kind == "runahead":
         match = re.search(r"runahead: episodes (\d+), most refills outstanding in one episode (\d+)", text)
         if match:
