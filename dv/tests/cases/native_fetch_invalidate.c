@@ -10,7 +10,7 @@
 #define FIRMWARE_VECTOR 0x80380c00ul
 #define PROBE_FIRST     0x80380800ul
 #define PROBE_SECOND    0x80380a00ul
-#define CALLS           40
+#define CALLS           2000
 
 uint64_t fetch_probe(void);
 asm(".text\n"
@@ -60,11 +60,11 @@ int main(void)
   native_setup();
   csr_write(LOD_CSR_DBTUINTVEC, FIRMWARE_VECTOR);
 
-  // The first call starts a refill, which is still in flight when the
-  // micro-interrupt entry and the invalidate advance the generation, so it
-  // installs nothing. The bench returns read data as it is when the beat
-  // leaves, so a refill that were kept would bring the new entry: this part
-  // runs the drop under the bound checker rather than telling it by value.
+  // With slow memory, refills are in flight when the micro-interrupt entry
+  // and the invalidate advance the generation, and they install nothing.
+  // The bench returns read data as it is when the beat leaves, so a refill
+  // that were kept would bring the new entry: this part runs the drop under
+  // the bound checker rather than telling it by value.
   check(fetch_probe() == 1, 10);
   switch_entry(PROBE_SECOND, 0);
   expect_answer(3, 1, 12);
