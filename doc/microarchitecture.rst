@@ -846,7 +846,10 @@ is zero otherwise. ``commit_lsu_ctrl.commit`` is sent with the W bundle's
 region only for a commit point. ``csr_cfg.native_mode`` is 1 while the code at
 W is a native translation outside firmware context, and ``csr_cfg.firmware``
 is 1 in firmware context; both are registered and follow the bundle at W or the
-redirect of a flush.
+redirect of a flush. Decisions about a single access use the request's own
+flag instead (``ls_req_t.native_mode``), which is set for a bundle of a
+translation outside firmware context, because the bundles in E1 to E3 can
+belong to another mode than the one at W.
 
 Rollback
 ^^^^^^^^
@@ -897,8 +900,11 @@ to ``dbtfwvec``, still in firmware context. ``SYS_UINT_RETURN`` retires,
 leaves firmware context and redirects with ``RD_RETURN`` to ``fwresumepc`` in
 the mode of ``fwresumemode`` bit 0. A return to guest mode also sets the
 checkpoint guest PC to ``fwresumepc``, and a return to native mode sets the
-checkpoint native address to it. The privilege mode is not changed by entry or
-return.
+checkpoint native address to it. A firmware that resumes a translation other
+than the interrupted one writes the guest PC of its entry point to
+``fwckptpc`` first, so that a rollback before the translation's first commit
+point replays the right guest code. The privilege mode is not changed by entry
+or return.
 
 The firmware operations are performed at W. CSR access follows the guest
 instructions, with firmware context counted as M-mode for the privilege check.
