@@ -706,7 +706,7 @@ wherever two requests meet on one address or resource.
    * - load then store in one bundle
      - the load returns the value from before the store
    * - protected load, then a checking store naming its entry, overlapping
-     - alias fault on the store's bundle (rollback), whether the load is in the table, in flight between the store's bundle and W, or in ``LS1`` of the store's own bundle; an alias fault on the last store before a commit point rolls back to the previous commit point and no store of the region reaches the D-cache or the bus
+     - alias fault on the store's bundle (rollback), whether the load is in the table or in flight between the store's bundle and W; a load in ``LS1`` over the ``LS0`` store of its own bundle makes the bundle illegal instead; an alias fault on the last store before a commit point rolls back to the previous commit point and no store of the region reaches the D-cache or the bus
    * - commit of region R, against alias entries
      - clears the entries of region R only; entries of younger regions stay; a rollback or runahead exit clears every entry
    * - two protected loads of one bundle with the same entry index

@@ -674,7 +674,10 @@ not reached the table yet.
 
 An overlap (same doubleword, at least one common byte) raises
 ``EVT_ALIAS_FAULT`` on the store in E3. The check is done in the store's first
-E3 cycle beside the store buffer check and adds no stall.
+E3 cycle beside the store buffer check and adds no stall. When the store is in
+``LS0`` and the overlapping load is in ``LS1`` of the same bundle, the bundle
+is illegal as well, and only the illegal bundle is reported
+(``EVT_ILLEGAL_BUNDLE`` on ``LS1``).
 
 ============================================  ===========================================
 Event                                         Entries cleared

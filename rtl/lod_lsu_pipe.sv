@@ -508,7 +508,8 @@ module lod_lsu_pipe
         end
       end else if (e3_q[p].is_store) begin
         e3_resp[p].status = LS_DONE;
-        if (e3_alias_fault[p]) begin
+        // an LS1 load over this store makes the bundle illegal, which LS1 reports
+        if (e3_alias_fault[p] && !(p == 0 && e3_same_bundle[1])) begin
           e3_resp[p].fault.valid = 1'b1;
           e3_resp[p].fault.cause = EVT_ALIAS_FAULT;
         end else if (sb_full_gated[p]) begin
