@@ -455,10 +455,13 @@ cleans each changed line from the D-cache before it invalidates the TLC entry.
 The TLC is looked up only while ``dbtctrl`` enables both native execution
 and translation lookup, and only for a guest-mode redirect target: a taken
 branch or jump, predicted or resolved, an EXIT, a trap entry, an ``MRET`` or
-``SRET``, and a micro-interrupt return to guest mode. A rollback target is
-never looked up, and after a rollback the checkpoint guest PC is not looked up
-again until an instruction at that PC has retired in guest mode. Fall-through
-code is never looked up, so a translation is entered only through a redirect.
+``SRET``, and a micro-interrupt return to guest mode. The refetch after a
+mispredicted branch that was not taken, and after a serializing instruction,
+is a redirect as well and is looked up too. A rollback target is never looked
+up, and after a rollback the checkpoint guest PC is not looked up again until
+an instruction at that PC has retired in guest mode. Guest code reached by
+falling through is not looked up, so a translation is entered only through a
+redirect.
 
 An entry installed by a refill stays until it is replaced or invalidated, and
 a negative entry hides the whole bucket for its address in the same way. When
@@ -544,7 +547,12 @@ error response on the bitmap read               access fault of the load or
 ==============================================  ==============================
 
 The L2 TLB does not keep the bit, so every DTLB fill reads it again, whether
-the leaf came from the L2 TLB or from the page tables. A DTLB request that
+the leaf came from the L2 TLB or from the page tables. With data translation
+off there is no page table, so a DTLB request can be marked bare
+(``lsu_mmu_dtlb_bare``, with ``vpn = PA[38:12]``). The walker then fills an
+identity entry with ``bare = 1``, ``global_page = 1`` and every permission
+set, which carries the bitmap bit and nothing else. Bare and translated
+requests for the same number are separate walks. A DTLB request that
 joins a walk after the walk has its leaf delays the fill until the bitmap has
 been read. The bitmap read is not checked against the translation cache range.
 A bitmap read that is in flight when the generation count advances (TLC
