@@ -737,8 +737,17 @@ E2, with the store's virtual address in ``tval``, after every exception and
 protection check. The store is not written to the store buffer. In guest mode
 commit takes the code-modification micro-interrupt precisely at the store, and
 in a native region bundle the region rolls back and the store raises the
-micro-interrupt on replay. Firmware context is not checked. With data
-translation off there is no DTLB entry and no check.
+micro-interrupt on replay. Firmware context is not checked.
+
+With data translation off, a guest-class store, AMO or SC still looks up the
+DTLB while native execution is enabled and the bitmap base is not zero. It
+looks for a bare entry, an identity page that carries only the translated bit,
+and on a miss sends a request marked bare (``lsu_mmu_dtlb_bare``) with the
+physical page number as the VPN. Bare entries match bare lookups only and
+translated entries translated lookups only, so a store waits for a bare fill
+once per page. Loads never need the bit and look up nothing while translation
+is off. An access fault on a bare fill (a bus error on the bitmap read) is the
+store's access fault.
 
 Translation
 -----------

@@ -287,6 +287,7 @@ module lod_core
     .commit_lsu_ctrl    (commit_lsu_ctrl),
     .lsu_commit_status  (lsu_commit_status),
     .lsu_mmu_dtlb_req   (lsu_mmu_dtlb_req),
+    .lsu_mmu_dtlb_bare  (lsu_mmu_dtlb_bare),
     .mmu_lsu_dtlb_ready (mmu_lsu_dtlb_ready),
     .mmu_lsu_dtlb_fill  (mmu_lsu_dtlb_fill),
     .mmu_tlb_flush      (mmu_tlb_flush),
@@ -304,9 +305,6 @@ module lod_core
     .runahead_ctrl      (runahead_ctrl),
     .lsu_runahead       (lsu_runahead)
   );
-
-  // Bare-mode bitmap requests; the load/store unit does not send them yet
-  assign lsu_mmu_dtlb_bare = '0;
 
   lod_mmu u_mmu (
     .clk                  (clk),

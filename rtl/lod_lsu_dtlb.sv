@@ -1,6 +1,9 @@
 // Data TLB: fully associative 4 KB entries in flops with one lookup port per
 // pipe. Fills replace round robin and are ignored when the page is already
-// present, so two pipes that missed on one page install it once.
+// present, so two pipes that missed on one page install it once. Bare entries
+// (identity pages that carry only the translated-page bit while data
+// translation is off) match bare lookups only, and translated entries
+// translated lookups only.
 module lod_lsu_dtlb
   import lod_pkg::*;
 #(
@@ -11,6 +14,7 @@ module lod_lsu_dtlb
   input  logic                          rst_n,
   input  logic [ASID_W-1:0]             asid,
   input  logic [NUM_LS-1:0][VPN_W-1:0]  lookup_vpn_e2,
+  input  logic [NUM_LS-1:0]             lookup_bare_e2,
   output logic [NUM_LS-1:0]             lookup_hit_e2,
   output tlb_entry_t [NUM_LS-1:0]       lookup_entry_e2,
   input  tlb_fill_t                     fill,
@@ -28,6 +32,7 @@ module lod_lsu_dtlb
       lookup_entry_e2[p] = '0;
       for (int i = 0; i < ENTRIES; i++) begin
         if (valid_q[i] && entry_q[i].vpn == lookup_vpn_e2[p]
+            && entry_q[i].bare == lookup_bare_e2[p]
             && (entry_q[i].global_page || entry_q[i].asid == asid)) begin
           lookup_hit_e2[p] = 1'b1;
           lookup_entry_e2[p] = lookup_entry_e2[p] | entry_q[i];
@@ -44,7 +49,7 @@ module lod_lsu_dtlb
   always_comb begin
     fill_present = 1'b0;
     for (int i = 0; i < ENTRIES; i++) begin
-      if (valid_q[i] && entry_q[i].vpn == fill.vpn
+      if (valid_q[i] && entry_q[i].vpn == fill.vpn && entry_q[i].bare == fill.entry.bare
           && (entry_q[i].global_page || entry_q[i].asid == fill.entry.asid)) begin
         fill_present = 1'b1;
       end

@@ -19,6 +19,7 @@ module lod_lsu_pipe
 
   // DTLB requests and fills
   output tlb_req_t [NUM_LS-1:0]                     lsu_mmu_dtlb_req,
+  output logic [NUM_LS-1:0]                         lsu_mmu_dtlb_bare,
   input  logic [NUM_LS-1:0]                         mmu_lsu_dtlb_ready,
   input  tlb_fill_t                                 mmu_lsu_dtlb_fill,
   input  tlb_flush_t                                mmu_tlb_flush,
@@ -281,6 +282,7 @@ module lod_lsu_pipe
     .paddr_e2           (paddr_e2),
     .fault_e2           (fault_e2),
     .lsu_mmu_dtlb_req   (lsu_mmu_dtlb_req),
+    .lsu_mmu_dtlb_bare  (lsu_mmu_dtlb_bare),
     .mmu_lsu_dtlb_ready (mmu_lsu_dtlb_ready),
     .mmu_lsu_dtlb_fill  (mmu_lsu_dtlb_fill),
     .mmu_tlb_flush      (mmu_tlb_flush)

@@ -21,6 +21,7 @@ module lod_lsu_translate
   output logic [NUM_LS-1:0][PADDR_W-1:0]    paddr_e2,
   output excp_t [NUM_LS-1:0]                fault_e2,
   output tlb_req_t [NUM_LS-1:0]             lsu_mmu_dtlb_req,
+  output logic [NUM_LS-1:0]                 lsu_mmu_dtlb_bare,
   input  logic [NUM_LS-1:0]                 mmu_lsu_dtlb_ready,
   input  tlb_fill_t                         mmu_lsu_dtlb_fill,
   input  tlb_flush_t                        mmu_tlb_flush
@@ -29,10 +30,17 @@ module lod_lsu_translate
   logic [NUM_LS-1:0][VPN_W-1:0] vpn;
   logic [NUM_LS-1:0]            hit;
   tlb_entry_t [NUM_LS-1:0]      entry;
+  logic [NUM_LS-1:0]            bare;
+  logic [NUM_LS-1:0]            looks_up;
 
+  // With data translation off a guest store still needs the translated-page
+  // bit of its page, from a bare entry, while the bitmap is in use
   always_comb begin
     for (int p = 0; p < NUM_LS; p++) begin
       vpn[p] = vaddr_e2[p][PAGE_OFFSET_W +: VPN_W];
+      bare[p] = !csr_cfg.translate_data && !native_class_e2[p] && write_e2[p]
+                && csr_cfg.native_enable && |csr_cfg.bitmap_base;
+      looks_up[p] = bare[p] || (csr_cfg.translate_data && !native_class_e2[p]);
     end
   end
 
@@ -41,6 +49,7 @@ module lod_lsu_translate
     .rst_n           (rst_n),
     .asid            (csr_cfg.asid),
     .lookup_vpn_e2   (vpn),
+    .lookup_bare_e2  (bare),
     .lookup_hit_e2   (hit),
     .lookup_entry_e2 (entry),
     .fill            (mmu_lsu_dtlb_fill),
@@ -53,10 +62,11 @@ module lod_lsu_translate
   tlb_req_t [NUM_LS-1:0] request_q;
   logic [NUM_LS-1:0]     fill_fault_q;
   logic [NUM_LS-1:0]     fill_access_fault_q;
+  logic [NUM_LS-1:0]     request_bare_q;
 
   always_comb begin
     for (int p = 0; p < NUM_LS; p++) begin
-      tlb_wait_e2[p] = valid_e2[p] && csr_cfg.translate_data && !native_class_e2[p]
+      tlb_wait_e2[p] = valid_e2[p] && looks_up[p]
                        && !hit[p] && !fill_fault_q[p] && !invalid_e2[p]
                        && !misaligned(size_e2[p], vaddr_e2[p][2:0]);
     end
@@ -69,6 +79,7 @@ module lod_lsu_translate
       request_q <= '0;
       fill_fault_q <= '0;
       fill_access_fault_q <= '0;
+      request_bare_q <= '0;
     end else begin
       for (int p = 0; p < NUM_LS; p++) begin
         if (request_pending_q[p]) begin
@@ -83,6 +94,7 @@ module lod_lsu_translate
           request_q[p].vpn <= vpn[p];
           request_q[p].asid <= csr_cfg.asid;
           request_q[p].generation <= csr_cfg.generation;
+          request_bare_q[p] <= bare[p];
         end
         // One request per access; the walker restarts a walk it drops
         if ((moves_e2 || kill_e2) && !(request_pending_q[p] && !mmu_lsu_dtlb_ready[p])) begin
@@ -100,6 +112,7 @@ module lod_lsu_translate
   end
 
   assign lsu_mmu_dtlb_req = request_q;
+  assign lsu_mmu_dtlb_bare = request_bare_q;
 
   always_comb begin
     for (int p = 0; p < NUM_LS; p++) begin
@@ -125,7 +138,7 @@ module lod_lsu_translate
         fault_e2[p].valid = 1'b1;
         fault_e2[p].cause = store ? EXC_STORE_MISALIGNED : EXC_LOAD_MISALIGNED;
       end else if (native_class_e2[p] || !csr_cfg.translate_data) begin
-        if (|vaddr_e2[p][XLEN-1:PADDR_W]) begin
+        if (|vaddr_e2[p][XLEN-1:PADDR_W] || (bare[p] && fill_fault_q[p])) begin
           fault_e2[p].valid = 1'b1;
           fault_e2[p].cause = store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
         end
@@ -147,7 +160,7 @@ module lod_lsu_translate
       end
       // Guest stores to a page with translations, outside firmware context
       if (!fault_e2[p].valid && !native_class_e2[p] && store && !csr_cfg.firmware
-          && csr_cfg.translate_data && hit[p] && entry[p].translated) begin
+          && looks_up[p] && hit[p] && entry[p].translated) begin
         fault_e2[p].valid = 1'b1;
         fault_e2[p].cause = EVT_CODE_MODIFIED;
       end
