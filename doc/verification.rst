@@ -1030,6 +1030,22 @@ The self-tests in ``dv/unit/model`` run hand-built bundles through the model.
    * - native exceptions
      - misaligned, device, guest-class access to the translation cache, native-class store into it
 
+Profiling counters
+^^^^^^^^^^^^^^^^^^
+
+``lod_bpu_profile_tb`` drives the hot-target and flip inputs of
+``lod_bpu_profile`` directly and checks the micro-interrupt request after each
+step against the counting rules of the interface specification, section
+"Micro-interrupts". Its directed cases are thresholds of 1, 3 and 0xFFFF, a
+threshold lowered in mid-count, a report dropped while one is pending and in
+the cycle of the acknowledgment, another target taking over an entry, the
+periods that count nothing (firmware context, runahead, profiling off,
+threshold 0), a request kept pending while profiling is switched off, flip
+intervals of 3, 1 and 0, and a hot-target and a flip report in one cycle. A
+process beside the cases checks that the request never changes before its
+acknowledgment. The top-level tests of profiling come once commit takes the
+requests.
+
 Running the tests
 ^^^^^^^^^^^^^^^^^
 
@@ -1052,6 +1068,9 @@ the log is ``TEST PASSED``.
      - each
    * - ``test-unit-model``
      - ``unit-model``
+     - 1
+   * - ``test-unit-bpu``
+     - ``unit-bpu-profile``
      - 1
 
 Each bench compiles ``lod_pkg.sv``, its unit's files and the unit's bound

@@ -74,8 +74,8 @@ instruction by instruction against Spike where Spike models the program.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | guest instructions per cycle, independent RV64GC code | at least 1.8 | 1.98 | `make ipc` (`top.ipc`) |
-| bubbles per taken branch, next-fetch predictor hit | 0 | 0.04 | `make ipc` (`top.branch_nfp`) |
-| bubbles per taken branch, BTB hit only | 1 | 1.02 | `make ipc` (`top.branch_btb`) |
+| bubbles per taken branch, next-fetch predictor hit | 0 | 0.05 | `make ipc` (`top.branch_nfp`) |
+| bubbles per taken branch, BTB hit only | 1 | 1.03 | `make ipc` (`top.branch_btb`) |
 | data refills outstanding in one runahead episode, 150-cycle memory, 64 B and 4 KB stride | at least 4 | 8 and 8 | `make runahead-figure` |
 | micro-ops per cycle, seven-slot bundle loop | at least 6.0 | not measured: native mode does not run at the top level yet | |
 | bubbles on a translation lookup hit | at most 2 | not measured: the lookup cache is not built yet | |
