@@ -118,6 +118,21 @@ wide and reset with the model.
    * - ``0x050``
      - cycle
      - cycles since reset
+   * - ``0x058``
+     - runahead delay
+     - cycles from a runahead entry to the armed raise
+   * - ``0x060``
+     - runahead mask
+     - lines raised once, the delay after the next ``runahead_ctrl.enter`` (0 raises them for the first active cycle); a write arms it and clears the status
+   * - ``0x068``
+     - runahead length
+     - active cycles of the last finished episode
+   * - ``0x070``
+     - runahead status
+     - bit 0 raised, bit 1 runahead active in the first cycle the lines were high, bits 63:32 active cycles from then on
+   * - ``0x078``
+     - runahead count
+     - runahead entries since reset
    * - ``0x100``
      - scratch
      - 32 read/write words
@@ -360,6 +375,237 @@ line) the program waits with a bounded loop until the count moves, and fails if
 it does not. For random arrivals it runs the same computation with interrupts
 off and on and requires equal results and at least one arrival.
 
+Native tests
+------------
+
+A native test is a gcc-built guest program together with its translation. The
+translator ``dv/scripts/translate.py`` reads the ELF and turns straight-line
+blocks into native routines, then writes the translation cache image that the
+memory model loads on top of the program (``+native_image``). The program
+enables translation with ``native_setup()`` from ``native.h``, so the core
+reaches every routine through a real lookup and a bucket refill. Spike runs the
+same ELF. ``native_setup()`` skips its DBT CSR writes when ``marchid`` is not
+zero, which is the case on Spike, and the comparison leaves its records out.
+
+Translation
+^^^^^^^^^^^
+
+Blocks start at every symbol named ``xlate_*`` and, with ``--function``, at a
+function's entry and at every direct branch target inside it. Each guest
+instruction becomes one micro-op, and instructions without a dependence on each
+other share a bundle. A block ends with an exit, which carries the commit
+attribute, the guest instruction count and the register holding the next guest
+PC:
+
+* at a branch or jump, with the exit targets in x62 and x63;
+* before any instruction without a native encoding (system instructions,
+  atomics, fences, CSR accesses and compressed instructions);
+* at the end of the guest page, as the native code contract requires.
+
+A conditional branch back to the block's entry becomes a native loop with one
+commit point per iteration. Programs are built with ``-march=rv64g``, so the
+translator sees no compressed code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Effect
+   * - ``--mode single``
+     - one guest instruction a bundle
+   * - ``--commit-every N``
+     - a commit point after every N guest instructions, its guest PC written
+       into x60 or x61 by an earlier bundle
+   * - ``--same-bundle``
+     - use the contract's same-bundle results, and let a load share a bundle
+       with an older store
+   * - ``--hoist-loads``
+     - move a load above the store before it, as a protected load and a
+       checking store
+   * - ``--illegal SYMBOL=N``
+     - set a reserved header bit in bundle N of that routine (-1 is the last)
+   * - ``--priv``, ``--va``, ``--ppn``
+     - privilege, guest virtual address and guest page of an entry
+   * - ``--prologue-words SYMBOL=N``
+     - N empty bundles at the entry, which move the rest of the routine
+   * - ``--native FILE``
+     - hand-written routines, for firmware and for cases no translation
+       produces
+
+The translation cache is ``0x8030_0000`` to ``0x803F_FFFF``, with the hash table
+of 1,024 buckets at its base, the bitmap at ``0x8031_0000`` and the routines from
+``0x8034_0000``. A map file lists every routine and bundle.
+``top.native_image_selftest`` decodes every bundle of every native test with the
+reference decoder and checks each lookup entry, bucket address and bitmap bit
+with the functions of ``lod_native_pkg``. It also checks the contract's hash
+example.
+
+Checks
+^^^^^^
+
+The commit monitor writes two lines at each native commit: the bundle address
+and guest count, then the guest PC and the registers x1 to x31 and f0 to f31 as
+the W writes leave them. ``dv/scripts/native_compare.py`` compares guest-mode
+records one by one, as for the guest tests. At a native commit it advances by
+the guest count and compares the state line with Spike's state after the same
+number of instructions, and the guest PC with Spike's next PC. So at every
+commit point the guest state must equal Spike's. A run also fails without a
+native commit, or when a rollback named by ``--expect-rollback SYMBOL:CAUSE``
+did not happen.
+
+At every rollback the monitor compares the shadow copy (``lod_commit``'s
+``commit_issue_shadow_x`` and ``commit_issue_shadow_f``) with the registers at
+the last commit point.
+
+The reference model runs inside the monitor. At the first native bundle after
+guest mode it takes the registers from the monitor, and it executes every
+native bundle that writes at W. It then compares the bundle's register writes,
+its fault cause, its commit attribute and guest PC, and the next native
+address. Loads of bytes that the model has not seen written in the current
+native episode take the core's value, which the model then remembers. FP and
+firmware operations outside the model's subset take the core's result. A
+fault that the model cannot predict (page faults, access faults, code
+modification) is followed. The model does not see the core's stores directly.
+A gated store is checked through later loads of the same episode and through
+Spike's state at the commit points.
+
+Tests
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Check
+     - What it covers
+   * - ``native_basic``
+     - Spike
+     - gcc loops, calls, loads, stores, multiply, divide and FP, translated by function
+   * - ``native_device``
+     - Spike
+     - a device load and store in the middle of a region and a device load on its commit bundle
+   * - ``native_misaligned``
+     - Spike
+     - a misaligned load in mid-region and a misaligned store on the commit bundle, then the precise trap
+   * - ``native_illegal``
+     - Spike
+     - an illegal bundle in mid-region and as the commit bundle
+   * - ``native_no_forward``
+     - Spike
+     - loads over gated stores: full overlaps forward, partial ones roll back, in mid-region and on the commit bundle
+   * - ``native_sb_full``
+     - Spike
+     - 40 stores in one region, and 33 with the last on the commit bundle
+   * - ``native_alias``
+     - Spike
+     - hoisted loads with pointers that alternate between equal and distinct
+   * - ``native_page_fault``
+     - Spike
+     - a page fault inside a translated region in S-mode, the handler maps the page, the region is re-entered
+   * - ``native_store_load``
+     - Spike
+     - row 4 in native mode
+   * - ``native_same_bundle``
+     - Spike
+     - case B6
+   * - ``native_remap``
+     - Spike
+     - case B3
+   * - ``native_interrupt``
+     - self
+     - row 11
+   * - ``native_commit_regions``
+     - self
+     - row 2
+   * - ``native_bus_error``
+     - self
+     - row 6 in native mode
+   * - ``native_firmware``
+     - self
+     - row 8
+   * - ``native_random_1`` to ``_4``
+     - Spike
+     - 24 random blocks called in a data-dependent order, a fifth of them with an illegal bundle
+   * - ``native_random_irq_1``, ``_2``
+     - self
+     - the same with random software interrupts, against a run in guest mode
+   * - ``native_loop_a0`` to ``_a7``
+     - figure
+     - micro-ops per cycle on a loop of seven-slot bundles
+   * - ``native_lookup``
+     - figure
+     - bubbles on a lookup hit
+
+Interrupts, the DBT CSRs, bus errors and firmware are outside Spike, so those
+tests judge themselves, and the model still checks every native bundle.
+``native_random.py`` writes the random programs. Each block reads only
+registers it has written, so a run with interrupts can be compared with a
+run without.
+
+The micro-ops figure counts the valid slots of the native bundles at W from
+the second visit of the loop head (``+native_window``, written by the
+translator) to the last, over the cycles between. The lookup figure takes the
+cycles from a guest bundle at W to the native bundle after it, minus one,
+averaged over the entries after the first four, which fetch the routine into
+the I-cache.
+
+Feature tests
+^^^^^^^^^^^^^
+
+The tests of alias checks, code modification, translation cache protection,
+profiling and runahead corner cases are self-checking or run against Spike
+with the native comparison. Native routines are hand-written in ``.nat`` files
+beside the programs and entered through real lookups, so each routine's first
+call runs in guest mode and installs the lookup entry. Micro-interrupts enter
+``firmware_log.nat``, which appends a record per entry (cause, address, resume
+PC, ``dbthot``, the word at the address as the firmware found it, resume mode)
+at ``0x8050_0000``. On a code modification it clears the page's bitmap bit, and
+on every entry it can empty one named hash bucket, cleans it, and flushes the
+L1 TLBs and the lookup cache.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Check
+     - What it covers
+   * - ``runahead_interrupt``
+     - self
+     - an interrupt raised by the device 0 to 10 cycles after runahead entry, in mid-episode and on every cycle from four before the calibrated end of the episode to two after it, in M-mode and delegated in S-mode; ``mepc`` or ``sepc`` at the held load, the load's value right, the episode ended within 8 cycles of an early raise, and ``c_runahead_interrupt`` hit
+   * - ``runahead_mispredict``, ``_100``
+     - self
+     - a branch trained taken runs not taken in runahead; the miss timer is swept one cycle at a time over 69 values so the miss returns on every cycle around the branch's resolution, at 150 and 100-cycle memory. Results are checked. The returns after each episode are timed against a training call, but that timing did not move when a return-stack entry was planted in the program, so it does not show the return stack's restore
+   * - ``profile_hot``
+     - self
+     - hot-target requests at ``dbthot`` 0xFFFF (the 65,535th transfer), thresholds lowered below and raised above a count in progress, threshold 1 with four spaced jumps, a request held while native execution is off with the three after it dropped, a software request taken first and its address replaced by a second write, threshold 0
+   * - ``profile_lock``
+     - self
+     - nothing is counted while profiling is off; after ``dbtctrl.LOCK`` guest reads and writes of the DBT CSRs trap, counting goes on under the old threshold, and the firmware reads and writes ``dbthot``
+   * - ``profile_flip``
+     - self
+     - the back edge of a translated loop, run in phases of one-iteration and 80-iteration calls, at ``dbtflip`` 0, 1, 40 and 0xFFFF: every report names the loop's translation, none comes from the firmware's own branches, and at 40 the reports are no more than one per 40 iterations
+   * - ``codemod_guest``
+     - self
+     - in S-mode under Sv39, a plain store, a store second in a pair, an AMO and an SC to marked pages enter the firmware at the store with its address and before it is performed; a store to an unmarked page raises nothing; then a store in M-mode without translation
+   * - ``codemod_native``
+     - Spike
+     - a translation stores into its own code page and patches another translated routine: rollback with cause 37, the firmware entered at the guest store, and after FENCE.I the patched code runs, never the old translation
+   * - ``tcprot_native``
+     - self
+     - translated guest-class loads, stores and a walk through a page-table entry inside the range roll back and fault precisely with ``mepc`` and ``mtval``; native-class accesses inside the range are allowed
+   * - ``alias_cases``
+     - Spike
+     - store in LS0 over a protected load in LS1 of the same bundle (cause 32 or 33), overlap across bundles, a protected load of the region after a commit point in flight, and the faulting store last before a commit in LS0 and LS1 with the commit on the same bundle and the next; every faulting region also writes a canary word that must never change
+   * - ``alias_throughput``
+     - self
+     - a one-bundle loop with a load and a store that do not overlap, plain and with alias attributes, must take the same cycles
+   * - ``runahead_native_exit``
+     - Spike
+     - a region whose gated store lies before the missing load (row 7), and a store beside a load followed by two loads in one bundle in runahead (row 18)
+   * - ``runahead_native_interrupt``
+     - self
+     - interrupts at entry, in mid-episode and around the return during a native episode; rollback to the region's checkpoint and the interrupt taken at its guest PC
+
 Cover points
 ------------
 
@@ -390,7 +636,7 @@ the coverage build.
    * - ``c_runahead``
      - runahead is entered
    * - ``c_runahead_interrupt``
-     - an interrupt is taken while runahead is active
+     - an interrupt is taken as the first retirement after a runahead episode during which ``commit_runahead.interrupt_pending`` was set (the exit is a rollback, so the interrupt is never taken while runahead is active)
    * - ``c_ar_stalled``
      - AR held by the model
    * - ``c_r_stalled``
@@ -433,6 +679,15 @@ Figures
    * - runahead misses
      - ``runahead_64`` and ``runahead_4k``: a strided sum over lines that all miss, 150-cycle memory, runahead enabled through the DBT control CSR
      - at least 4
+   * - native micro-ops per cycle
+     - ``native_loop_a0`` to ``_a7``: 400 iterations of sixteen bundles of independent loads, ALU operations, multiplies and FP operations (fifteen of them seven-slot), the loop head after 0 to 7 words of padding
+     - at least 6.0
+   * - lookup-hit bubbles
+     - ``native_lookup``: 300 calls of a translated two-bundle routine
+     - at most 2
+   * - native runahead misses
+     - ``runahead_native_64`` and ``runahead_native_4k``: the same sum translated into a native loop with a commit point each iteration; only episodes that start while ``csr_cfg.native_mode`` is set count
+     - at least 4
 
 Every block in the branch loops holds two instructions, one decode cycle, so
 fetch rather than decode sets the pace and a fetch bubble shows up in the cycle
@@ -462,7 +717,13 @@ the simulator only through the macros in ``tools/``.
    * - ``ipc``
      - the IPC and branch bubble figures
    * - ``runahead-figure``
-     - the runahead figure at both strides
+     - the runahead figure at both strides, in guest and in native mode
+   * - ``native-figure``
+     - the micro-ops per cycle at the eight alignments
+   * - ``lookup-figure``
+     - the lookup-hit bubbles
+   * - ``test-native``
+     - the native tests alone
    * - ``spike-logs``
      - builds the programs and Spike logs only
    * - ``mem-selftest``
@@ -484,27 +745,13 @@ checkers, so their assertions are on. The bench and the memory model self-test
 also build and run in Verilator, which the coverage run uses. The cover
 points are collected only there, because the simulator counts no coverage.
 
-Not covered at the top level yet: native bundles, commit and rollback, alias
-faults, micro-interrupts and the translation lookup. Their tests need the
-bundle-builder tasks and the transaction-level reference model. The plan for
-them holds these cases, each against the reference model:
-
-- a store and a protected load in the first bundles after a commit, then an
-  interrupt, a fault or an overlapping checking store (design-review row 2);
-- a native region with a gated store before a miss that starts runahead, and
-  an interrupt in mid-region during runahead (row 7);
-- a page fault and an illegal bundle in firmware context (row 8);
-- interrupts arriving faster than a long region completes (row 11);
-- the lookup-hit bubble count and a seven-slot loop at every 4-byte alignment
-  (row 14);
-- a translation whose second guest page is remapped, which must leave the
-  region through an exit (case B3);
-- a store in ``LS0`` and an overlapping load in ``LS1`` of one bundle, full and
-  partial overlap, with the load feeding an ALU of the same bundle, which must
-  roll back as an illegal bundle (case B6);
-- an alias fault on the last store before a commit, a guest store to a page
-  whose translation is executing, a page fault inside a translated region, and
-  a miss returning while runahead resolves a mispredicted branch.
+The native tests (below) cover native bundles, commit and rollback, the
+translation lookup and firmware context. Not covered at the top level yet by
+them: a native region with a gated store before a miss that starts runahead
+(design-review row 7), a page fault in firmware context (row 8 is tested with
+an illegal bundle and an access fault), and a miss returning while runahead
+resolves a mispredicted branch. The alias, code-modification, profiling and
+runahead feature tests use the same bench.
 
 Reset in mid-traffic is run once, at one cycle. Random hold injection inside the pipeline
 (review row 1) is not in the suite, because the top level can only hold the
@@ -1030,6 +1277,21 @@ The self-tests in ``dv/unit/model`` run hand-built bundles through the model.
    * - native exceptions
      - misaligned, device, guest-class access to the translation cache, native-class store into it
 
+Alias table bench
+^^^^^^^^^^^^^^^^^
+
+The alias table bench (``dv/unit/lsu``) drives ``lod_lsu_alias`` alone with a
+pipeline of its own from E3 to W: random bundles of protected loads and
+checking stores over four doublewords and four entries, commit points in one
+bundle of six, and a rollback in one cycle of a hundred. Its model applies each
+bundle's protected loads and then its checking stores in program order, and
+clears the region's entries at each commit point and every entry at a rollback.
+A checking store names only entries its own region has written while a commit
+point is between E4 and W, where the specification leaves older entries open,
+and any entry otherwise. 20,000 cycles give about 10,000 checked stores. Unlike
+the other benches it was written by the unit's designer, from the
+microarchitecture description.
+
 Profiling counters
 ^^^^^^^^^^^^^^^^^^
 
@@ -1043,8 +1305,8 @@ periods that count nothing (firmware context, runahead, profiling off,
 threshold 0), a request kept pending while profiling is switched off, flip
 intervals of 3, 1 and 0, and a hot-target and a flip report in one cycle. A
 process beside the cases checks that the request never changes before its
-acknowledgment. The top-level tests of profiling come once commit takes the
-requests.
+acknowledgment. Like the alias table bench it was written by the unit's
+designer, from the specification.
 
 Running the tests
 ^^^^^^^^^^^^^^^^^
@@ -1068,6 +1330,9 @@ the log is ``TEST PASSED``.
      - each
    * - ``test-unit-model``
      - ``unit-model``
+     - 1
+   * - ``test-unit-lsu``
+     - ``unit-lsu-alias``
      - 1
    * - ``test-unit-bpu``
      - ``unit-bpu-profile``

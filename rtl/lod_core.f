@@ -5,6 +5,8 @@ rtl/lod_ram_sp.sv
 rtl/lod_fetch_itlb.sv
 rtl/lod_fetch_icache.sv
 rtl/lod_fetch_queue.sv
+rtl/lod_fetch_tlc.sv
+rtl/lod_fetch_refill.sv
 rtl/lod_fetch.sv
 rtl/lod_bpu_pkg.sv
 rtl/lod_bpu_ras.sv
@@ -44,9 +46,14 @@ rtl/lod_lsu_translate.sv
 rtl/lod_lsu_sb.sv
 rtl/lod_lsu_arrays.sv
 rtl/lod_lsu_miss.sv
+rtl/lod_lsu_victim.sv
+rtl/lod_lsu_fill_select.sv
 rtl/lod_lsu_fill.sv
+rtl/lod_lsu_alias.sv
 rtl/lod_lsu_rsc.sv
 rtl/lod_lsu_pending.sv
+rtl/lod_lsu_pipe.sv
+rtl/lod_lsu_write.sv
 rtl/lod_lsu.sv
 rtl/lod_mmu_walk.sv
 rtl/lod_mmu_l2tlb.sv

@@ -43,4 +43,36 @@ package lod_lsu_pkg;
     excp_t                         fault;
   } pend_t;
 
+  // A protected load on its way to the alias table
+  typedef struct packed {
+    logic                          protect;
+    logic [ALIAS_INDEX_W-1:0]      index;
+    logic [LSU_DWORD_W-1:0]        dword;
+    logic [7:0]                    mask;
+  } alias_load_t;
+
+  // Stages between E3 and the alias table write at W
+  localparam int unsigned LSU_FLIGHT_STAGES = int'(ST_W) - int'(ST_E3);
+
+  // Byte mask of an aligned access within its doubleword
+  function automatic logic [7:0] access_mask(mem_size_e size, logic [2:0] offset);
+    logic [7:0] base;
+    case (size)
+      SIZE_B: base = 8'h01;
+      SIZE_H: base = 8'h03;
+      SIZE_W: base = 8'h0f;
+      default: base = 8'hff;
+    endcase
+    return base << offset;
+  endfunction
+
+  function automatic logic [2:0] first_byte(logic [7:0] mask);
+    first_byte = '0;
+    for (int b = 7; b >= 0; b--) begin
+      if (mask[b]) begin
+        first_byte = 3'(b);
+      end
+    end
+  endfunction
+
 endpackage

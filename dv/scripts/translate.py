@@ -365,6 +365,8 @@ class Bundle:
             if op.divsqrt and any(o.divsqrt for o in trial.values()):
                 return False
             trial[free] = op
+            if 1 + sum(len(o.words()) for o in trial.values()) > 8:
+                return False
             reads |= op.reads
             writes |= op.writes
             has_store |= op.mem == "store"
@@ -380,6 +382,7 @@ class Bundle:
         return 1 + sum(len(o.words()) for o in self.ops.values())
 
     def encode(self):
+        assert self.words_count() <= 8 or self.illegal, "bundle over 32 bytes"
         slots = 0
         for slot in self.ops:
             slots |= 1 << slot
@@ -404,17 +407,18 @@ class Routine:
         self.loop = False
 
 
-def translate_block(name, entry, code, priv, options):
-    """Bundles for the straight-line block at entry, or None when nothing translates."""
+def translate_block(name, entry, code, priv, options, offset=0):
+    """Bundles for the straight-line block at guest address entry, or None when nothing
+    translates. The code sits offset bytes below its guest virtual address."""
     page = entry >> 12
     insns = []
     pc = entry
     end = None
     while True:
-        if pc not in code or pc >> 12 != page:
+        if pc - offset not in code or pc >> 12 != page:
             end = ("stop",)
             break
-        insn = Guest(pc, code[pc])
+        insn = Guest(pc, code[pc - offset])
         if insn.end == ("stop",):
             end = ("stop",)
             break
@@ -564,6 +568,8 @@ def translate_block(name, entry, code, priv, options):
 #   routine NAME at ADDRESS [entry GUEST_SYMBOL_OR_ADDRESS] [priv M|S|U]
 #   bundle [commit xN COUNT] [label NAME] [illegal]
 #   SLOT OPERATION OPERANDS        (slot: ls0 ls1 alu0 alu1 md fp0 fp1)
+#   a load or store takes .n for native class, a load .pN for a protected
+#   load with alias entry N and a store .cMASK for a checking store
 SLOT_NAMES = {"ls0": LS0, "ls1": LS1, "alu0": ALU0, "alu1": ALU1, "md": MD, "fp0": FP0, "fp1": FP1}
 LOADS = {"lb": (0, 0), "lh": (1, 0), "lw": (2, 0), "ld": (3, 0), "lbu": (0, 1), "lhu": (1, 1), "lwu": (2, 1)}
 STORES = {"sb": 0, "sh": 1, "sw": 2, "sd": 3}
@@ -590,13 +596,18 @@ def native_op(slot_name, operation, operands, symbols):
     """One micro-op of a hand-written bundle."""
     args = [a.strip() for a in operands.split(",")] if operands.strip() else []
     store_like = operation.split(".")[0]
-    native_class = operation.endswith(".n")
+    suffixes = operation.split(".")[1:]
+    native_class = "n" in suffixes
+    # .pN: protected load with alias entry N; .cMASK: checking store with that mask
+    alias = [(item[0], int(item[1:], 0)) for item in suffixes if item[:1] in ("p", "c") and item[1:]]
     if store_like in LOADS or store_like in ("flw", "fld"):
         fp = store_like in ("flw", "fld")
         size, unsigned = (2, 0) if store_like == "flw" else (3, 0) if fp else LOADS[store_like]
         offset, base = re.fullmatch(r"(.*)\((.*)\)", args[1]).groups()
         op = mem_op(0, size, unsigned, int(fp), register(args[0]), register(base), number(offset or "0", symbols))
         op.opc |= native_class << 4
+        for kind, value in alias:
+            op.set_alias(index=value, offset=number(offset or "0", symbols))
         return op
     if store_like in STORES or store_like in ("fsw", "fsd"):
         fp = store_like in ("fsw", "fsd")
@@ -604,6 +615,8 @@ def native_op(slot_name, operation, operands, symbols):
         offset, base = re.fullmatch(r"(.*)\((.*)\)", args[1]).groups()
         op = mem_op(1, size, 0, int(fp), register(args[0]), register(base), number(offset or "0", symbols))
         op.opc |= native_class << 4
+        for kind, value in alias:
+            op.set_alias(mask=value, offset=number(offset or "0", symbols))
         return op
     if operation in CSR_OPS:
         csr = number(args[1], symbols)
@@ -630,6 +643,8 @@ def native_op(slot_name, operation, operands, symbols):
         return op
     if operation == "exit":
         return Op("alu", ALU["exit"], rs1=register(args[0]), reads=[("x", register(args[0]))])
+    if operation == "la":
+        return auipc_to(register(args[0]), number(args[1], symbols), "la")
     if operation == "li":
         return alu_imm("add", register(args[0]), 0, sext(number(args[1], symbols), 32), "li")
     if operation in ("lui", "auipc"):
@@ -762,7 +777,7 @@ def selftest():
 
 
 def main():
-    parser = argparse.ArgumentParser()
+    parser = argparse.ArgumentParser(fromfile_prefix_chars="@")
     parser.add_argument("elf", nargs="?")
     parser.add_argument("hex", nargs="?")
     parser.add_argument("--map", help="routine and bundle listing")
@@ -833,12 +848,13 @@ def main():
     position = ROUTINE_BASE
     for name, address in entries:
         priv = PRIV[privs.get(name, options.default_priv)]
-        routine = translate_block(name, address, code, priv, options)
+        va = vas.get(name, address)
+        routine = translate_block(name, va, code, priv, options, va - address)
         if routine is None:
             continue
         if name in illegal:
             routine.bundles[illegal[name]].illegal = "rsv"
-        routine.va = vas.get(name, address)
+        routine.va = va
         routine.ppn = ppns.get(name, address >> 12)
         position = (position + 15) & ~15
         for _ in range(prologue_words.get(name, 0)):
@@ -909,6 +925,11 @@ def main():
         lines.append(f"{words[index]:032x}")
         previous = index
     pathlib.Path(options.hex).write_text("\n".join(lines) + "\n")
+
+    # Head of the first native loop, for the bench's micro-ops-per-cycle window
+    heads = [b.address for r in routines if r.loop for b in r.bundles if b.label == "head"]
+    window = pathlib.Path(options.hex).with_suffix(".window")
+    window.write_text(f"+native_window={heads[0]:x}\n" if heads else "\n")
 
     if options.map:
         text = [f"layout tc_base {TC_BASE:x} tc_mask {TC_MASK:x} hash_base {HASH_BASE:x} "

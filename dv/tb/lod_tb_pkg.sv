@@ -21,12 +21,16 @@ package lod_tb_pkg;
   localparam logic [11:0] DEV_RUNAHEAD_MASK = 12'h060;
   localparam logic [11:0] DEV_RUNAHEAD_LENGTH = 12'h068;
   localparam logic [11:0] DEV_RUNAHEAD_STATUS = 12'h070;
+  localparam logic [11:0] DEV_RUNAHEAD_COUNT = 12'h078;
   localparam logic [11:0] DEV_SCRATCH = 12'h100;
 
   // Interrupt line bits in the delay and random masks
   localparam int unsigned LINE_MSI = 0;
   localparam int unsigned LINE_MEI = 1;
   localparam int unsigned LINE_SEI = 2;
+
+  // Set while the commit monitor's measurement window is open
+  bit measuring = 0;
 
   function automatic bit is_device(logic [39:0] address);
     return address >= TB_DEVICE_BASE && address < TB_DEVICE_BASE + 40'(TB_DEVICE_BYTES);
