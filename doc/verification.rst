@@ -1292,6 +1292,22 @@ and any entry otherwise. 20,000 cycles give about 10,000 checked stores. Unlike
 the other benches it was written by the unit's designer, from the
 microarchitecture description.
 
+Profiling counters
+^^^^^^^^^^^^^^^^^^
+
+``lod_bpu_profile_tb`` drives the hot-target and flip inputs of
+``lod_bpu_profile`` directly and checks the micro-interrupt request after each
+step against the counting rules of the interface specification, section
+"Micro-interrupts". Its directed cases are thresholds of 1, 3 and 0xFFFF, a
+threshold lowered in mid-count, a report dropped while one is pending and in
+the cycle of the acknowledgment, another target taking over an entry, the
+periods that count nothing (firmware context, runahead, profiling off,
+threshold 0), a request kept pending while profiling is switched off, flip
+intervals of 3, 1 and 0, and a hot-target and a flip report in one cycle. A
+process beside the cases checks that the request never changes before its
+acknowledgment. Like the alias table bench it was written by the unit's
+designer, from the specification.
+
 Running the tests
 ^^^^^^^^^^^^^^^^^
 
@@ -1317,6 +1333,9 @@ the log is ``TEST PASSED``.
      - 1
    * - ``test-unit-lsu``
      - ``unit-lsu-alias``
+     - 1
+   * - ``test-unit-bpu``
+     - ``unit-bpu-profile``
      - 1
 
 Each bench compiles ``lod_pkg.sv``, its unit's files and the unit's bound
