@@ -249,6 +249,11 @@ module lod_tb_commit_monitor
     model.native_pc = bundle.pc;
     model_bundles++;
 
+    // An interrupt taken at this bundle rolls it back unexecuted
+    if (commit_retire.valid && commit_retire.rollback && commit_retire.is_interrupt) begin
+      return;
+    end
+
     // Translation faults, bus errors and code modification are outside the model:
     // it follows the core and rolls back without executing the bundle
     if (bundle.fault && bundle.cause inside {EXC_LOAD_PAGE_FAULT, EXC_STORE_PAGE_FAULT, EXC_LOAD_ACCESS,
