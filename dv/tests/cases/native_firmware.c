@@ -32,7 +32,9 @@ static int run(uint64_t request, uint64_t exception_cause, uint64_t exception_tv
   asm volatile ("nop\n nop\n fence" ::: "memory");
   int ok = firmware_results[0] == request && firmware_results[1] == 4;
   if (exception_cause) {
-    ok = ok && firmware_results[2] == exception_cause && firmware_results[3] == exception_tval
+    // An illegal bundle reports its own address as tval
+    uint64_t tval = exception_tval ? exception_tval : firmware_results[4];
+    ok = ok && firmware_results[2] == exception_cause && firmware_results[3] == tval
          && firmware_results[4] >= FIRMWARE_ENTRY && firmware_results[4] < FIRMWARE_EXCEPTION;
   } else {
     ok = ok && firmware_results[2] == ~0ul;
