@@ -235,7 +235,7 @@ NATIVE_EXPECT_native_alias := --expect-rollback xlate_alias_mid:32 --expect-roll
 
 # Profiling in guest mode, with the logging firmware routine at the
 # micro-interrupt vector
-FIRMWARE_LOG_TESTS := profile_hot profile_lock profile_flip codemod_guest
+FIRMWARE_LOG_TESTS := profile_hot profile_lock profile_flip profile_stores codemod_guest
 NATIVE_SELF_TESTS += $(FIRMWARE_LOG_TESTS)
 $(foreach t,$(FIRMWARE_LOG_TESTS),$(eval NATIVE_XLATE_$(t) := --native $(TOP_CASES)/firmware_log.nat))
 $(foreach t,$(FIRMWARE_LOG_TESTS),$(eval NATIVE_EXPECT_$(t) := --min-native-commits 0))

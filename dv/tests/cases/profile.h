@@ -91,6 +91,9 @@ static inline void firmware_setup(uint64_t control)
   UINT_LOG_THRESHOLD = 0;
   UINT_LOG_EXCEPTION = 0;
   UINT_LOG_BUCKET = 0;
+  // Native fetch must lie inside the translation cache range
+  lod_csr_write(LOD_CSR_DBTTCBASE, 0x80300000ul);
+  lod_csr_write(LOD_CSR_DBTTCMASK, 0xfffff00000ul);
   lod_csr_write(LOD_CSR_DBTUINTVEC, FIRMWARE_LOG_ENTRY);
   lod_csr_write(LOD_CSR_DBTFWVEC, FIRMWARE_EXCEPTION);
   lod_csr_write(LOD_CSR_DBTCTRL, control);
