@@ -24,6 +24,7 @@ module lod_mmu
   output tlb_fill_t       mmu_fetch_itlb_fill,
   input  tlb_req_t [1:0]  lsu_mmu_dtlb_req,
   /* verilator lint_on UNUSEDSIGNAL */
+  input  logic [1:0]      lsu_mmu_dtlb_bare,
   output logic [1:0]      mmu_lsu_dtlb_ready,
   output tlb_fill_t       mmu_lsu_dtlb_fill,
   output tlb_flush_t      mmu_tlb_flush,
@@ -49,6 +50,8 @@ module lod_mmu
   logic [PADDR_W-1:0]                       tc_limit_q;
   logic [GENERATION_W-1:0]                  generation_q;
   logic                                     bitmap_enable_q;
+  logic [ASID_W-1:0]                        asid_q;
+  logic [PPN_W+15:0]                        root_ppn_q;
   logic [PADDR_W-1:0]                       bitmap_base_q;
   logic                                     generation_change;
 
@@ -65,6 +68,7 @@ module lod_mmu
   // Requests
   logic [NUM_REQUESTERS-1:0]                request_valid;
   logic [NUM_REQUESTERS-1:0][VPN_W-1:0]     request_vpn;
+  logic [NUM_REQUESTERS-1:0]                request_bare;
   logic [NUM_REQUESTERS-1:0][NUM_WALKS-1:0] request_match;
   logic [NUM_REQUESTERS-1:0]                request_joins;
   logic [NUM_REQUESTERS-1:0]                request_new;
@@ -73,6 +77,7 @@ module lod_mmu
   logic [REQUESTER_W-1:0]                   round_robin_q;
   logic [NUM_REQUESTERS-1:0]                winner;
   logic [VPN_W-1:0]                         winner_vpn;
+  logic                                     winner_bare;
   logic                                     winner_found;
   logic                                     allocate;
   logic [NUM_WALKS-1:0]                     walk_start;
@@ -82,6 +87,7 @@ module lod_mmu
   logic [NUM_WALKS-1:0][VPN_W-1:0]          walk_vpn;
   logic [NUM_WALKS-1:0][ASID_W-1:0]         walk_asid;
   logic [NUM_WALKS-1:0][ASID_W-1:0]         walk_key_asid;
+  logic [NUM_WALKS-1:0]                     walk_bare;
   logic [NUM_WALKS-1:0]                     walk_restarting;
   logic [NUM_WALKS-1:0]                     walk_handover;
   logic [NUM_WALKS-1:0]                     walk_requester_itlb;
@@ -134,7 +140,8 @@ module lod_mmu
     end
   end
 
-  // Configuration copies
+  // Configuration copies; satp's ASID and root are copied together, so a walk
+  // started right after a satp write uses the old pair and tags it correctly
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tc_enable_q <= 1'b0;
@@ -143,6 +150,8 @@ module lod_mmu
       generation_q <= '0;
       bitmap_enable_q <= 1'b0;
       bitmap_base_q <= '0;
+      asid_q <= '0;
+      root_ppn_q <= '0;
     end else begin
       tc_enable_q <= |csr_cfg.tc_mask;
       tc_base_q <= csr_cfg.tc_base;
@@ -150,6 +159,8 @@ module lod_mmu
       generation_q <= csr_cfg.generation;
       bitmap_enable_q <= csr_cfg.native_enable && |csr_cfg.bitmap_base;
       bitmap_base_q <= csr_cfg.bitmap_base;
+      asid_q <= csr_cfg.asid;
+      root_ppn_q <= csr_cfg.root_ppn;
     end
   end
 
@@ -191,19 +202,23 @@ module lod_mmu
   assign request_vpn[REQ_ITLB] = fetch_mmu_itlb_req.vpn;
   assign request_vpn[REQ_DTLB0] = lsu_mmu_dtlb_req[0].vpn;
   assign request_vpn[REQ_DTLB1] = lsu_mmu_dtlb_req[1].vpn;
+  assign request_bare[REQ_ITLB] = 1'b0;
+  assign request_bare[REQ_DTLB0] = lsu_mmu_dtlb_bare[0];
+  assign request_bare[REQ_DTLB1] = lsu_mmu_dtlb_bare[1];
 
   // A restarting walk takes the current ASID, and it hands its requesters to
   // the other walk when that one already holds the same VPN and ASID. When
   // both restart together, walk 1 hands over to walk 0.
   always_comb begin
     for (int walk = 0; walk < NUM_WALKS; walk++) begin
-      walk_key_asid[walk] = walk_restarting[walk] ? csr_cfg.asid : walk_asid[walk];
+      walk_key_asid[walk] = walk_restarting[walk] ? asid_q : walk_asid[walk];
     end
     for (int walk = 0; walk < NUM_WALKS; walk++) begin
       walk_handover[walk] = walk_restarting[walk]
                          && walk_busy[1-walk]
                          && walk_vpn[1-walk] == walk_vpn[walk]
-                         && walk_key_asid[1-walk] == csr_cfg.asid
+                         && walk_bare[1-walk] == walk_bare[walk]
+                         && walk_key_asid[1-walk] == asid_q
                          && (!walk_restarting[1-walk] || walk == 1);
     end
   end
@@ -217,7 +232,8 @@ module lod_mmu
                                       && walk_busy[walk]
                                       && !walk_handover[walk]
                                       && walk_vpn[walk] == request_vpn[requester]
-                                      && walk_key_asid[walk] == csr_cfg.asid;
+                                      && walk_bare[walk] == request_bare[requester]
+                                      && walk_key_asid[walk] == asid_q;
       end
       request_joins[requester] = |request_match[requester];
       request_new[requester] = request_valid[requester] && !request_joins[requester];
@@ -241,8 +257,10 @@ module lod_mmu
 
   always_comb begin
     winner_vpn = '0;
+    winner_bare = 1'b0;
     for (int requester = 0; requester < NUM_REQUESTERS; requester++) begin
       winner_vpn = winner_vpn | ({VPN_W{winner[requester]}} & request_vpn[requester]);
+      winner_bare = winner_bare | (winner[requester] & request_bare[requester]);
     end
   end
 
@@ -255,7 +273,8 @@ module lod_mmu
   always_comb begin
     for (int requester = 0; requester < NUM_REQUESTERS; requester++) begin
       request_same_key[requester] = request_new[requester]
-                                 && request_vpn[requester] == winner_vpn;
+                                 && request_vpn[requester] == winner_vpn
+                                 && request_bare[requester] == winner_bare;
       request_accept[requester] = request_joins[requester]
                                || (allocate && request_same_key[requester]);
     end
@@ -294,17 +313,19 @@ module lod_mmu
       .start_vpn        (winner_vpn),
       .start_itlb       (request_same_key[REQ_ITLB]),
       .start_dtlb       (request_same_key[REQ_DTLB0] || request_same_key[REQ_DTLB1]),
+      .start_bare       (winner_bare),
       .merge_itlb       (walk_merge_itlb[walk]),
       .merge_dtlb       (walk_merge_dtlb[walk]),
       .busy             (walk_busy[walk]),
       .walk_vpn         (walk_vpn[walk]),
       .walk_asid        (walk_asid[walk]),
+      .walk_bare        (walk_bare[walk]),
       .restarting       (walk_restarting[walk]),
       .handover         (walk_handover[walk]),
       .requester_itlb   (walk_requester_itlb[walk]),
       .requester_dtlb   (walk_requester_dtlb[walk]),
-      .cfg_asid         (csr_cfg.asid),
-      .cfg_root_ppn     (csr_cfg.root_ppn),
+      .cfg_asid         (asid_q),
+      .cfg_root_ppn     (root_ppn_q),
       .tc_enable        (tc_enable_q),
       .tc_base          (tc_base_q),
       .tc_limit         (tc_limit_q),

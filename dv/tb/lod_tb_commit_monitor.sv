@@ -50,6 +50,7 @@ module lod_tb_commit_monitor
   longint      window_cycle = 0;
   longint      window_instructions = 0;
   longint      window_taken = 0;
+  longint      window_pairs = 0;
   longint      retired = 0;
   longint      traps = 0;
   longint      runahead_episodes = 0;
@@ -80,11 +81,29 @@ module lod_tb_commit_monitor
   bit          model_on = 0;
   bit          model_fault_pending = 0;
   bit          guest_next_known = 0;
+  bit          in_firmware = 0;
   logic [63:0] guest_next_pc = '0;
   longint      model_bundles = 0;
   longint      model_errors = 0;
   longint      model_rollbacks = 0;
   longint      model_slots = 0;
+
+  // Figures: micro-ops per cycle over the iterations of a native loop whose head
+  // is +native_window, and the W gap from a guest bundle to the native bundle
+  // that follows it, which a lookup hit sets
+  logic [63:0] native_window_pc = '1;
+  longint      window_visits = 0;
+  longint      window_start_cycle = 0;
+  longint      window_end_cycle = 0;
+  longint      window_run_slots = 0;
+  longint      window_run_bundles = 0;
+  longint      window_slots = 0;
+  longint      window_bundles = 0;
+  longint      lookup_entries = 0;
+  longint      lookup_cycles = 0;
+  longint      lookup_warmup = 0;
+  longint      lookup_longest = 0;
+  longint      last_guest_w_cycle = -1;
 
   initial begin
     if ($value$plusargs("commit_log=%s", log_name)) begin
@@ -93,6 +112,7 @@ module lod_tb_commit_monitor
     void'($value$plusargs("window_begin=%h", window_begin_pc));
     void'($value$plusargs("window_end=%h", window_end_pc));
     void'($value$plusargs("native_trace=%d", native_trace));
+    void'($value$plusargs("native_window=%h", native_window_pc));
     load_native_image();
     model = new();
     model.learn_loads = 1'b1;
@@ -207,7 +227,7 @@ module lod_tb_commit_monitor
       model.enter_native(bundle.pc, guest_next_known ? guest_next_pc : '1);
       model_fault_pending = 0;
     end
-    model.firmware = csr_cfg.firmware;
+    model.firmware = in_firmware;
     model.frm = csr_cfg.frm;
     model.tc_base = csr_cfg.tc_base;
     model.tc_mask = csr_cfg.tc_mask;
@@ -229,6 +249,17 @@ module lod_tb_commit_monitor
     end
     model.native_pc = bundle.pc;
     model_bundles++;
+
+    // Translation faults, bus errors and code modification are outside the model:
+    // it follows the core and rolls back without executing the bundle
+    if (bundle.fault && bundle.cause inside {EXC_LOAD_PAGE_FAULT, EXC_STORE_PAGE_FAULT, EXC_LOAD_ACCESS,
+                                             EXC_STORE_ACCESS, EXC_INST_PAGE_FAULT, EXC_INST_ACCESS,
+                                             EVT_CODE_MODIFIED}) begin
+      result = model.fault(cause_e'(bundle.cause), bundle.pc, "fault outside the model");
+      model_rollbacks++;
+      model_fault_pending = result.kind == MODEL_ROLLBACK;
+      return;
+    end
     result = model.execute_words(words, bundle.pc);
 
     if (result.kind == MODEL_ROLLBACK || result.kind == MODEL_FIRMWARE_EXCEPTION) begin
@@ -240,18 +271,11 @@ module lod_tb_commit_monitor
         model_error($sformatf("bundle 0x%h faults with cause %0d; the model gives %0d (%s)", bundle.pc,
                               bundle.cause, result.cause, result.detail));
       end
-      model_fault_pending = 1;
+      // A firmware exception goes to the firmware vector; no rollback follows
+      model_fault_pending = result.kind == MODEL_ROLLBACK;
       return;
     end
     if (bundle.fault) begin
-      // Translation faults and bus errors are outside the model: follow the core
-      if (bundle.cause inside {EXC_LOAD_PAGE_FAULT, EXC_STORE_PAGE_FAULT, EXC_LOAD_ACCESS, EXC_STORE_ACCESS,
-                               EXC_INST_PAGE_FAULT, EXC_INST_ACCESS, EVT_CODE_MODIFIED}) begin
-        void'(model.fault(cause_e'(bundle.cause), bundle.pc, "fault outside the model"));
-        model_rollbacks++;
-        model_fault_pending = 1;
-        return;
-      end
       model_error($sformatf("bundle 0x%h faults with cause %0d; the model completes it", bundle.pc, bundle.cause));
       void'(model.fault(cause_e'(bundle.cause), bundle.pc, "fault the model does not expect"));
       model_fault_pending = 1;
@@ -311,6 +335,49 @@ module lod_tb_commit_monitor
       model_error($sformatf("bundle 0x%h goes to 0x%h; the model to 0x%h", bundle.pc, bundle.next_pc,
                             model.native_pc));
     end
+  endfunction
+
+  function automatic void count_figures(written_t bundle);
+    logic [31:0] words[$];
+    bundle_t decoded;
+    decode_info_t info;
+    int slots = 0;
+    for (int i = 0; i < MAX_BUNDLE_WORDS; i++) begin
+      words.push_back(native_word(bundle.pc[PADDR_W-1:0] + PADDR_W'(4 * i)));
+    end
+    decoded = decode_bundle(words, bundle.pc, in_firmware, csr_cfg.frm, info);
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      slots += decoded.slot[s].valid;
+    end
+    native_slots += slots;
+    // The first entries fetch the routine into the I-cache; the figure is for
+    // cache-resident code, so they are left out
+    if (last_guest_w_cycle >= 0) begin
+      if (lookup_warmup < 4) begin
+        lookup_warmup++;
+      end else begin
+        lookup_entries++;
+        lookup_cycles += cycle - last_guest_w_cycle;
+        if (cycle - last_guest_w_cycle > lookup_longest) begin
+          lookup_longest = cycle - last_guest_w_cycle;
+        end
+      end
+      last_guest_w_cycle = -1;
+    end
+    if (bundle.pc == native_window_pc) begin
+      window_visits++;
+      if (window_visits == 2) begin
+        window_start_cycle = cycle;
+        window_run_slots = 0;
+        window_run_bundles = 0;
+      end else if (window_visits > 2) begin
+        window_end_cycle = cycle;
+        window_slots = window_run_slots;
+        window_bundles = window_run_bundles;
+      end
+    end
+    window_run_slots += slots;
+    window_run_bundles++;
   endfunction
 
   // A rollback the core reports: the model's own fault, or an interrupt
@@ -426,7 +493,9 @@ module lod_tb_commit_monitor
                       issue_commit_w.fault.valid ? $sformatf(" fault %0d", issue_commit_w.fault.cause) : "");
           end
           model_step(current);
+          count_figures(current);
         end else begin
+          last_guest_w_cycle = cycle;
           model.native_mode = 1'b0;
           guest_next_known = current.taken;
           guest_next_pc = current.next_pc;
@@ -452,6 +521,15 @@ module lod_tb_commit_monitor
           runahead_interrupt_taken <= 1'b1;
         end
         runahead_interrupted = 0;
+      end
+
+      // Firmware context: from a micro-interrupt entry to the bundle that returns
+      if (current.valid && current.native && in_firmware && issue_commit_w.sys_valid
+          && issue_commit_w.sys_op == SYS_UINT_RETURN) begin
+        in_firmware = 0;
+      end
+      if (commit_retire.valid && commit_retire.uint_entry) begin
+        in_firmware = 1;
       end
 
       if (commit_retire.valid) begin
@@ -495,7 +573,12 @@ module lod_tb_commit_monitor
         end
 
         if (commit_retire.native) begin
-          if (commit_retire.commit_point && !commit_retire.rollback) begin
+          if (commit_retire.commit_point && !commit_retire.rollback && commit_retire.firmware) begin
+            // Firmware bundles are commit points of their own, outside the guest's count
+            if (log_file != 0) begin
+              $fdisplay(log_file, "# firmware commit 0x%016h", commit_retire.pc);
+            end
+          end else if (commit_retire.commit_point && !commit_retire.rollback) begin
             native_commits++;
             take_checkpoint();
             if (log_file != 0) begin
@@ -526,17 +609,23 @@ module lod_tb_commit_monitor
                 && (bundle.pc == window_begin_pc
                     || (commit_retire.guest_count == 2'd2 && bundle.pc_second == window_begin_pc))) begin
               window_open = 1;
+              lod_tb_pkg::measuring = 1;
               window_cycle = cycle;
               window_instructions = 0;
               window_taken = 0;
+              window_pairs = 0;
             end else if (window_open) begin
               window_instructions += longint'(commit_retire.guest_count);
+              if (commit_retire.guest_count == 2'd2) begin
+                window_pairs++;
+              end
               if (bundle.pc != previous_pc_next) begin
                 window_taken++;
               end
               if (bundle.pc == window_end_pc
                   || (commit_retire.guest_count == 2'd2 && bundle.pc_second == window_end_pc)) begin
                 window_open = 0;
+                lod_tb_pkg::measuring = 0;
                 window_done = 1;
                 window_cycle = cycle - window_cycle;
               end
@@ -603,14 +692,20 @@ module lod_tb_commit_monitor
     $display("monitor: %0d native bundles, %0d native commits, %0d rollbacks, %0d rollback state errors",
              native_bundles, native_commits, rollbacks, rollback_errors);
     $display("monitor: %0d interrupts taken that ended runahead", runahead_interrupts);
+    $display("lookup: %0d entries from guest mode, %0d cycles from the guest bundle to the native one, longest %0d",
+             lookup_entries, lookup_cycles, lookup_longest);
+    if (native_window_pc != '1) begin
+      $display("native window: iterations %0d bundles %0d micro-ops %0d cycles %0d", window_visits > 2 ? window_visits - 2 : 0,
+               window_bundles, window_slots, window_end_cycle - window_start_cycle);
+    end
     if (model_on) begin
       $display("model: %0d bundles, %0d micro-ops, %0d rollbacks, %0d loads learned, %0d results taken, %0d errors",
                model_bundles, model_slots, model_rollbacks, model.learned_loads, model.given_results,
                model_errors);
     end
     if (window_done) begin
-      $display("window: instructions %0d cycles %0d taken %0d", window_instructions,
-               window_cycle, window_taken);
+      $display("window: instructions %0d cycles %0d taken %0d pairs %0d", window_instructions,
+               window_cycle, window_taken, window_pairs);
     end else if (window_begin_pc != '1) begin
       $display("window: not closed");
     end
