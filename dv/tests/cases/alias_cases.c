@@ -55,13 +55,29 @@ static uint64_t canary[2] = {0x5a5a, 0xa5a5};
     a3_ + a4_;                                                                 \
   })
 
+#define WARM(name)                                                             \
+  do {                                                                         \
+    sum += CASE(name, &words[6], 0, &words[6], 0);                              \
+    for (volatile int wait_ = 0; wait_ < 100; wait_++) {                       \
+    }                                                                          \
+  } while (0)
+
 int main(void)
 {
   uint64_t sum = 0;
   native_setup();
 
   // The first call of each routine misses in the lookup and runs in guest
-  // mode; the calls after it enter the translation
+  // mode. The lookup cache refills one bucket at a time and a miss while a
+  // refill is busy starts none, so each routine is called once on its own
+  // first, with time for its refill.
+  WARM(alias_same);
+  WARM(alias_cross);
+  WARM(alias_young);
+  WARM(alias_last_ls0_same);
+  WARM(alias_last_ls1_same);
+  WARM(alias_last_ls0_next);
+  WARM(alias_last_ls1_next);
   for (uint64_t i = 0; i < 6; i++) {
     uint64_t *other = &words[4 + (i & 1)];
     words[i & 3] = 0x1000 + i;
