@@ -38,10 +38,16 @@ static uint64_t results[8];
 
 static void supervisor_main(void)
 {
-  // Both translations warm: the first calls miss in the lookup cache
+  // Both translations warm. The first call of each misses in the lookup
+  // cache, which refills one bucket at a time, so each call is followed by
+  // a pause without calls.
   for (int i = 0; i < 3; i++) {
     results[0] += xlate_patch_value();
+    for (volatile int wait = 0; wait < 100; wait++) {
+    }
     xlate_patch_store(&scratch[i & 1], 0x1234 + i);
+    for (volatile int wait = 0; wait < 100; wait++) {
+    }
   }
 
   // The patch: addi a0, zero, 222

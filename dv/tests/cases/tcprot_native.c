@@ -39,6 +39,15 @@ uint64_t xlate_tc_walk_load(uint64_t address);
 extern char tc_native_rw[];
 
 static uint64_t root[512] __attribute__((aligned(PAGE)));
+static uint64_t plain[8];
+
+// The lookup cache refills one bucket at a time, so each routine is first
+// called on its own, outside the range, with a pause for its refill
+static void pause(void)
+{
+  for (volatile int wait = 0; wait < 100; wait++) {
+  }
+}
 static volatile uint64_t traps;
 static volatile uint64_t last_cause, last_epc, last_tval;
 static uint64_t walk_results[4];
@@ -70,6 +79,11 @@ static void expect_trap(uint64_t before, uint64_t cause, void *pc, uint64_t tval
 
 static void supervisor_walks(void)
 {
+  for (int i = 0; i < 2; i++) {
+    walk_results[i] = xlate_tc_walk_load((uint64_t)plain);
+    for (volatile int wait = 0; wait < 100; wait++) {
+    }
+  }
   for (int i = 0; i < 4; i++) {
     walk_results[i] = xlate_tc_walk_load(TEST_VA);
   }
@@ -84,9 +98,23 @@ int main(void)
   root[2] = pte(0x80000000ul, PTE_LEAF | PTE_X);
   root[3] = pte(TC_TABLE, PTE_V);
   native_setup();
+  for (int i = 0; i < 2; i++) {
+    (void)xlate_tc_load((uint64_t)plain);
+    pause();
+    xlate_tc_store((uint64_t)plain, 1);
+    pause();
+    register uint64_t a0 asm("a0") = (uint64_t)plain;
+    register uint64_t a1 asm("a1") = 7;
+    register uint64_t a3 asm("a3") = 0;
+    asm volatile ("call tc_native_rw" : "+r"(a0), "+r"(a1), "+r"(a3) :: "ra", "memory");
+    pause();
+  }
+  check(traps == 0, 10);
 
-  // Guest-class load and store in M-mode: every call faults precisely, the
-  // first in guest mode and the rest after a rollback of the translation
+  // Guest-class load and store in M-mode: every call faults precisely. The
+  // first call after the warm ones enters the translation and rolls back;
+  // the entry is not looked up again, because its faulting first
+  // instruction never retires in guest mode
   for (int i = 0; i < 4; i++) {
     uint64_t before = traps;
     uint64_t value = xlate_tc_load(TC_WORD);
