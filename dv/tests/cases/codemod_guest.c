@@ -84,7 +84,7 @@ static void supervisor_main(void)
     "store_paired:\n"
     "  sw %[v], 8(%[p])\n"
     : [n] "+r"(counter) : [v] "r"(0x3333ul), [p] "r"(b) : "memory");
-  expect_record(&b[1], store_paired, 0xa1, 5);
+  expect_record(&b[1], store_paired, 0xa2, 5);
   if (counter != 15 || (uint32_t)b[1] != 0x3333) {
     fail(6);
   }

@@ -37,10 +37,13 @@ int main(void)
   csr_write(0x7c3, 16);
   csr_set(0x7c0, 4);
 
-  // One-iteration calls install the lookup entry; the first runs in guest mode
+  // One-iteration calls install the lookup entry; the first runs in guest
+  // mode, and the pauses give the one-bucket refill time to land
   uint64_t sum = 0;
   for (int i = 0; i < 4; i++) {
     sum += stride_sum(WARM_BASE + 4096ul * i, 1);
+    for (volatile int wait = 0; wait < 200; wait++) {
+    }
   }
   sum += stride_sum(ARRAY_BASE, 256);
   native_off();
