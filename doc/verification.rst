@@ -556,7 +556,10 @@ The tests of alias checks, code modification, translation cache protection,
 profiling and runahead corner cases are self-checking or run against Spike
 with the native comparison. Native routines are hand-written in ``.nat`` files
 beside the programs and entered through real lookups, so each routine's first
-call runs in guest mode and installs the lookup entry. Micro-interrupts enter
+call runs in guest mode and installs the lookup entry. The lookup cache
+refills one bucket at a time and a miss while a refill is busy starts none, so
+the programs call each routine once on its own with a pause before the
+checked calls. Micro-interrupts enter
 ``firmware_log.nat``, which appends a record per entry (cause, address, resume
 PC, ``dbthot``, the word at the address as the firmware found it, resume mode)
 at ``0x8050_0000``. On a code modification it clears the page's bitmap bit, and
@@ -584,6 +587,9 @@ L1 TLBs and the lookup cache.
    * - ``profile_flip``
      - self
      - the back edge of a translated loop, run in phases of one-iteration and 80-iteration calls, at ``dbtflip`` 0, 1, 40 and 0xFFFF: every report names the loop's translation, none comes from the firmware's own branches, and at 40 the reports are no more than one per 40 iterations
+   * - ``profile_stores``
+     - self
+     - with ``dbthot`` 2 a store loop's back edge enters the firmware every second iteration; every device and memory store of the loop must be performed once
    * - ``codemod_guest``
      - self
      - in S-mode under Sv39, a plain store, a store second in a pair, an AMO and an SC to marked pages enter the firmware at the store with its address and before it is performed; a store to an unmarked page raises nothing; then a store in M-mode without translation
@@ -592,7 +598,7 @@ L1 TLBs and the lookup cache.
      - a translation stores into its own code page and patches another translated routine: rollback with cause 37, the firmware entered at the guest store, and after FENCE.I the patched code runs, never the old translation
    * - ``tcprot_native``
      - self
-     - translated guest-class loads, stores and a walk through a page-table entry inside the range roll back and fault precisely with ``mepc`` and ``mtval``; native-class accesses inside the range are allowed
+     - translated guest-class loads, stores and a walk through a page-table entry inside the range roll back and fault precisely with ``mepc`` and ``mtval``; native-class accesses inside the range are allowed. Each routine is first called outside the range, because the lookup stays off for a rollback target until an instruction there retires in guest mode, which a faulting first instruction never does
    * - ``alias_cases``
      - Spike
      - store in LS0 over a protected load in LS1 of the same bundle (cause 32 or 33), overlap across bundles, a protected load of the region after a commit point in flight, and the faulting store last before a commit in LS0 and LS1 with the commit on the same bundle and the next; every faulting region also writes a canary word that must never change
