@@ -26,6 +26,7 @@ module lod_mmu_checker
   input  logic [1:0][VPN_W-1:0]   walk_vpn,
   input  logic [1:0][ASID_W-1:0]  walk_asid,
   input  logic [1:0]              walk_bare,
+  input  logic [1:0]              walk_handover,
   input  logic [1:0]              walk_lookup_grant,
   input  logic [1:0]              walk_fill_grant,
   input  logic [1:0]              walk_fill_dtlb,
@@ -208,6 +209,13 @@ module lod_mmu_checker
   no_duplicate_walk: assert property (@(posedge clk) disable iff (!rst_n)
     !(walk_busy[0] && walk_busy[1] && walk_vpn[0] == walk_vpn[1] && walk_asid[0] == walk_asid[1]
       && walk_bare[0] == walk_bare[1]));
+  // Cases the directed tests aim at
+  c_walk_handover: cover property (@(posedge clk) disable iff (!rst_n) |walk_handover);
+  c_bitmap_read: cover property (@(posedge clk) disable iff (!rst_n)
+    mmu_lsu_ptw_req.valid && lsu_mmu_ptw_ready && mmu_lsu_ptw_req.bitmap);
+  c_translated_fill: cover property (@(posedge clk) disable iff (!rst_n)
+    mmu_lsu_dtlb_fill.valid && mmu_lsu_dtlb_fill.entry.translated);
+
   bare_only_for_dtlb: assert property (@(posedge clk) disable iff (!rst_n)
     mmu_fetch_itlb_fill.valid |-> !mmu_fetch_itlb_fill.entry.bare);
 
@@ -254,6 +262,7 @@ bind lod_mmu lod_mmu_checker u_mmu_checker (
   .walk_vpn             (walk_vpn),
   .walk_asid            (walk_asid),
   .walk_bare            (walk_bare),
+  .walk_handover        (walk_handover),
   .walk_lookup_grant    (walk_lookup_grant),
   .walk_fill_grant      (walk_fill_grant),
   .walk_fill_dtlb       (walk_fill_dtlb),
