@@ -105,6 +105,9 @@ module lod_core
   redirect_t                     commit_issue_redirect;
   logic [NUM_ARCH_REGS-1:0][XLEN-1:0] commit_issue_shadow_x;
   logic [NUM_ARCH_REGS-1:0][FLEN-1:0] commit_issue_shadow_f;
+  logic [NUM_ARCH_REGS-1:0][XLEN-1:0] issue_commit_regs_x;
+  logic [NUM_ARCH_REGS-1:0][FLEN-1:0] issue_commit_regs_f;
+  logic                          fetch_commit_lookup_error;
   retire_t                       commit_retire;
   commit_lsu_t                   commit_lsu_ctrl;
   lsu_commit_t                   lsu_commit_status;
@@ -165,7 +168,8 @@ module lod_core
     .mmu_tlb_flush        (mmu_tlb_flush),
     .fetch_biu_ar         (fetch_biu_ar),
     .biu_fetch_ar_ready   (biu_fetch_ar_ready),
-    .biu_fetch_r          (biu_fetch_r)
+    .biu_fetch_r          (biu_fetch_r),
+    .fetch_commit_lookup_error (fetch_commit_lookup_error)
   );
 
   lod_bpu u_bpu (
@@ -179,6 +183,7 @@ module lod_core
     .runahead_ctrl       (runahead_ctrl),
     .runahead_bpu_ctrl   (runahead_bpu_ctrl),
     .commit_retire       (commit_retire),
+    .issue_commit_w      (issue_commit_w),
     .bpu_commit_uint     (bpu_commit_uint),
     .commit_bpu_uint_ack (commit_bpu_uint_ack)
   );
@@ -237,6 +242,8 @@ module lod_core
     .commit_issue_redirect  (commit_issue_redirect),
     .commit_issue_shadow_x  (commit_issue_shadow_x),
     .commit_issue_shadow_f  (commit_issue_shadow_f),
+    .issue_commit_regs_x    (issue_commit_regs_x),
+    .issue_commit_regs_f    (issue_commit_regs_f),
     .runahead_ctrl          (runahead_ctrl),
     .issue_runahead         (issue_runahead)
   );
@@ -280,6 +287,7 @@ module lod_core
     .commit_lsu_ctrl    (commit_lsu_ctrl),
     .lsu_commit_status  (lsu_commit_status),
     .lsu_mmu_dtlb_req   (lsu_mmu_dtlb_req),
+    .lsu_mmu_dtlb_bare  (lsu_mmu_dtlb_bare),
     .mmu_lsu_dtlb_ready (mmu_lsu_dtlb_ready),
     .mmu_lsu_dtlb_fill  (mmu_lsu_dtlb_fill),
     .mmu_tlb_flush      (mmu_tlb_flush),
@@ -297,9 +305,6 @@ module lod_core
     .runahead_ctrl      (runahead_ctrl),
     .lsu_runahead       (lsu_runahead)
   );
-
-  // Bare-mode bitmap requests; the load/store unit does not send them yet
-  assign lsu_mmu_dtlb_bare = '0;
 
   lod_mmu u_mmu (
     .clk                  (clk),
@@ -335,6 +340,8 @@ module lod_core
     .commit_issue_redirect (commit_issue_redirect),
     .commit_issue_shadow_x (commit_issue_shadow_x),
     .commit_issue_shadow_f (commit_issue_shadow_f),
+    .issue_commit_regs_x   (issue_commit_regs_x),
+    .issue_commit_regs_f   (issue_commit_regs_f),
     .commit_retire         (commit_retire),
     .commit_lsu_ctrl       (commit_lsu_ctrl),
     .lsu_commit_status     (lsu_commit_status),
@@ -343,6 +350,7 @@ module lod_core
     .mmu_commit_done       (mmu_commit_done),
     .commit_fetch_ctrl     (commit_fetch_ctrl),
     .fetch_commit_done     (fetch_commit_done),
+    .fetch_commit_lookup_error (fetch_commit_lookup_error),
     .bpu_commit_uint       (bpu_commit_uint),
     .commit_bpu_uint_ack   (commit_bpu_uint_ack),
     .biu_commit_bus_error  (biu_commit_bus_error),

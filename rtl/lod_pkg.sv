@@ -642,6 +642,8 @@ package lod_pkg;
     logic [4:0]                     fflags;
     logic                           fp_dirty;
     reg_write_t [NUM_SLOTS-1:0]     writes;
+    logic                           ctrl_exit;
+    logic                           sys_rs1_zero;
   } w_bundle_t;
 
   typedef struct packed {
@@ -669,6 +671,8 @@ package lod_pkg;
     logic [XLEN-1:0]                tval;
     logic                           rollback;
     priv_e                          priv;
+    logic                           uint_entry;
+    logic                           firmware;
   } retire_t;
 
   // Commit requests to the memory side
@@ -698,6 +702,27 @@ package lod_pkg;
     tlb_flush_t            flush;
   } commit_mmu_t;
 
+  // Translation lookup cache entry; guest address bits 39:1, native bits 39:4
+  localparam int unsigned TLC_SETS = 256;
+  localparam int unsigned TLC_WAYS = 4;
+  localparam int unsigned TLC_SET_W = 8;
+  localparam int unsigned TLC_GUEST_W = 39;
+  localparam int unsigned TLC_NATIVE_W = 36;
+
+  typedef struct packed {
+    logic [TLC_GUEST_W-1:0]   guest;
+    priv_e                    priv;
+    logic                     negative;
+    logic [TLC_NATIVE_W-1:0]  native;
+    logic [PPN_W-1:0]         guest_ppn;
+  } tlc_entry_t;
+
+  // Hash fold of a guest address, shared by the TLC index and the bucket address
+  // (guest is address bits 39:1)
+  function automatic logic [15:0] tlc_fold(input logic [TLC_GUEST_W-1:0] guest);
+    return guest[15:0] ^ guest[31:16] ^ {9'b0, guest[38:32]};
+  endfunction
+
   typedef struct packed {
     logic                  icache_invalidate_all;
     logic                  icache_invalidate_line;
@@ -713,6 +738,9 @@ package lod_pkg;
     UINT_FLIP      = 2'd2,
     UINT_CODE_MOD  = 2'd3
   } uint_cause_e;
+
+  // Cause code of a software micro-interrupt (dbtswuint) in fwuintcause
+  localparam int unsigned UINT_CAUSE_SOFTWARE = 4;
 
   typedef struct packed {
     logic             valid;
@@ -749,6 +777,7 @@ package lod_pkg;
     logic              interrupt_pending;
     logic              commit_point;
     logic              firmware;
+    logic              native_checkpoint;
   } commit_runahead_t;
 
   // ---------------------------------------------------------------------------
@@ -838,6 +867,7 @@ package lod_pkg;
   localparam logic [CSR_ADDR_W-1:0] CSR_DBT_UINT_VEC   = 12'h7C9;
   localparam logic [CSR_ADDR_W-1:0] CSR_DBT_FW_VEC     = 12'h7CA;
   localparam logic [CSR_ADDR_W-1:0] CSR_DBT_STATUS     = 12'h7CB;
+  localparam logic [CSR_ADDR_W-1:0] CSR_DBT_SWUINT     = 12'h7CC;
   localparam logic [CSR_ADDR_W-1:0] CSR_MTIMECMP       = 12'h7D0;
   localparam logic [CSR_ADDR_W-1:0] CSR_FW_RESUME_PC   = 12'h7E0;
   localparam logic [CSR_ADDR_W-1:0] CSR_FW_RESUME_MODE = 12'h7E1;
