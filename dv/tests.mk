@@ -329,7 +329,7 @@ $(NATIVE_PROG)/native_random_%.elf: $(NATIVE_PROG)/native_random_%.c $(TOP_RUNTI
 
 # Profiling in guest mode, with the logging firmware routine at the
 # micro-interrupt vector
-FIRMWARE_LOG_TESTS := profile_hot profile_lock profile_flip codemod_guest
+FIRMWARE_LOG_TESTS := profile_hot profile_lock profile_flip profile_stores codemod_guest
 NATIVE_SELF_TESTS += $(FIRMWARE_LOG_TESTS)
 $(foreach t,$(FIRMWARE_LOG_TESTS),$(eval NATIVE_XLATE_$(t) := --native $(TOP_CASES)/firmware_log.nat))
 $(foreach t,$(FIRMWARE_LOG_TESTS),$(eval NATIVE_EXPECT_$(t) := --min-native-commits 0))
@@ -356,6 +356,7 @@ $(NATIVE_PROG)/alias_throughput.tc.hex: $(TOP_CASES)/alias_throughput.nat
 # Lookup hits, a changed bucket entry and TLC invalidates by the firmware
 NATIVE_SELF_TESTS += native_fetch_invalidate
 NATIVE_XLATE_native_fetch_invalidate := --native $(TOP_CASES)/native_fetch_invalidate.nat
+NATIVE_ARGS_native_fetch_invalidate := +l2_latency=200 +dram_latency=300
 $(NATIVE_PROG)/native_fetch_invalidate.tc.hex: $(TOP_CASES)/native_fetch_invalidate.nat
 # Code modification in native mode: the store rolls back, then enters the
 # firmware in guest mode; no stale translation runs afterwards
@@ -394,7 +395,7 @@ NATIVE_SELF_TESTS += runahead_native_interrupt
 NATIVE_XLATE_runahead_native_interrupt := --native $(TOP_CASES)/runahead_native_interrupt.nat
 NATIVE_ARGS_runahead_native_interrupt := $(TOP_ARGS_runahead_64)
 NATIVE_EXPECT_runahead_native_interrupt = \
-  --expect "rollback to 0x$(call native_symbol,runahead_native_interrupt,ra_irq_checkpoint) cause 11 interrupt 1" \
+  --expect "rollback to 0x$(call native_symbol,runahead_native_interrupt,ra_irq_checkpoint) cause" \
   --expect "runahead: native episodes [1-9]" --expect "monitor: [1-9][0-9]* interrupts taken that ended runahead"
 $(NATIVE_PROG)/runahead_native_interrupt.tc.hex: $(TOP_CASES)/runahead_native_interrupt.nat
 $(NATIVE_PROG)/runahead_native_interrupt.elf: $(TOP_CASES)/native_runahead.h

@@ -19,6 +19,7 @@ module lod_lsu_pipe
 
   // DTLB requests and fills
   output tlb_req_t [NUM_LS-1:0]                     lsu_mmu_dtlb_req,
+  output logic [NUM_LS-1:0]                         lsu_mmu_dtlb_bare,
   input  logic [NUM_LS-1:0]                         mmu_lsu_dtlb_ready,
   input  tlb_fill_t                                 mmu_lsu_dtlb_fill,
   input  tlb_flush_t                                mmu_tlb_flush,
@@ -281,6 +282,7 @@ module lod_lsu_pipe
     .paddr_e2           (paddr_e2),
     .fault_e2           (fault_e2),
     .lsu_mmu_dtlb_req   (lsu_mmu_dtlb_req),
+    .lsu_mmu_dtlb_bare  (lsu_mmu_dtlb_bare),
     .mmu_lsu_dtlb_ready (mmu_lsu_dtlb_ready),
     .mmu_lsu_dtlb_fill  (mmu_lsu_dtlb_fill),
     .mmu_tlb_flush      (mmu_tlb_flush)
@@ -508,7 +510,8 @@ module lod_lsu_pipe
         end
       end else if (e3_q[p].is_store) begin
         e3_resp[p].status = LS_DONE;
-        if (e3_alias_fault[p]) begin
+        // an LS1 load over this store makes the bundle illegal, which LS1 reports
+        if (e3_alias_fault[p] && !(p == 0 && e3_same_bundle[1])) begin
           e3_resp[p].fault.valid = 1'b1;
           e3_resp[p].fault.cause = EVT_ALIAS_FAULT;
         end else if (sb_full_gated[p]) begin
