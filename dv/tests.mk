@@ -38,6 +38,13 @@ TOP_SPIKE_TESTS += held_drain held_drain_backpressure pte_store_walk sfence_walk
   forward_late writeback_refill trap_retry
 TOP_SELF_TESTS += device_runahead store_refill_error tc_range runahead_bundles
 
+# Load/store unit smoke tests
+TOP_SELF_TESTS += lsu_tc_edges
+# Directed cases of the store checks, eviction, faults and bus errors
+TOP_SPIKE_TESTS += dirty_evict dirty_evict_backpressure store_fault asid_walk vm_page0
+TOP_SELF_TESTS += write_error tc_guest_paths
+TOP_FIGURE_TESTS += btb_set ipc_jalr ipc_jalr_pairs return_stack runahead_prefetch
+
 # Feature tests: runahead corner cases, profiling, alias checks, code
 # modification and translation cache protection
 TOP_SELF_TESTS += runahead_interrupt runahead_mispredict runahead_mispredict_100
@@ -84,6 +91,22 @@ TOP_ARGS_store_refill_error := +slverr_low=80900000 +slverr_high=809000ff +dram_
 TOP_ARGS_native_fetch_refill := +l2_latency=60 +dram_latency=120
 TOP_ARGS_native_fetch_lookup_error := +slverr_low=80700000 +slverr_high=807003ff
 TOP_ARGS_runahead_bundles := +l2_latency=150 +dram_latency=150 +ready_percent=100 +valid_percent=100
+TOP_ARGS_dirty_evict := +l2_latency=120 +dram_latency=200 +ready_percent=100 +valid_percent=100
+TOP_PROGRAM_dirty_evict_backpressure := dirty_evict
+TOP_ARGS_dirty_evict_backpressure := +l2_latency=60 +dram_latency=150 +ready_percent=40 +valid_percent=50
+TOP_ARGS_write_error := +write_error_low=80b00000 +write_error_high=80b0ffff
+TOP_ARGS_asid_walk := +l2_latency=150 +dram_latency=250
+TOP_ARGS_tc_guest_paths := +hang_cycles=100000
+TOP_CHECK_btb_set := bubble-btb
+TOP_CHECK_ipc_jalr := ipc
+TOP_ARGS_ipc_jalr := +ready_percent=100 +valid_percent=100
+TOP_PROGRAM_ipc_jalr_pairs := ipc_jalr
+TOP_CHECK_ipc_jalr_pairs := pairs
+TOP_ARGS_ipc_jalr_pairs := $(TOP_ARGS_ipc_jalr)
+TOP_CHECK_return_stack := returns
+TOP_CHECK_runahead_prefetch := prefetch
+TOP_PROGRAM_runahead_prefetch := runahead_64
+TOP_ARGS_runahead_prefetch := +l2_latency=150 +dram_latency=150 +ready_percent=100 +valid_percent=100
 
 TOP_ARGS_runahead_interrupt := +l2_latency=150 +dram_latency=150 +ready_percent=100 +valid_percent=100
 TOP_ARGS_runahead_mispredict := $(TOP_ARGS_runahead_interrupt)
@@ -104,7 +127,7 @@ top_program = $(or $(TOP_PROGRAM_$(1)),$(1))
 top_check = $(or $(TOP_CHECK_$(1)),$(if $(filter $(1),$(TOP_SELF_TESTS)),self,spike))
 top_seed = $(or $(TOP_SEED_$(1)),1)
 top_sim_args = -f $(TOP_CORE_LIST) $(addprefix -f ,$(TOP_CHECKER_LIST)) -f dv/tb/tb.f +image=$(TOP_PROG)/$(call top_program,$(1)).hex \
-  +commit_log=$(TOP_RUN)/$(1).commit $(TOP_ARGS_$(1)) $$(cat $(TOP_PROG)/$(call top_program,$(1)).window)
+  +commit_log=$(TOP_RUN)/$(1).commit +store_log=$(TOP_RUN)/$(1).stores $(TOP_ARGS_$(1)) $$(cat $(TOP_PROG)/$(call top_program,$(1)).window)
 top_simulate = $(if $(filter random,$(TOP_START_$(1))),\
   $(call sim_run_random,$(call top_sim_args,$(1)),lod_tb_top,$(call top_seed,$(1)),lod_core),\
   $(call sim_run,$(call top_sim_args,$(1)),lod_tb_top,$(call top_seed,$(1))))
@@ -156,7 +179,7 @@ $(TOP_RUN)/%.result:
 	@$(call top_simulate,$*) > $(TOP_RUN)/$*.log 2>&1; status=$$?; \
 	case "$(call top_check,$*)" in \
 	spike) $(PYTHON) $(TOP_SCRIPTS)/compare.py $(TOP_RUN)/$*.commit \
-	         $(TOP_PROG)/$(call top_program,$*).spike --sim-log $(TOP_RUN)/$*.log \
+	         $(TOP_PROG)/$(call top_program,$*).spike --stores $(TOP_RUN)/$*.stores --sim-log $(TOP_RUN)/$*.log \
 	         --sim-status $$status --reference-status $$(cat $(TOP_PROG)/$(call top_program,$*).spike.status) \
 	         --name top.$* > $@ ;; \
 	self) if [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(TOP_RUN)/$*.log \
@@ -169,7 +192,7 @@ $(TOP_RUN)/%.result:
 	esac; cat $@; tail -n 1 $@ | grep -q "^TEST PASSED"
 
 # Memory model and comparison self-tests
-$(TOP_RUN)/mem_selftest.result: dv/tb/lod_tb_pkg.sv dv/tb/lod_tb_device.sv dv/tb/lod_tb_axi_mem.sv \
+$(TOP_RUN)/mem_selftest.result: dv/tb/lod_tb_pkg.sv dv/tb/lod_tb_store_pkg.sv dv/tb/lod_tb_device.sv dv/tb/lod_tb_axi_mem.sv \
   dv/tb/lod_tb_mem_selftest.sv | $(TOP_RUN)
 	@$(call sim_run,$(filter %.sv,$^) +slverr_low=90000000 +slverr_high=90000fff,lod_tb_mem_selftest,1) \
 	  > $(TOP_RUN)/mem_selftest.log 2>&1; status=$$?; \
@@ -177,10 +200,18 @@ $(TOP_RUN)/mem_selftest.result: dv/tb/lod_tb_pkg.sv dv/tb/lod_tb_device.sv dv/tb
 	then echo "TEST PASSED top.mem_selftest" > $@; \
 	else { grep ERROR $(TOP_RUN)/mem_selftest.log | head; echo "TEST FAILED top.mem_selftest"; } > $@; fi; cat $@
 
+# A log must pass against itself and fail with a changed register write, a
+# changed store, a missing store or an early end
 $(TOP_RUN)/compare_selftest.result: $(TOP_PROG)/sort.spike $(TOP_SCRIPTS)/compare.py | $(TOP_RUN)
 	@sed '0,/x15 0x0000000000000000/s//x15 0x0000000000000001/' $< > $(TOP_RUN)/corrupt.spike; \
+	sed -E '0,/(mem 0x[0-9a-f]+ 0x[0-9a-f]*)0$$/s//\11/' $< > $(TOP_RUN)/corrupt_store.spike; \
+	sed -E '0,/ (mem 0x[0-9a-f]+) 0x[0-9a-f]+$$/s// \1/' $< > $(TOP_RUN)/missing_store.spike; \
+	head -n 2000 $< > $(TOP_RUN)/short.spike; \
 	if $(PYTHON) $(TOP_SCRIPTS)/compare.py $< $< > $(TOP_RUN)/compare_same.log \
-	   && ! $(PYTHON) $(TOP_SCRIPTS)/compare.py $(TOP_RUN)/corrupt.spike $< > $(TOP_RUN)/compare_corrupt.log; \
+	   && ! $(PYTHON) $(TOP_SCRIPTS)/compare.py $(TOP_RUN)/corrupt.spike $< > $(TOP_RUN)/compare_corrupt.log \
+	   && ! $(PYTHON) $(TOP_SCRIPTS)/compare.py $(TOP_RUN)/corrupt_store.spike $< > $(TOP_RUN)/compare_store.log \
+	   && ! $(PYTHON) $(TOP_SCRIPTS)/compare.py $(TOP_RUN)/missing_store.spike $< > $(TOP_RUN)/compare_missing.log \
+	   && ! $(PYTHON) $(TOP_SCRIPTS)/compare.py $(TOP_RUN)/short.spike $< > $(TOP_RUN)/compare_short.log; \
 	then echo "TEST PASSED top.compare_selftest" > $@; \
 	else echo "TEST FAILED top.compare_selftest" > $@; fi; cat $@
 
@@ -194,7 +225,8 @@ test-top: $(TOP_RESULTS)
 ipc: $(addprefix $(TOP_RUN)/,ipc.result branch_nfp.result branch_btb.result)
 	@grep -h '^figure' $^
 
-runahead-figure: $(addprefix $(TOP_RUN)/,runahead_64.result runahead_4k.result)
+runahead-figure: $(addprefix $(TOP_RUN)/,runahead_64.result runahead_4k.result \
+  runahead_native_64.result runahead_native_4k.result)
 	@grep -h '^figure' $^
 
 top-programs: $(foreach test,$(TOP_TESTS),$(TOP_PROG)/$(call top_program,$(test)).hex)
@@ -297,11 +329,12 @@ $(NATIVE_PROG)/native_random_%.elf: $(NATIVE_PROG)/native_random_%.c $(TOP_RUNTI
 
 # Profiling in guest mode, with the logging firmware routine at the
 # micro-interrupt vector
-NATIVE_SELF_TESTS += profile_hot profile_lock
-$(foreach t,profile_hot profile_lock,$(eval NATIVE_XLATE_$(t) := --native $(TOP_CASES)/firmware_log.nat))
-$(foreach t,profile_hot profile_lock,$(eval NATIVE_EXPECT_$(t) := --min-native-commits 0))
-$(NATIVE_PROG)/profile_hot.tc.hex $(NATIVE_PROG)/profile_lock.tc.hex: $(TOP_CASES)/firmware_log.nat
-$(NATIVE_PROG)/profile_hot.elf $(NATIVE_PROG)/profile_lock.elf: $(TOP_CASES)/profile.h
+FIRMWARE_LOG_TESTS := profile_hot profile_lock profile_flip profile_stores codemod_guest
+NATIVE_SELF_TESTS += $(FIRMWARE_LOG_TESTS)
+$(foreach t,$(FIRMWARE_LOG_TESTS),$(eval NATIVE_XLATE_$(t) := --native $(TOP_CASES)/firmware_log.nat))
+$(foreach t,$(FIRMWARE_LOG_TESTS),$(eval NATIVE_EXPECT_$(t) := --min-native-commits 0))
+$(foreach t,$(FIRMWARE_LOG_TESTS),$(eval $(NATIVE_PROG)/$(t).tc.hex: $(TOP_CASES)/firmware_log.nat))
+$(foreach t,$(FIRMWARE_LOG_TESTS),$(eval $(NATIVE_PROG)/$(t).elf: $(TOP_CASES)/profile.h))
 
 # Alias-table corner cases. A store in LS0 over a protected load in LS1 of
 # its bundle is both an alias fault and an illegal bundle, so either cause is
@@ -319,6 +352,53 @@ NATIVE_SELF_TESTS += alias_throughput
 NATIVE_XLATE_alias_throughput := --native $(TOP_CASES)/alias_throughput.nat
 NATIVE_ARGS_alias_throughput := +ready_percent=100 +valid_percent=100
 $(NATIVE_PROG)/alias_throughput.tc.hex: $(TOP_CASES)/alias_throughput.nat
+
+# Lookup hits, a changed bucket entry and TLC invalidates by the firmware
+NATIVE_SELF_TESTS += native_fetch_invalidate
+NATIVE_XLATE_native_fetch_invalidate := --native $(TOP_CASES)/native_fetch_invalidate.nat
+NATIVE_ARGS_native_fetch_invalidate := +l2_latency=200 +dram_latency=300
+$(NATIVE_PROG)/native_fetch_invalidate.tc.hex: $(TOP_CASES)/native_fetch_invalidate.nat
+# Code modification in native mode: the store rolls back, then enters the
+# firmware in guest mode; no stale translation runs afterwards
+NATIVE_SPIKE_TESTS += codemod_native
+NATIVE_XLATE_codemod_native := --native $(TOP_CASES)/firmware_log.nat \
+  --priv xlate_patch_value=S --priv xlate_patch_store=S
+NATIVE_EXPECT_codemod_native := --expect-rollback xlate_patch_store:37
+$(NATIVE_PROG)/codemod_native.tc.hex: $(TOP_CASES)/firmware_log.nat
+$(NATIVE_PROG)/codemod_native.elf: $(TOP_CASES)/native_firmware.h
+
+# Translation cache protection in native mode, and review row 12 there
+NATIVE_SELF_TESTS += tcprot_native
+NATIVE_XLATE_tcprot_native := --native $(TOP_CASES)/tcprot_native.nat --priv xlate_tc_walk_load=S
+NATIVE_EXPECT_tcprot_native := --expect-rollback xlate_tc_load:5 --expect-rollback xlate_tc_store:7 \
+  --expect-rollback xlate_tc_walk_load:5
+$(NATIVE_PROG)/tcprot_native.tc.hex: $(TOP_CASES)/tcprot_native.nat
+
+# Native runahead: the figure at two strides with a 150-cycle memory
+NATIVE_FIGURE_TESTS += runahead_native_64 runahead_native_4k
+$(foreach t,runahead_native_64 runahead_native_4k,$(eval NATIVE_CHECK_$(t) := runahead-native))
+$(foreach t,runahead_native_64 runahead_native_4k,$(eval NATIVE_ARGS_$(t) := $(TOP_ARGS_runahead_64)))
+$(NATIVE_PROG)/runahead_native_64.elf $(NATIVE_PROG)/runahead_native_4k.elf: $(TOP_CASES)/runahead_native_kernel.h
+
+# Native runahead exit: gated store before the miss (row 7), store and
+# loads in runahead (row 18)
+NATIVE_SPIKE_TESTS += runahead_native_exit
+NATIVE_XLATE_runahead_native_exit := --native $(TOP_CASES)/runahead_native_exit.nat
+NATIVE_ARGS_runahead_native_exit := $(TOP_ARGS_runahead_64)
+NATIVE_EXPECT_runahead_native_exit := --expect "runahead: native episodes [1-9]"
+$(NATIVE_PROG)/runahead_native_exit.tc.hex: $(TOP_CASES)/runahead_native_exit.nat
+$(NATIVE_PROG)/runahead_native_exit.elf: $(TOP_CASES)/native_runahead.h
+
+# Interrupts during native runahead (row 7): rollback to the last commit,
+# interrupt taken at its guest PC
+NATIVE_SELF_TESTS += runahead_native_interrupt
+NATIVE_XLATE_runahead_native_interrupt := --native $(TOP_CASES)/runahead_native_interrupt.nat
+NATIVE_ARGS_runahead_native_interrupt := $(TOP_ARGS_runahead_64)
+NATIVE_EXPECT_runahead_native_interrupt = \
+  --expect "rollback to 0x$(call native_symbol,runahead_native_interrupt,ra_irq_checkpoint) cause" \
+  --expect "runahead: native episodes [1-9]" --expect "monitor: [1-9][0-9]* interrupts taken that ended runahead"
+$(NATIVE_PROG)/runahead_native_interrupt.tc.hex: $(TOP_CASES)/runahead_native_interrupt.nat
+$(NATIVE_PROG)/runahead_native_interrupt.elf: $(TOP_CASES)/native_runahead.h
 
 native_program = $(or $(NATIVE_PROGRAM_$(1)),$(1))
 native_check = $(or $(NATIVE_CHECK_$(1)),$(if $(filter $(1),$(NATIVE_SELF_TESTS)),nself,nspike))
@@ -338,11 +418,12 @@ $(NATIVE_PROG)/%.elf: $(TOP_CASES)/%.S $(TOP_RUNTIME) $(TOP_CASES)/native.h | $(
 $(NATIVE_PROG)/%.syms: $(NATIVE_PROG)/%.elf
 	$(RISCV_NM) $< > $@
 
-# PC ranges of the DBT CSR setup, which the reference simulator does not have
+# PC ranges of the DBT CSR setup (native_setup, native_setup_* and native_off),
+# which the reference simulator does not have
 $(NATIVE_PROG)/%.skip: $(NATIVE_PROG)/%.elf
 	$(RISCV_NM) -S $< | $(PYTHON) -c 'import sys; print(" ".join("--skip %x:%x" % (int(f[0], 16), \
 	  int(f[0], 16) + int(f[1], 16)) for f in (l.split() for l in sys.stdin) \
-	  if len(f) == 4 and f[3] in ("native_setup", "native_off")))' > $@
+	  if len(f) == 4 and (f[3].startswith("native_setup") or f[3] == "native_off")))' > $@
 
 define native_test_rule
 $(NATIVE_PROG)/$(1).tc.hex: $(NATIVE_PROG)/$(call native_program,$(1)).elf $(TOP_SCRIPTS)/translate.py \

@@ -11,6 +11,10 @@ TARGETS = {
     "runahead": ("most data refills outstanding in one runahead episode", ">=", 4),
     "native-uops": ("micro-ops per cycle, seven-slot bundle loop", ">=", 6.0),
     "lookup-bubbles": ("bubbles on a translation lookup hit", "<=", 2),
+    "prefetch": ("most lines sent in one runahead episode that the program then used", ">=", 4),
+    "returns": ("return mispredicts in the window, nesting within the return stack", "<=", 0),
+    "pairs": ("share of instructions retired in pairs, independent code", ">=", 0.9),
+    "runahead-native": ("most data refills outstanding in one native runahead episode", ">=", 4),
 }
 
 
@@ -46,6 +50,31 @@ def main():
             if entries > 0:
                 value = cycles / entries - 1
             print(f"figure: {entries} entries, {cycles} cycles from the guest bundle to the native one")
+    elif args.kind == "prefetch":
+        match = re.search(r"prefetch: (\d+) lines sent in runahead, (\d+) of them used by the program, "
+                          r"most used in one episode (\d+)", text)
+        if match:
+            value = int(match.group(3))
+            print(f"figure: {match.group(1)} lines sent in runahead, {match.group(2)} used")
+    elif args.kind == "returns":
+        match = re.search(r"return (\d+)/(\d+) mispredicted/resolved", text)
+        if match:
+            value = int(match.group(1))
+            print(f"figure: {match.group(2)} returns resolved in the window")
+            if int(match.group(2)) == 0:
+                problems.append("no return resolved in the window")
+    elif args.kind == "pairs":
+        match = re.search(r"window: instructions (\d+) cycles (\d+) taken (\d+) pairs (\d+)", text)
+        if match:
+            instructions, pairs = int(match.group(1)), int(match.group(4))
+            value = 2 * pairs / instructions if instructions else 0.0
+            print(f"figure: {instructions} instructions, {pairs} pairs")
+    elif args.kind == "runahead-native":
+        match = re.search(r"runahead: native episodes (\d+), most refills outstanding in one native "
+                          r"episode (\d+)", text)
+        if match:
+            value = int(match.group(2))
+            print(f"figure: {match.group(1)} native runahead episodes")
     elif args.kind == "runahead":
         match = re.search(r"runahead: episodes (\d+), most refills outstanding in one episode (\d+)", text)
         if match:
