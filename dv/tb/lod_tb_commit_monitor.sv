@@ -385,10 +385,25 @@ module lod_tb_commit_monitor
     window_run_bundles++;
   endfunction
 
+  // Native runahead ends in a rollback to the last commit point in native mode,
+  // so the model goes there at once and resumes with the first bundle after it
+  function automatic void model_runahead_entry();
+    logic [XLEN-1:0] resume;
+    resume = model.checkpoint_native;
+    void'(model.rollback(EXC_ILLEGAL_INST, "runahead"));
+    model.native_mode = 1'b1;
+    model.native_pc = resume;
+    model_fault_pending = 0;
+  endfunction
+
   // A rollback the core reports: the model's own fault, or an interrupt
   function automatic void model_rollback();
     logic [63:0] expected;
     if (!model_on || !model.native_mode && !model_fault_pending) begin
+      return;
+    end
+    // A runahead exit in native mode resumes at the checkpoint's native address
+    if (runahead_ctrl.active || runahead_ctrl.exit) begin
       return;
     end
     if (!model_fault_pending) begin
@@ -497,7 +512,10 @@ module lod_tb_commit_monitor
             $fdisplay(log_file, "# native bundle 0x%016h%s%s", current.pc, write_text(current, 1'b0),
                       issue_commit_w.fault.valid ? $sformatf(" fault %0d", issue_commit_w.fault.cause) : "");
           end
-          model_step(current);
+          // Runahead results are speculative and never retire: the model skips them
+          if (!runahead_ctrl.active && !runahead_ctrl.enter) begin
+            model_step(current);
+          end
           count_figures(current);
         end else begin
           last_guest_w_cycle = cycle;
@@ -507,6 +525,9 @@ module lod_tb_commit_monitor
         end
       end
 
+      if (runahead_ctrl.enter && model_on && model.native_mode) begin
+        model_runahead_entry();
+      end
       if (runahead_ctrl.enter) begin
         runahead_episodes++;
         if (log_file != 0) begin
