@@ -41,7 +41,7 @@ TOP_SELF_TESTS += device_runahead store_refill_error tc_range runahead_bundles
 # Directed cases of the store checks, eviction, faults and bus errors
 TOP_SPIKE_TESTS += dirty_evict dirty_evict_backpressure store_fault asid_walk vm_page0
 TOP_SELF_TESTS += write_error tc_guest_paths
-TOP_FIGURE_TESTS += btb_set ipc_jalr ipc_jalr_pairs return_stack runahead_prefetch
+TOP_FIGURE_TESTS += btb_set btb_ways ipc_jalr ipc_jalr_pairs return_stack runahead_prefetch runahead_gather
 
 # Feature tests: runahead corner cases, profiling, alias checks, code
 # modification and translation cache protection
@@ -94,6 +94,7 @@ TOP_ARGS_write_error := +write_error_low=80b00000 +write_error_high=80b0ffff
 TOP_ARGS_asid_walk := +l2_latency=150 +dram_latency=250
 TOP_ARGS_tc_guest_paths := +hang_cycles=100000
 TOP_CHECK_btb_set := bubble-btb
+TOP_CHECK_btb_ways := bubble-btb
 TOP_CHECK_ipc_jalr := ipc
 TOP_ARGS_ipc_jalr := +ready_percent=100 +valid_percent=100
 TOP_PROGRAM_ipc_jalr_pairs := ipc_jalr
@@ -103,6 +104,8 @@ TOP_CHECK_return_stack := returns
 TOP_CHECK_runahead_prefetch := prefetch
 TOP_PROGRAM_runahead_prefetch := runahead_64
 TOP_ARGS_runahead_prefetch := +l2_latency=150 +dram_latency=150 +ready_percent=100 +valid_percent=100
+TOP_CHECK_runahead_gather := prefetch
+TOP_ARGS_runahead_gather := $(TOP_ARGS_runahead_prefetch)
 
 TOP_ARGS_runahead_interrupt := +l2_latency=150 +dram_latency=150 +ready_percent=100 +valid_percent=100
 TOP_ARGS_runahead_mispredict := $(TOP_ARGS_runahead_interrupt)

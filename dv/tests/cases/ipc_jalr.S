@@ -1,6 +1,7 @@
 # Register jumps paired with the instruction before them: eight blocks of an
-# independent instruction and a JALR, few enough for the next-fetch predictor,
-# so a paired JALR keeps two instructions a cycle
+# independent instruction and a register jump in each of its forms (JALR, C.JR,
+# JALR with a link, C.JALR), few enough for the next-fetch predictor, so a
+# paired jump keeps two instructions a cycle
 #include "lib.h"
 
   .text
@@ -33,9 +34,11 @@ window_end:
   ret
 
 # Each block in a fetch block of its own, so fetch and decode take one cycle
-# per block when the pair issues together
-  .balign 32
+# per block when the pair issues together. The linking forms write ra, so the
+# kernel keeps its return address in s9.
 kernel:
+  mv s9, ra
+  .balign 32
 block0:
   addi s1, s1, -1
   jalr x0, 0(s2)
@@ -46,26 +49,26 @@ block1:
   .balign 32
 block2:
   addi a1, a1, 1
-  jalr x0, 0(s4)
+  c.jr s4
   .balign 32
 block3:
   addi a2, a2, 1
-  jalr x0, 0(s5)
+  c.jr s5
   .balign 32
 block4:
   addi a1, a1, 1
-  jalr x0, 0(s6)
+  jalr ra, 0(s6)
   .balign 32
 block5:
   addi a2, a2, 1
-  jalr x0, 0(s7)
+  jalr t0, 0(s7)
   .balign 32
 block6:
   addi a1, a1, 1
-  jalr x0, 0(s8)
+  c.jalr s8
   .balign 32
 block7:
   addi a2, a2, 1
   bnez s1, block0
-  ret
+  jr s9
   .balign 32

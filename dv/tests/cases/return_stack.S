@@ -11,6 +11,8 @@ main:
   sd ra, 0(sp)
   li s1, 3
   call kernel
+  li s1, 3
+  call kernel
   li s1, 30
   .globl window_begin
 window_begin:
@@ -18,7 +20,11 @@ window_begin:
   call kernel
   .globl window_end
 window_end:
+  # Straight-line code after the window, so no later transfer resolves
+  # before the window closes
+  .rept 16
   nop
+  .endr
   ld ra, 0(sp)
   addi sp, sp, 16
   li a0, 0

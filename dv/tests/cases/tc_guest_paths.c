@@ -81,7 +81,8 @@ static void direct_probes(void)
   PROBE("sb", "sb %2, 0(%1)", TC_BASE + 0x207, 0x22ul, 7, TC_BASE + 0x207);
   PROBE("sh", "sh %2, 0(%1)", TC_BASE + 0x30a, 0x33ul, 7, TC_BASE + 0x30a);
   PROBE("sw", "sw %2, 0(%1)", TC_BASE + 0x404, 0x44ul, 7, TC_BASE + 0x404);
-  PROBE("fsd", "fmv.d.x ft0, %2\n  fsd ft0, 0(%1)", TC_BASE + 0x508, 0x55ul, 7, TC_BASE + 0x508);
+  asm volatile ("fmv.d.x ft0, %0" :: "r"(0x55ul) : "ft0");
+  PROBE("fsd", "fsd ft0, 0(%1)", TC_BASE + 0x508, 0x55ul, 7, TC_BASE + 0x508);
   PROBE("amoswap.d", "amoswap.d t0, %2, (%1)", TC_BASE + 0x600, 0x66ul, 7, TC_BASE + 0x600);
   PROBE("amoadd.w", "amoadd.w t0, %2, (%1)", TC_BASE + 0x704, 0x77ul, 7, TC_BASE + 0x704);
   PROBE("amoor.d", "amoor.d zero, %2, (%1)", TC_BASE + 0x808, 0x88ul, 7, TC_BASE + 0x808);

@@ -1,5 +1,5 @@
 // Code at virtual page 0: the first translated fetch after reset goes to
-// page 0, before any fetch has faulted
+// page 0, before any fetch has faulted and before any flush
 #include "supervisor.h"
 
 static uint64_t root[512] __attribute__((aligned(PAGE)));
@@ -42,9 +42,13 @@ int main(void)
   root[2] = pte(0x80000000ul, PTE_LEAF | PTE_X | PTE_G);
   level1[0] = pte((uint64_t)level0, PTE_V);
   level0[0] = pte((uint64_t)page0_code, PTE_LEAF | PTE_X);
+  // The TLBs are empty after reset, so the first entry goes without SFENCE.VMA
+  // and nothing has flushed the fetch side before it. FENCE drains the table
+  // stores, and the walker reads through the D-cache, so the walk sees them.
+  asm volatile ("fence" ::: "memory");
   csr_write(satp, (8ul << 60) | ((uint64_t)root >> 12));
-  asm volatile ("sfence.vma" ::: "memory");
   enter_supervisor((void (*)(void))0);
+  asm volatile ("sfence.vma" ::: "memory");
   enter_supervisor((void (*)(void))0);
   csr_write(satp, 0);
   asm volatile ("sfence.vma" ::: "memory");
