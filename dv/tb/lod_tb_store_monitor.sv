@@ -28,6 +28,7 @@ module lod_tb_store_monitor
   typedef struct {
     bit                   valid;
     bit                   writes;
+    bit                   native_class;
     mem_op_e              op;
     logic [63:0]          va;
     int unsigned          size;
@@ -69,6 +70,7 @@ module lod_tb_store_monitor
     record_t record;
     record.valid = 0;
     record.writes = 0;
+    record.native_class = 0;
     record.op = MEM_LOAD;
     record.va = '0;
     record.size = 0;
@@ -114,7 +116,8 @@ module lod_tb_store_monitor
     logic [VPN_W-1:0] vpn = record.va[VPN_W+11:12];
     record.pa = record.va[39:0];
     record.pa_known = 1;
-    if (csr_cfg.translate_data) begin
+    // Native-class accesses carry physical addresses
+    if (csr_cfg.translate_data && !record.native_class) begin
       if (tlb_asid.exists({csr_cfg.asid, vpn})) begin
         record.pa[39:12] = tlb_asid[{csr_cfg.asid, vpn}];
       end else if (tlb_global.exists(vpn)) begin
@@ -184,6 +187,7 @@ module lod_tb_store_monitor
           record.valid = 1;
           record.op = mem_op_e'(issue_lsu_e1[p].uop.op);
           record.writes = record.op != MEM_LOAD && record.op != MEM_LR;
+          record.native_class = issue_lsu_e1[p].uop.mem.native_class;
           record.va = issue_lsu_e1[p].base + {{32{issue_lsu_e1[p].uop.imm[31]}}, issue_lsu_e1[p].uop.imm};
           record.size = 1 << int'(issue_lsu_e1[p].uop.mem.size);
           stage[ST_E1][p] = record;
