@@ -1,0 +1,173 @@
+#!/usr/bin/env python3
+"""Prove a mutant of the table equivalent to the RTL.
+
+The mutant is applied to a copy of its file under the work folder and its
+module is renamed. Two methods are offered:
+
+* miter: both modules see the same inputs, reset is held in the first cycle
+  and every output must stay equal forever; proved with SymbiYosys (abc pdr).
+  This covers a changed reset value of a register that is written before it
+  is read.
+* structural: both modules are read, cleaned of logic without loads and
+  matched signal by signal (equiv_make, equiv_simple, equiv_induct). This
+  covers a change to logic that drives nothing.
+
+The proof passes only when the tool says so; an undecided run fails.
+"""
+import argparse
+import csv
+import pathlib
+import re
+import subprocess
+import sys
+
+PORT = re.compile(r"^\s*(input|output)\s+(.*?)\s*([A-Za-z_][A-Za-z0-9_]*)\s*(\[[^\]]*\])?\s*,?\s*(//.*)?$")
+
+
+def read_row(table, mutant):
+    with open(table) as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+    for row in csv.DictReader(lines):
+        if row["id"] == mutant:
+            return row
+    sys.exit(f"prove: no row {mutant} in {table}")
+
+
+def apply(text, row):
+    """The file with the row's old line replaced by the new one, nearest the recorded line."""
+    lines = text.split("\n")
+    wanted = int(row["line"]) - 1
+    matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
+    if not matches:
+        sys.exit(f"prove: the old text of {row['id']} is not in {row['file']}")
+    index = min(matches, key=lambda i: abs(i - wanted))
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    return "\n".join(lines)
+
+
+def module_header(text):
+    """Module name, header text and ports (direction, type, name) from the port list."""
+    match = re.search(r"^module\s+(\w+)", text, re.M)
+    if not match:
+        sys.exit("prove: no module in the file")
+    name = match.group(1)
+    start = match.start()
+    end = text.index("\n);", start) + 3
+    header = text[start:end]
+    ports = []
+    body = header[header.index("(\n", header.index(name)) + 2 if "#(" not in header else
+                  header.index(") (") + 3:]
+    for line in body.split("\n"):
+        port = PORT.match(line)
+        if port:
+            kind = port.group(2).strip()
+            unpacked = port.group(4) or ""
+            ports.append((port.group(1), kind, port.group(3), unpacked))
+    return name, header, ports
+
+
+def imports(header):
+    return re.findall(r"import\s+([\w:*]+)\s*;", header)
+
+
+def miter(name, header, ports, qualified):
+    lines = ["// Miter of a module and its mutant, written by the equivalence proof",
+             f"module {name}_miter"]
+    for package in imports(header):
+        lines.append(f"  import {package};")
+    lines.append("(")
+    inputs = [port for port in ports if port[0] == "input"]
+    lines.append(",\n".join(f"  input {kind} {port}{unpacked}" for _, kind, port, unpacked in inputs))
+    lines.append(");")
+    for direction, kind, port, unpacked in ports:
+        if direction == "output":
+            lines.append(f"  {kind} gold_{port}{unpacked};")
+            lines.append(f"  {kind} gate_{port}{unpacked};")
+    for instance, prefix, module in (("u_gold", "gold_", name), ("u_gate", "gate_", name + "_mutant")):
+        connections = [f"    .{port} ({prefix + port if direction == 'output' else port})"
+                       for direction, _, port, _ in ports]
+        lines.append(f"  {module} {instance} (")
+        lines.append(",\n".join(connections))
+        lines.append("  );")
+    lines.append("  logic initial_cycle = 1'b1;")
+    lines.append("  always_ff @(posedge clk) initial_cycle <= 1'b0;")
+    lines.append("  always_comb begin")
+    lines.append("    if (initial_cycle) assume (!rst_n);")
+    for direction, _, port, _ in ports:
+        if direction != "output":
+            continue
+        if port in qualified:
+            # registers without reset hold the payload, so it counts only while valid
+            lines.append(f"    if (!initial_cycle) assert (gold_{port}.valid == gate_{port}.valid);")
+            lines.append(f"    if (!initial_cycle && gold_{port}.valid) assert (gold_{port} == gate_{port});")
+        else:
+            lines.append(f"    if (!initial_cycle) assert (gold_{port} == gate_{port});")
+    lines.append("  end")
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.split("\n")[0])
+    parser.add_argument("mutant")
+    parser.add_argument("--table", default="dv/mutants/table.csv")
+    parser.add_argument("--work", default="build/mutants/prove")
+    parser.add_argument("--method", choices=("miter", "structural"), required=True)
+    parser.add_argument("--files", nargs="*", default=[],
+                        help="further RTL files the module needs (packages first)")
+    parser.add_argument("--qualified", nargs="*", default=[],
+                        help="outputs with a valid field, compared only while valid")
+    parser.add_argument("--timeout", type=int, default=1800)
+    args = parser.parse_args()
+
+    row = read_row(args.table, args.mutant)
+    source = pathlib.Path(row["file"])
+    text = source.read_text()
+    name, header, ports = module_header(text)
+    if not ports:
+        sys.exit(f"prove: no ports read from {source}")
+    work = pathlib.Path(args.work) / args.mutant
+    work.mkdir(parents=True, exist_ok=True)
+    mutant_text = apply(text, row)
+    mutant_text = re.sub(rf"^module\s+{name}\b", f"module {name}_mutant", mutant_text, count=1, flags=re.M)
+    mutant_text = re.sub(rf"^bind\b.*?;\s*$", "", mutant_text, flags=re.M | re.S)
+    gate = work / f"{name}_mutant.sv"
+    gate.write_text(mutant_text)
+    files = [str(pathlib.Path(f).resolve()) for f in args.files] + [str(source.resolve()), str(gate.resolve())]
+
+    if args.method == "miter":
+        miter_file = work / f"{name}_miter.sv"
+        miter_file.write_text(miter(name, header, ports, args.qualified))
+        files.append(str(miter_file.resolve()))
+        sby = work / "proof.sby"
+        sby.write_text("\n".join([
+            "[options]", "mode prove", "", "[engines]", "abc pdr", "", "[script]",
+            "read_slang " + " ".join(pathlib.Path(f).name for f in files) + f" --top {name}_miter",
+            f"prep -top {name}_miter", "", "[files]"] + files) + "\n")
+        command = ["sby", "-f", "-d", str(work / "run"), str(sby)]
+    else:
+        script = work / "proof.ys"
+        script.write_text("\n".join([
+            f"read_slang {' '.join(files)} --top {name} --top {name}_mutant",
+            f"prep", "opt_clean -purge",
+            f"equiv_make {name} {name}_mutant equivalence",
+            "hierarchy -top equivalence", "equiv_simple -seq 2", "equiv_induct", "equiv_status -assert"]) + "\n")
+        command = ["yosys", "-q", "-s", str(script)]
+    print("prove: " + " ".join(command))
+    try:
+        result = subprocess.run(command, timeout=args.timeout, capture_output=True, text=True)
+    except subprocess.TimeoutExpired:
+        print(f"prove: {args.mutant} undecided after {args.timeout} s")
+        return 1
+    (work / "proof.log").write_text(result.stdout + result.stderr)
+    tail = (result.stdout + result.stderr).strip().split("\n")[-5:]
+    for line in tail:
+        print(f"prove: {line}")
+    verdict = "PROVED" if result.returncode == 0 else "NOT PROVED"
+    print(f"prove: {args.mutant} {verdict} equivalent by the {args.method} method")
+    return 0 if result.returncode == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
