@@ -16,9 +16,11 @@ The bench (``lod_tb_top``) is plain module-based SystemVerilog. It instantiates
 ``lod_core`` with ``boot_address`` at ``0x8000_0000`` and connects it to an AXI4
 slave memory model, which also decodes a small device region. A commit monitor
 is bound into ``lod_commit`` and writes a commit log without adding a port to
-the design. Nothing in the bench reads the inside of a unit except the commit
-monitor's view of ``lod_commit``'s ports and the runahead state
-(``runahead_ctrl``) that the figure counts.
+the design. Further monitors are bound into units in the same way and read
+only their ports: the store monitor into ``lod_lsu``, the drain monitor into
+``lod_lsu_sb``, the D-cache monitor into ``lod_lsu_arrays`` and the branch
+monitor into ``lod_bpu``. Nothing else in the bench reads the inside of a unit
+except the runahead state (``runahead_ctrl``) that the figure counts.
 
 .. list-table::
    :header-rows: 1
@@ -33,8 +35,63 @@ monitor's view of ``lod_commit``'s ports and the runahead state
      - exit, console, interrupt and counting registers
    * - ``lod_tb_commit_monitor``
      - bound into ``lod_commit``; commit log, measurement window, cover points
+   * - ``lod_tb_store_monitor``
+     - bound into ``lod_lsu``; follows every memory micro-op from E1 to commit and hands committed stores to the scoreboard; store log
+   * - ``lod_tb_drain_monitor``
+     - bound into ``lod_lsu_sb``; every store leaving the store buffer
+   * - ``lod_tb_dcache_monitor``
+     - bound into ``lod_lsu_arrays``; tags of every set, every data row write with its physical address
+   * - ``lod_tb_store_pkg``
+     - the store scoreboard
+   * - ``lod_tb_branch_monitor``
+     - bound into ``lod_bpu``; resolved transfers and mispredicts by kind inside the window
    * - ``lod_tb_mem_selftest``
      - drives the memory model and device from a small master BFM and checks them on their own
+
+Store scoreboard
+^^^^^^^^^^^^^^^^
+
+The scoreboard checks that no store reaches the D-cache or the bus before it
+commits, that no store of a discarded region or of runahead reaches either,
+and that every committed store reaches one of them, in order per address. It
+does not trust the store buffer: the committed stores come from the store
+monitor, which follows each memory micro-op with the stage control
+(``issue_pipe``) the way the units' own stage registers do. The address is
+added in E1 from ``issue_lsu_e1``, a fault is taken from ``lsu_issue_e3``, the
+data from ``issue_lsu_e5`` and an atomic's old value from
+``lsu_issue_return``. The physical address comes from the translations that
+``mmu_lsu_dtlb_fill`` delivers. A store commits when
+``commit_lsu_ctrl.commit`` names its region while it is in W or after it has
+left W. A store that passes W during runahead, is killed before it commits, or
+is still gated at ``discard_gated`` never commits. An atomic writes the
+result that the ISA gives for its old value and register operand, and an SC
+writes only when it returns 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Check
+   * - a store leaves the store buffer (``head_pop``)
+     - it is the oldest committed store that has not left yet, with the same doubleword, byte mask and data
+   * - a D-cache data row is written
+     - every byte holds what memory holds, the last committed store that reached the D-cache, or a drained store still on its way; a drained value seen in the array replaces the older ones
+   * - a line is written back on the bus
+     - every byte as for a row write
+   * - a device store reaches the bus
+     - it is the oldest committed device store, with the same address, strobes and data
+   * - a drained store is not seen in the D-cache within 2,000 cycles
+     - error
+   * - a store leaves W and is never committed nor discarded
+     - reported at the end of the test
+
+A row write that no committed store explains waits up to 64 cycles before it
+fails, because an atomic writes the D-cache before its old value returns to
+issue. A device store reaches the bus before its entry leaves the store
+buffer, so it is matched against the oldest committed store then. A line that
+gets an error response is left out, because its stores may be lost, and a
+reset empties the scoreboard with the caches. The scoreboard runs in every
+top-level test, and the test fails on any error.
 
 Reset is asserted to the core and to the memory model together, as the
 interface specification requires, because AXI has no way to abandon a burst.
@@ -64,14 +121,17 @@ which every test fixes.
 
 An address in ``[+slverr_low, +slverr_high]`` is answered with SLVERR, one in
 ``[+decerr_low, +decerr_high]`` with DECERR, and any address that is neither
-main memory nor the device region with DECERR. A failed write leaves memory
-unchanged.
+main memory nor the device region with DECERR. A write (not a read) in
+``[+write_error_low, +write_error_high]`` is answered with SLVERR. A failed
+write leaves memory unchanged.
 
 The model asserts on the master's behaviour: no AR, AW or W valid during reset,
 no unknown valid or ready after it, payload held stable until ready, every
 request either one aligned beat of at most 8 bytes or a 64-byte line of four
 16-byte beats, single beats only to device addresses, WLAST on the last beat,
-and device reads on ID 13. The bench also checks that no lock is requested.
+and device reads on ID 13. Once the core has raised ``rready`` after a reset it
+must keep it high until the next reset. The bench also checks that no lock is
+requested.
 
 Device region
 ^^^^^^^^^^^^^
@@ -141,6 +201,15 @@ Settings
    * - ``+commit_log=FILE``
      -
      - commit log of the run
+   * - ``+store_log=FILE``
+     -
+     - committed stores of the run, one line each: virtual address, size, data
+   * - ``+store_trace``
+     - off
+     - every commit and drain of the scoreboard in the log
+   * - ``+write_error_low/high=HEX``
+     - none
+     - SLVERR address range for writes only
    * - ``+l2_latency=N``
      - 20
      - cycles to the first beat, line seen
@@ -220,12 +289,18 @@ comparison takes them from Spike's log when it reports a difference.
 
 ``dv/scripts/compare.py`` skips Spike's boot code and starts at the entry point.
 It then checks each of the core's records against Spike's record with the same
-index: privilege, PC and the list of x and f register writes in order. CSR
-writes and memory accesses in Spike's log are not compared, because the monitor
-cannot see them. A trapped instruction retires nothing in either log. The test
-fails on the first difference, when the core retires more instructions than
-Spike, when the simulation did not end with ``TEST PASSED``, or when Spike's
-run did not exit with code 0.
+index: privilege, PC and the list of x and f register writes in order. It then
+checks the store log, one store at a time, against the memory writes of
+Spike's log (address, size from the width of the data, and data); an AMO's
+write is its new value. CSR writes are not compared. A trapped instruction
+retires nothing in either log. The program's end is Spike's first store to the
+device exit register. The test fails on the first difference, when the core
+retires more instructions or commits more stores than Spike, when it retires
+fewer instructions or commits fewer stores than Spike up to the program's end,
+when the simulation did not end with ``TEST PASSED``, or when Spike's run did
+not exit with code 0. The self-test (``compare_selftest``) runs a log against
+itself and against copies with a changed register write, a changed store, a
+missing store and an early end, which must fail.
 
 Programs end through ``exit()``, which stores the exit code to the device exit
 register and then writes ``(code << 1) | 1`` to ``tohost``. The store to the
@@ -343,7 +418,25 @@ at ``0x8000_0000``.
      - the memory model and device alone
    * - ``compare_selftest``
      - self
-     - the comparison on a Spike log against itself and a corrupted copy
+     - the comparison on a Spike log against itself and corrupted copies
+   * - ``dirty_evict``, ``dirty_evict_backpressure``
+     - Spike
+     - one D-cache set filled with dirty lines from both pipes; 24 committed stores queued before paired stores to the set and a load of a new line of it, so the stores drain while the refill is on its way and its victim may turn dirty after the miss chose it; everything read back
+   * - ``store_fault``
+     - Spike
+     - store and AMO access faults beyond the physical range, precise, the older store of a pair kept
+   * - ``asid_walk``
+     - Spike
+     - two loads miss right behind a satp write that changes ASID and root without SFENCE.VMA, with page-table lines pushed out of the D-cache, so their walks start under the old translation and meet the walks after the flush
+   * - ``vm_page0``
+     - Spike
+     - code at virtual page 0, fetched before any fetch has faulted and, the first time, without an SFENCE.VMA after the satp write
+   * - ``write_error``
+     - self
+     - SLVERR on a device store, on a line writeback after eviction and on a FENCE.I clean; interrupt 16, ``dbtstatus.BUSERR``, masked pending bit
+   * - ``tc_guest_paths``
+     - self
+     - every way a guest access could enter the translation cache range: SD, SB, SH, SW, FSD, three AMOs, LR, SC after a reservation elsewhere, both edges, a store that would straddle the lower edge (misaligned), a faulting store paired behind a good one, loads, a fetch, a leaf and a walk through a table inside the range, a page remapped into the range with and without a fence before the next store; each fault precise and the range unchanged (review row 12)
 
 ``random_program.py`` writes the random programs: ALU and M operations on all
 registers but the stack, globals and data base, loads and stores of every width
@@ -394,7 +487,7 @@ the coverage build.
    * - ``c_ar_stalled``
      - AR held by the model
    * - ``c_r_stalled``
-     - R held by the core
+     - R held by the core; excluded, because the core keeps ``rready`` high out of reset (interface specification, "Bus interface"), which the model asserts
    * - ``c_w_before_aw``
      - write data arrives before its address
    * - ``c_read_error``
@@ -433,6 +526,21 @@ Figures
    * - runahead misses
      - ``runahead_64`` and ``runahead_4k``: a strided sum over lines that all miss, 150-cycle memory, runahead enabled through the DBT control CSR
      - at least 4
+   * - BTB set
+     - ``btb_set``: 48 jumps in blocks 32 KB apart, so each group of four shares one BTB set if the set comes from block address bits 14:5 and fills its four ways, 40 rounds
+     - 1 (pass at most 1.1 a branch)
+   * - BTB ways
+     - ``btb_ways``: 1,536 jumps in consecutive blocks, more than the 1,024 sets hold in one way whatever the set index is, 4 rounds
+     - 1 (pass at most 1.1 a branch)
+   * - JALR pairs
+     - ``ipc_jalr``: eight blocks of an independent instruction and a register jump (JALR, C.JR, JALR with a link, C.JALR), cache-resident, 200 rounds; ``ipc_jalr_pairs`` is the share of instructions retired in pairs
+     - IPC at least 1.8; pairs at least 0.9
+   * - return mispredicts
+     - ``return_stack``: two functions calling each other 24 deep, within the 32-entry return stack, 30 rounds after two warm-up calls
+     - 0
+   * - runahead prefetch
+     - ``runahead_prefetch``: ``runahead_64`` counting the lines sent in runahead that loads and stores outside runahead then use, largest number in one episode; ``runahead_gather`` the same for a gather whose addresses come from an index array in the D-cache, so runahead must use the data of its own loads
+     - at least 4
 
 Every block in the branch loops holds two instructions, one decode cycle, so
 fetch rather than decode sets the pace and a fetch bubble shows up in the cycle
@@ -444,7 +552,14 @@ taken when a bundle's PC is not the ``pc_next`` of the bundle before it. Bubbles
 per branch are the cycles beyond two instructions a cycle, divided by the taken
 transfers. For runahead, the bench counts data refills (read IDs 2 to 9)
 outstanding at the memory model while ``runahead_ctrl.active`` is set, and
-reports the largest number in one episode.
+reports the largest number in one episode. That number also holds misses sent
+before runahead started, so the prefetch figure counts only lines sent while
+runahead is active that a load or store later uses outside runahead. The branch
+monitor counts resolutions on ``int_bpu_update`` while the window is open and
+names the first mispredicts of each kind. These figures are sized from the
+specification and the program: a 4-way BTB set holds four transfers, a nesting
+within the return stack leaves no return to mispredict once the returns are
+trained, and an independent instruction pairs with the JALR after it.
 
 Running
 -------
@@ -670,8 +785,12 @@ The largest gaps are these:
 - ``lod_int`` and ``lod_issue``: the native exit resolution and the invalid
   results of runahead in the scoreboard.
 
-Cover points that were not hit: ``c_r_stalled``, ``c_write_error``,
-``c_runahead_interrupt`` and ``c_exception`` for cause 7. The generated cover
+Cover points that were not hit in the run above: ``c_r_stalled``,
+``c_write_error``, ``c_runahead_interrupt`` and ``c_exception`` for cause 7.
+``c_r_stalled`` is now excluded (``cover`` lines in the exclusions file name
+the point and the reason; an excluded point that is hit fails the target), and
+``write_error`` and ``store_fault`` are written for the next two. The coverage
+run has not been repeated with them. The generated cover
 points are reported with their index, so ``g_cover_exception[6]`` is the
 seventh cause of the list under Cover points (cause 7).
 
@@ -859,7 +978,19 @@ bundles are built to break one rule of the contract's table of illegal bundles,
 and four percent have one bit flipped, which mostly yields an illegal length or
 reserved field. One stream in 16 has a fetch fault on one of its blocks. Each
 stream runs either in firmware context or not, with a random ``frm`` that is
-illegal one time in ten.
+illegal one time in ten. A flipped bit can also make a legal JAL out of another
+micro-op; a random stream then expects the decode redirect to that JAL's own
+target and ends there.
+
+The bench draws every random number from its own generator (splitmix64),
+seeded by ``+seed``, which the make targets set to the run's seed; a run
+without it fails. Every draw is a statement of its own, because the order in
+which a simulator evaluates the arguments of a call or the operands of a
+concatenation is not defined. One seed therefore gives the same streams in
+every simulator. The simulator's own ``$urandom`` gave Verilator a different
+stream from the same seed, which is how seed 4 once failed there only: that
+stream held a JAL made by a flipped bit, and the bench expected no redirect in
+a random stream.
 
 .. list-table::
    :header-rows: 1
@@ -1074,7 +1205,9 @@ Where the documents leave a choice open, the benches take the reading below.
 * A ``fetch_block_t`` has a 32-byte aligned ``pc``, and byte ``i`` of the block
   is ``data[8i+7:8i]``.
 * A fetch fault wins over an illegal bundle whenever the header gives a legal
-  length and a byte of the bundle lies in the faulting block.
+  length and a byte of the bundle lies in the faulting block, except for a
+  bundle whose address is not 4-byte aligned: that is illegal from its address
+  alone, whatever its bytes. The native code contract does not order the two.
 * The prediction delivered with a bundle that holds no control transfer but
   ends a predicted-taken block is not checked, and ``pred.meta`` of a bundle
   that straddles two blocks is checked only when it ends a taken block.
@@ -1095,4 +1228,6 @@ The benches leave some behaviour to the top-level tests or to later work.
   operations beyond those listed above, and it does not run firmware
   operations or runahead.
 * All three benches also build and run in Verilator 5.052, which was tried by
-  hand. The make targets run them in the simulator only.
+  hand. The make targets run them in the simulator only. The decoder bench's
+  seeding was changed after the last Verilator run and has been run in the
+  simulator only since.
