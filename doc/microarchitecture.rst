@@ -579,7 +579,7 @@ Store buffer regions
 ^^^^^^^^^^^^^^^^^^^^
 
 Every store buffer entry records the region number of its bundle
-(``issue_pipe.region`` in E3) and whether it is a guest-class store. A commit
+(``issue_pipe.region`` in E3). A commit
 (``commit_lsu_ctrl.commit`` with ``commit_region``) marks committed exactly the
 gated entries whose region equals ``commit_region``. A rollback
 (``discard_gated``) drops every entry still gated after that cycle's commit.
@@ -620,8 +620,10 @@ Rollback causes
 
 The LSU reports every rollback cause as a fault of the access
 (``ls_resp_t.fault`` in E3 or ``ls_return_t.fault``), with the internal cause
-codes of the package. Only native region bundles raise them. In guest mode and
-in firmware context every bundle is a commit point, so the same situations
+codes of the package. Only native region bundles raise them, with two
+exceptions: every native bundle, in firmware context too, raises the illegal
+bundle, and guest bundles raise code modification. In guest mode and in
+firmware context every bundle is a commit point, so the other situations
 simply wait, as the last column says.
 
 ===========================================  ======================  ===========================
@@ -635,7 +637,7 @@ than one store)
 load or store to device memory (below        ``EVT_DEVICE_NATIVE``   performed at W in order
 ``MEMORY_BASE``)
 load in ``LS1`` overlapping the store in     ``EVT_ILLEGAL_BUNDLE``  never paired by the guest
-``LS0`` of its own bundle                                            decoder
+``LS0`` of its own bundle                                            decoder; firmware: raised
 checking store overlapping an entry of its   ``EVT_ALIAS_FAULT``     no alias attributes
 check mask
 guest-class store, AMO or SC to a page       ``EVT_CODE_MODIFIED``   guest mode: the same cause,
@@ -644,8 +646,9 @@ whose DTLB entry has ``translated`` set                              taken as th
 ===========================================  ======================  ===========================
 
 A load that overlaps only committed stores waits for them to drain, also in
-native mode. In runahead none of these causes is raised: the access is dropped
-or returns invalid as before. A fault found in E2 (an exception, a protection
+native mode, and a store that commits in the same cycle as the load's first
+E3 cycle still counts as gated. In runahead none of these causes is raised:
+the access is dropped or returns invalid, as runahead does with every fault. A fault found in E2 (an exception, a protection
 fault, code modification or a device access) and a rollback cause of a load
 in ``LS0`` keep the ``LS1`` access of the same bundle out of the store buffer.
 An alias fault does not: the stores of that bundle are written to the store
@@ -671,7 +674,10 @@ not reached the table yet.
 
 An overlap (same doubleword, at least one common byte) raises
 ``EVT_ALIAS_FAULT`` on the store in E3. The check is done in the store's first
-E3 cycle beside the store buffer check and adds no stall.
+E3 cycle beside the store buffer check and adds no stall. When the store is in
+``LS0`` and the overlapping load is in ``LS1`` of the same bundle, the bundle
+is illegal as well, and only the illegal bundle is reported
+(``EVT_ILLEGAL_BUNDLE`` on ``LS1``).
 
 ============================================  ===========================================
 Event                                         Entries cleared
@@ -683,7 +689,11 @@ rollback (``clear_alias``)                    every entry
 runahead exit (``clear_runahead``)            every entry
 ============================================  ===========================================
 
-Entries of a younger region survive an older region's commit. Because a load
+Entries of a younger region survive an older region's commit. A check mask
+should name only entries that the store's own region has written before the
+store or in its bundle. An entry last written in an older region is seen by the
+store while that region's commit point is still between E4 and W, and not once
+the commit point has left W, so the outcome depends on timing. Because a load
 is written only when its bundle has retired, and a commit of its region clears
 it, the table only ever holds loads of retired bundles in regions that have not
 committed yet. Clearing every entry on a rollback or runahead exit is
@@ -709,10 +719,13 @@ either end of the range faults. In a native region bundle the fault rolls the
 region back and recurs precisely in guest mode. Native-class accesses are not
 checked, so the firmware writes the range with native-class stores.
 
-The checker asserts at the store drain that no guest-class store enters the
-D-cache arrays or the bus inside the range. It watches the store buffer entry
-that the fill engine merges into its row (the array write one cycle later is a
-plain copy of that row), the atomic write, and the device store on the bus.
+The LSU checker asserts that no guest-class store enters the D-cache arrays or
+the bus inside the range. It marks every store buffer entry of a guest-class
+store that touched the range under the range in force when it was written, and
+fails when such an entry leaves the buffer, whether the fill engine merges it
+into its row (the array write one cycle later is a plain copy of that row) or
+it goes to the bus as a device store. It also checks the row write of every
+atomic against the range.
 
 Code modification
 ^^^^^^^^^^^^^^^^^
@@ -724,8 +737,17 @@ E2, with the store's virtual address in ``tval``, after every exception and
 protection check. The store is not written to the store buffer. In guest mode
 commit takes the code-modification micro-interrupt precisely at the store, and
 in a native region bundle the region rolls back and the store raises the
-micro-interrupt on replay. Firmware context is not checked. With data
-translation off there is no DTLB entry and no check.
+micro-interrupt on replay. Firmware context is not checked.
+
+With data translation off, a guest-class store, AMO or SC still looks up the
+DTLB while native execution is enabled and the bitmap base is not zero. It
+looks for a bare entry, an identity page that carries only the translated bit,
+and on a miss sends a request marked bare (``lsu_mmu_dtlb_bare``) with the
+physical page number as the VPN. Bare entries match bare lookups only and
+translated entries translated lookups only, so a store waits for a bare fill
+once per page. Loads never need the bit and look up nothing while translation
+is off. An access fault on a bare fill (a bus error on the bitmap read) is the
+store's access fault.
 
 Translation
 -----------
@@ -758,17 +780,22 @@ of one page reads and compares that set, and a flush of one ASID sweeps all 256
 sets in about 258 cycles. A flush or a change of the generation count marks
 every walk in flight stale; a stale walk lets its PTE or bitmap read return,
 drops the result and starts again from the lookup. No fill, L2 write or bitmap
-bit from before the change survives it.
+bit from before the change survives it. In the cycle of the flush the walks
+only hold back their L2 writes and fills, and the restart itself follows from
+the stale flag a cycle later, so the flush stays off the request paths.
 
 A walk takes the ASID and the root page number of ``satp`` together when it
-starts and again when it restarts, so it never tags a translation from one
-page table with the ASID of another. A miss request joins a walk whose VPN
-matches and whose ASID equals the current ``satp`` ASID, which is the ASID a
-new walk would take, and the ASID carried by the request is not used. After a
-``satp`` write without a flush, a restarting walk can take the same VPN and
-ASID as the other walk in flight. It then hands its requesters over to that
-walk and ends without a fill. When both restart in the same cycle, walk 1 hands
-over to walk 0. Two walks in flight therefore never hold the same VPN and ASID.
+starts and again when it restarts, so it never tags a translation from one page
+table with the ASID of another. Both come from a copy of ``satp`` that is one
+cycle old, which is safe because a ``satp`` write flushes the pipeline and no
+access after the write reaches the walker in the cycle after it. A miss request
+joins a walk whose VPN matches and whose ASID equals the ``satp`` ASID of that
+copy, which is the ASID a new walk would take, and the ASID carried by the
+request is not used. After a ``satp`` write without a flush, a restarting walk
+can take the same VPN and ASID as the other walk in flight. It then hands its
+requesters over to that walk and ends without a fill. When both restart in the
+same cycle, walk 1 hands over to walk 0. Two walks in flight therefore never
+hold the same VPN and ASID.
 
 Bus interface
 -------------
@@ -831,7 +858,10 @@ is zero otherwise. ``commit_lsu_ctrl.commit`` is sent with the W bundle's
 region only for a commit point. ``csr_cfg.native_mode`` is 1 while the code at
 W is a native translation outside firmware context, and ``csr_cfg.firmware``
 is 1 in firmware context; both are registered and follow the bundle at W or the
-redirect of a flush.
+redirect of a flush. Decisions about a single access use the request's own
+flag instead (``ls_req_t.native_mode``), which is set for a bundle of a
+translation outside firmware context, because the bundles in E1 to E3 can
+belong to another mode than the one at W.
 
 Rollback
 ^^^^^^^^
@@ -882,8 +912,11 @@ to ``dbtfwvec``, still in firmware context. ``SYS_UINT_RETURN`` retires,
 leaves firmware context and redirects with ``RD_RETURN`` to ``fwresumepc`` in
 the mode of ``fwresumemode`` bit 0. A return to guest mode also sets the
 checkpoint guest PC to ``fwresumepc``, and a return to native mode sets the
-checkpoint native address to it. The privilege mode is not changed by entry or
-return.
+checkpoint native address to it. A firmware that resumes a translation other
+than the interrupted one writes the guest PC of its entry point to
+``fwckptpc`` first, so that a rollback before the translation's first commit
+point replays the right guest code. The privilege mode is not changed by entry
+or return.
 
 The firmware operations are performed at W. CSR access follows the guest
 instructions, with firmware context counted as M-mode for the privilege check.
@@ -916,8 +949,8 @@ exit in native mode redirects with ``RD_ROLLBACK`` in native mode to the
 checkpoint native address, restores x1 to x31, f0 to f31 and ``fcsr``, and
 discards the gated stores and alias entries of the uncommitted region; the
 runahead store cache is cleared and the predictor restores its history and
-return stack. An exit caused by an interrupt (``runahead_ctrl.exit_interrupt``)
-instead rolls back to the checkpoint guest PC in guest mode, where the
+return stack. An exit caused by an interrupt (one pending in the cycle before
+the exit or in the exit cycle) instead rolls back to the checkpoint guest PC in guest mode, where the
 interrupt is taken at the first bundle. When a mispredict in E5 meets the exit
 in one cycle, the exit wins: the E5 bundle is killed, and ``lod_int`` drops
 its redirect and its predictor update.

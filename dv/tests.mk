@@ -38,6 +38,8 @@ TOP_SPIKE_TESTS += held_drain held_drain_backpressure pte_store_walk sfence_walk
   forward_late writeback_refill trap_retry
 TOP_SELF_TESTS += device_runahead store_refill_error tc_range runahead_bundles
 
+# Load/store unit smoke tests
+TOP_SELF_TESTS += lsu_tc_edges
 # Directed cases of the store checks, eviction, faults and bus errors
 TOP_SPIKE_TESTS += dirty_evict dirty_evict_backpressure store_fault asid_walk vm_page0
 TOP_SELF_TESTS += write_error tc_guest_paths
@@ -48,6 +50,8 @@ TOP_FIGURE_TESTS += btb_set btb_ways ipc_jalr ipc_jalr_pairs return_stack runahe
 TOP_SELF_TESTS += runahead_interrupt runahead_mispredict runahead_mispredict_100
 # Lookup refills of the front end in guest mode
 TOP_SELF_TESTS += native_fetch_refill native_fetch_lookup_error
+# Directed native smoke programs of the commit unit
+TOP_SELF_TESTS += native_commit_smoke
 TOP_TESTS := $(TOP_SPIKE_TESTS) $(TOP_SELF_TESTS) $(TOP_FIGURE_TESTS)
 
 TOP_PROGRAM_sort_slow_memory := sort
@@ -224,7 +228,8 @@ test-top: $(TOP_RESULTS)
 ipc: $(addprefix $(TOP_RUN)/,ipc.result branch_nfp.result branch_btb.result)
 	@grep -h '^figure' $^
 
-runahead-figure: $(addprefix $(TOP_RUN)/,runahead_64.result runahead_4k.result)
+runahead-figure: $(addprefix $(TOP_RUN)/,runahead_64.result runahead_4k.result \
+  runahead_native_64.result runahead_native_4k.result)
 	@grep -h '^figure' $^
 
 top-programs: $(foreach test,$(TOP_TESTS),$(TOP_PROG)/$(call top_program,$(test)).hex)
@@ -252,23 +257,87 @@ NATIVE_XLATE_native_basic := --function mix --function fill --function checksum 
 # Rollback causes, each in the middle of a region and on its commit bundle
 NATIVE_SPIKE_TESTS += native_device native_misaligned native_illegal native_no_forward native_sb_full \
   native_alias
-NATIVE_EXPECT_native_device := --expect-rollback xlate_device_mid:36 --expect-rollback xlate_device_last:36
+NATIVE_EXPECT_native_device := --expect-rollback xlate_device_mid:36 --expect-rollback xlate_device_last:36 \
+  --min-native-commits 0
 NATIVE_XLATE_native_illegal := --illegal xlate_device_mid=2 --illegal xlate_device_last=-1
 NATIVE_PROGRAM_native_illegal := native_device
-NATIVE_EXPECT_native_illegal := --expect-rollback xlate_device_mid:33 --expect-rollback xlate_device_last:33
+NATIVE_EXPECT_native_illegal := --expect-rollback xlate_device_mid:33 --expect-rollback xlate_device_last:33 \
+  --min-native-commits 0
 NATIVE_EXPECT_native_misaligned := --expect-rollback xlate_misaligned_mid:4 --expect-rollback xlate_misaligned_last:6
-NATIVE_EXPECT_native_no_forward := --expect-rollback xlate_forward_mid:35 --expect-rollback xlate_forward_last:35
-NATIVE_EXPECT_native_sb_full := --expect-rollback xlate_stores_mid:34 --expect-rollback xlate_stores_last:34
+NATIVE_EXPECT_native_no_forward := --expect-rollback xlate_forward_mid:35 --expect-rollback xlate_forward_last:35 \
+  --min-native-commits 0
+NATIVE_EXPECT_native_sb_full := --expect-rollback xlate_stores_mid:34 --expect-rollback xlate_stores_last:34 \
+  --min-native-commits 0
 NATIVE_XLATE_native_alias := --hoist-loads
 NATIVE_EXPECT_native_alias := --expect-rollback xlate_alias_mid:32 --expect-rollback xlate_alias_last:32
 
+# Corner cases and design-review rows in native mode
+NATIVE_SPIKE_TESTS += native_page_fault native_store_load native_same_bundle native_remap
+NATIVE_SELF_TESTS += native_interrupt native_commit_regions native_bus_error native_firmware
+NATIVE_XLATE_native_page_fault := --default-priv S
+NATIVE_EXPECT_native_page_fault := --expect-rollback xlate_fault_mid:13 --expect-rollback xlate_fault_last:15
+NATIVE_XLATE_native_store_load := --mode single
+NATIVE_EXPECT_native_store_load := --expect-rollback xlate_sl_partial_0:35 --expect-rollback xlate_sl_partial_3:35
+NATIVE_XLATE_native_same_bundle := --same-bundle
+NATIVE_EXPECT_native_same_bundle := --expect-rollback xlate_pair_full:33 --expect-rollback xlate_pair_partial:33
+NATIVE_XLATE_native_remap := --default-priv S --va xlate_remap_a=c0000ff0 --va xlate_remap_b1=c0001000
+NATIVE_ARGS_native_interrupt := +time_divider=1
+NATIVE_EXPECT_native_interrupt := --expect 'interrupt 1'
+NATIVE_XLATE_native_commit_regions := --commit-every 1
+NATIVE_ARGS_native_commit_regions := +time_divider=1
+NATIVE_EXPECT_native_commit_regions := --expect 'interrupt 1'
+NATIVE_ARGS_native_bus_error := +slverr_low=80800000 +slverr_high=808000ff
+NATIVE_EXPECT_native_bus_error := --expect-rollback xlate_error_mid:5 --expect-rollback xlate_error_last:5
+NATIVE_MIN_COMMITS_native_bus_error := 0
+NATIVE_XLATE_native_firmware := --native $(TOP_CASES)/native_firmware.nat
+NATIVE_MIN_COMMITS_native_firmware := 0
+
+# Random native streams on fixed seeds: random blocks with random illegal bundles,
+# checked against the reference simulator, and with random interrupts, checked
+# against a guest-mode run of the same program
+NATIVE_RANDOM_SEEDS := 1 2 3 4
+NATIVE_RANDOM_IRQ_SEEDS := 1 2
+NATIVE_SPIKE_TESTS += $(addprefix native_random_,$(NATIVE_RANDOM_SEEDS))
+NATIVE_SELF_TESTS += $(addprefix native_random_irq_,$(NATIVE_RANDOM_IRQ_SEEDS))
+$(foreach seed,$(NATIVE_RANDOM_SEEDS),$(eval NATIVE_XLATE_native_random_$(seed) := @$(NATIVE_PROG)/native_random_$(seed).opts))
+$(foreach seed,$(NATIVE_RANDOM_IRQ_SEEDS),$(eval NATIVE_XLATE_native_random_irq_$(seed) := @$(NATIVE_PROG)/native_random_irq_$(seed).opts))
+$(foreach seed,$(NATIVE_RANDOM_IRQ_SEEDS),$(eval NATIVE_ARGS_native_random_irq_$(seed) := +irq_period=150))
+
+# Figures: micro-ops per cycle on the seven-slot loop, its head placed after 0 to
+# 7 words of padding so that every 4-byte alignment is tried (design-review row
+# 14), and the bubbles on a lookup hit
+NATIVE_LOOP_ALIGNMENTS := 0 1 2 3 4 5 6 7
+NATIVE_FIGURE_TESTS += $(addprefix native_loop_a,$(NATIVE_LOOP_ALIGNMENTS)) native_lookup
+$(foreach a,$(NATIVE_LOOP_ALIGNMENTS),$(eval NATIVE_PROGRAM_native_loop_a$(a) := native_loop))
+$(foreach a,$(NATIVE_LOOP_ALIGNMENTS),$(eval NATIVE_XLATE_native_loop_a$(a) := --prologue-words xlate_figure_loop=$(a)))
+$(foreach a,$(NATIVE_LOOP_ALIGNMENTS),$(eval NATIVE_CHECK_native_loop_a$(a) := native-uops))
+$(foreach a,$(NATIVE_LOOP_ALIGNMENTS),$(eval NATIVE_ARGS_native_loop_a$(a) := +ready_percent=100 +valid_percent=100))
+NATIVE_CHECK_native_lookup := lookup-bubbles
+NATIVE_ARGS_native_lookup := +ready_percent=100 +valid_percent=100
+
+native-figure: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(addprefix native_loop_a,$(NATIVE_LOOP_ALIGNMENTS))))
+	@grep -h '^figure: micro' $^
+
+lookup-figure: $(TOP_RUN)/native_lookup.result
+	@grep -h '^figure' $^
+
+$(NATIVE_PROG)/native_random_irq_%.c: $(TOP_CASES)/native_random.py | $(NATIVE_PROG)
+	$(PYTHON) $< --seed 1$* --interrupts $@ $(NATIVE_PROG)/native_random_irq_$*.opts
+
+$(NATIVE_PROG)/native_random_%.c: $(TOP_CASES)/native_random.py | $(NATIVE_PROG)
+	$(PYTHON) $< --seed $* $@ $(NATIVE_PROG)/native_random_$*.opts
+
+$(NATIVE_PROG)/native_random_%.elf: $(NATIVE_PROG)/native_random_%.c $(TOP_RUNTIME) $(TOP_CASES)/native.h
+	$(RISCV_CC) $(NATIVE_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
+
 # Profiling in guest mode, with the logging firmware routine at the
 # micro-interrupt vector
-NATIVE_SELF_TESTS += profile_hot profile_lock
-$(foreach t,profile_hot profile_lock,$(eval NATIVE_XLATE_$(t) := --native $(TOP_CASES)/firmware_log.nat))
-$(foreach t,profile_hot profile_lock,$(eval NATIVE_EXPECT_$(t) := --min-native-commits 0))
-$(NATIVE_PROG)/profile_hot.tc.hex $(NATIVE_PROG)/profile_lock.tc.hex: $(TOP_CASES)/firmware_log.nat
-$(NATIVE_PROG)/profile_hot.elf $(NATIVE_PROG)/profile_lock.elf: $(TOP_CASES)/profile.h
+FIRMWARE_LOG_TESTS := profile_hot profile_lock profile_flip profile_stores codemod_guest
+NATIVE_SELF_TESTS += $(FIRMWARE_LOG_TESTS)
+$(foreach t,$(FIRMWARE_LOG_TESTS),$(eval NATIVE_XLATE_$(t) := --native $(TOP_CASES)/firmware_log.nat))
+$(foreach t,$(FIRMWARE_LOG_TESTS),$(eval NATIVE_EXPECT_$(t) := --min-native-commits 0))
+$(foreach t,$(FIRMWARE_LOG_TESTS),$(eval $(NATIVE_PROG)/$(t).tc.hex: $(TOP_CASES)/firmware_log.nat))
+$(foreach t,$(FIRMWARE_LOG_TESTS),$(eval $(NATIVE_PROG)/$(t).elf: $(TOP_CASES)/profile.h))
 
 # Alias-table corner cases. A store in LS0 over a protected load in LS1 of
 # its bundle is both an alias fault and an illegal bundle, so either cause is
@@ -287,11 +356,58 @@ NATIVE_XLATE_alias_throughput := --native $(TOP_CASES)/alias_throughput.nat
 NATIVE_ARGS_alias_throughput := +ready_percent=100 +valid_percent=100
 $(NATIVE_PROG)/alias_throughput.tc.hex: $(TOP_CASES)/alias_throughput.nat
 
+# Lookup hits, a changed bucket entry and TLC invalidates by the firmware
+NATIVE_SELF_TESTS += native_fetch_invalidate
+NATIVE_XLATE_native_fetch_invalidate := --native $(TOP_CASES)/native_fetch_invalidate.nat
+NATIVE_ARGS_native_fetch_invalidate := +l2_latency=200 +dram_latency=300
+$(NATIVE_PROG)/native_fetch_invalidate.tc.hex: $(TOP_CASES)/native_fetch_invalidate.nat
+# Code modification in native mode: the store rolls back, then enters the
+# firmware in guest mode; no stale translation runs afterwards
+NATIVE_SPIKE_TESTS += codemod_native
+NATIVE_XLATE_codemod_native := --native $(TOP_CASES)/firmware_log.nat \
+  --priv xlate_patch_value=S --priv xlate_patch_store=S
+NATIVE_EXPECT_codemod_native := --expect-rollback xlate_patch_store:37
+$(NATIVE_PROG)/codemod_native.tc.hex: $(TOP_CASES)/firmware_log.nat
+$(NATIVE_PROG)/codemod_native.elf: $(TOP_CASES)/native_firmware.h
+
+# Translation cache protection in native mode, and review row 12 there
+NATIVE_SELF_TESTS += tcprot_native
+NATIVE_XLATE_tcprot_native := --native $(TOP_CASES)/tcprot_native.nat --priv xlate_tc_walk_load=S
+NATIVE_EXPECT_tcprot_native := --expect-rollback xlate_tc_load:5 --expect-rollback xlate_tc_store:7 \
+  --expect-rollback xlate_tc_walk_load:5
+$(NATIVE_PROG)/tcprot_native.tc.hex: $(TOP_CASES)/tcprot_native.nat
+
+# Native runahead: the figure at two strides with a 150-cycle memory
+NATIVE_FIGURE_TESTS += runahead_native_64 runahead_native_4k
+$(foreach t,runahead_native_64 runahead_native_4k,$(eval NATIVE_CHECK_$(t) := runahead-native))
+$(foreach t,runahead_native_64 runahead_native_4k,$(eval NATIVE_ARGS_$(t) := $(TOP_ARGS_runahead_64)))
+$(NATIVE_PROG)/runahead_native_64.elf $(NATIVE_PROG)/runahead_native_4k.elf: $(TOP_CASES)/runahead_native_kernel.h
+
+# Native runahead exit: gated store before the miss (row 7), store and
+# loads in runahead (row 18)
+NATIVE_SPIKE_TESTS += runahead_native_exit
+NATIVE_XLATE_runahead_native_exit := --native $(TOP_CASES)/runahead_native_exit.nat
+NATIVE_ARGS_runahead_native_exit := $(TOP_ARGS_runahead_64)
+NATIVE_EXPECT_runahead_native_exit := --expect "runahead: native episodes [1-9]"
+$(NATIVE_PROG)/runahead_native_exit.tc.hex: $(TOP_CASES)/runahead_native_exit.nat
+$(NATIVE_PROG)/runahead_native_exit.elf: $(TOP_CASES)/native_runahead.h
+
+# Interrupts during native runahead (row 7): rollback to the last commit,
+# interrupt taken at its guest PC
+NATIVE_SELF_TESTS += runahead_native_interrupt
+NATIVE_XLATE_runahead_native_interrupt := --native $(TOP_CASES)/runahead_native_interrupt.nat
+NATIVE_ARGS_runahead_native_interrupt := $(TOP_ARGS_runahead_64)
+NATIVE_EXPECT_runahead_native_interrupt = \
+  --expect "rollback to 0x$(call native_symbol,runahead_native_interrupt,ra_irq_checkpoint) cause" \
+  --expect "runahead: native episodes [1-9]" --expect "monitor: [1-9][0-9]* interrupts taken that ended runahead"
+$(NATIVE_PROG)/runahead_native_interrupt.tc.hex: $(TOP_CASES)/runahead_native_interrupt.nat
+$(NATIVE_PROG)/runahead_native_interrupt.elf: $(TOP_CASES)/native_runahead.h
+
 native_program = $(or $(NATIVE_PROGRAM_$(1)),$(1))
 native_check = $(or $(NATIVE_CHECK_$(1)),$(if $(filter $(1),$(NATIVE_SELF_TESTS)),nself,nspike))
 native_sim_args = -f $(TOP_CORE_LIST) $(addprefix -f ,$(TOP_CHECKER_LIST)) -f dv/tb/tb.f \
   +image=$(NATIVE_PROG)/$(call native_program,$(1)).hex +native_image=$(NATIVE_PROG)/$(1).tc.hex \
-  +commit_log=$(TOP_RUN)/$(1).commit $(NATIVE_ARGS_$(1))
+  +commit_log=$(TOP_RUN)/$(1).commit $(NATIVE_ARGS_$(1)) $$$$(cat $(NATIVE_PROG)/$(1).tc.window)
 
 $(NATIVE_PROG):
 	mkdir -p $@
@@ -305,14 +421,16 @@ $(NATIVE_PROG)/%.elf: $(TOP_CASES)/%.S $(TOP_RUNTIME) $(TOP_CASES)/native.h | $(
 $(NATIVE_PROG)/%.syms: $(NATIVE_PROG)/%.elf
 	$(RISCV_NM) $< > $@
 
-# PC ranges of the DBT CSR setup, which the reference simulator does not have
+# PC ranges of the DBT CSR setup (native_setup, native_setup_* and native_off),
+# which the reference simulator does not have
 $(NATIVE_PROG)/%.skip: $(NATIVE_PROG)/%.elf
 	$(RISCV_NM) -S $< | $(PYTHON) -c 'import sys; print(" ".join("--skip %x:%x" % (int(f[0], 16), \
 	  int(f[0], 16) + int(f[1], 16)) for f in (l.split() for l in sys.stdin) \
-	  if len(f) == 4 and f[3] in ("native_setup", "native_off")))' > $@
+	  if len(f) == 4 and (f[3].startswith("native_setup") or f[3] == "native_off")))' > $@
 
 define native_test_rule
-$(NATIVE_PROG)/$(1).tc.hex: $(NATIVE_PROG)/$(call native_program,$(1)).elf $(TOP_SCRIPTS)/translate.py
+$(NATIVE_PROG)/$(1).tc.hex: $(NATIVE_PROG)/$(call native_program,$(1)).elf $(TOP_SCRIPTS)/translate.py \
+  $(wildcard $(TOP_CASES)/$(1).nat)
 	$(PYTHON) $(TOP_SCRIPTS)/translate.py $$< $$@ --map $(NATIVE_PROG)/$(1).map $(NATIVE_XLATE_$(1)) > /dev/null
 
 $(TOP_RUN)/$(1).result: $(NATIVE_PROG)/$(call native_program,$(1)).hex $(NATIVE_PROG)/$(1).tc.hex \
@@ -330,6 +448,7 @@ $(TOP_RUN)/$(1).result: $(NATIVE_PROG)/$(call native_program,$(1)).hex $(NATIVE_
 	          $(NATIVE_EXPECT_$(1)) --name top.$(1) > $$@ ;; \
 	nself) $(PYTHON) $(TOP_SCRIPTS)/native_compare.py $(TOP_RUN)/$(1).commit /dev/null \
 	          --sim-log $(TOP_RUN)/$(1).log --sim-status $$$$status --self-checked \
+	          --min-native-commits $(or $(NATIVE_MIN_COMMITS_$(1)),1) \
 	          --symbols $(NATIVE_PROG)/$(call native_program,$(1)).syms \
 	          $(NATIVE_EXPECT_$(1)) --name top.$(1) > $$@ ;; \
 	*) $(PYTHON) $(TOP_SCRIPTS)/figures.py $(call native_check,$(1)) $(TOP_RUN)/$(1).log \
@@ -338,7 +457,7 @@ $(TOP_RUN)/$(1).result: $(NATIVE_PROG)/$(call native_program,$(1)).hex $(NATIVE_
 endef
 $(foreach test,$(NATIVE_TESTS),$(eval $(call native_test_rule,$(test))))
 
-.PRECIOUS: $(NATIVE_PROG)/%.elf $(NATIVE_PROG)/%.hex $(NATIVE_PROG)/%.spike $(NATIVE_PROG)/%.skip $(NATIVE_PROG)/%.syms \
+.PRECIOUS: $(NATIVE_PROG)/%.c $(NATIVE_PROG)/%.elf $(NATIVE_PROG)/%.hex $(NATIVE_PROG)/%.spike $(NATIVE_PROG)/%.skip $(NATIVE_PROG)/%.syms \
   $(NATIVE_PROG)/%.tc.hex
 
 .PHONY: test-native native-figure lookup-figure
@@ -349,12 +468,15 @@ test-native: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(NATIVE_TESTS)))
 	failed=$$(cat $^ | grep '^TEST FAILED' | sed 's/TEST FAILED //' | tr '\n' ' '); \
 	if [ -n "$$failed" ]; then echo "native tests failed: $$failed"; exit 1; fi
 
-# The translator's image against the reference decoder and the package's lookup functions
-$(TOP_RUN)/native_image_selftest.result: $(NATIVE_PROG)/native_basic.tc.hex dv/tb/lod_tb_native_image.sv \
-  $(NATIVE_MODEL_LIST) | $(TOP_RUN)
-	@$(PYTHON) $(TOP_SCRIPTS)/translate.py --selftest > $(TOP_RUN)/native_image_selftest.log 2>&1; status=$$?; \
+# Every native test's translation against the reference decoder and the
+# package's lookup functions
+NATIVE_IMAGES = $(foreach test,$(NATIVE_TESTS),$(NATIVE_PROG)/$(test).tc.hex)
+$(TOP_RUN)/native_image_selftest.result: $(NATIVE_IMAGES) dv/tb/lod_tb_native_image.sv \
+  dv/model/lod_native_pkg.sv | $(TOP_RUN)
+	@for image in $(NATIVE_IMAGES); do echo "$$image $${image%.tc.hex}.map"; done > $(TOP_RUN)/native_images.txt; \
+	$(PYTHON) $(TOP_SCRIPTS)/translate.py --selftest > $(TOP_RUN)/native_image_selftest.log 2>&1; status=$$?; \
 	$(call sim_run,rtl/lod_pkg.sv dv/model/lod_native_pkg.sv dv/tb/lod_tb_native_image.sv \
-	  +native_image=$< +native_map=$(NATIVE_PROG)/native_basic.map,lod_tb_native_image,1) \
+	  +native_list=$(TOP_RUN)/native_images.txt,lod_tb_native_image,1) \
 	  >> $(TOP_RUN)/native_image_selftest.log 2>&1 && [ $$status -eq 0 ] \
 	  && grep -q '^TEST PASSED' $(TOP_RUN)/native_image_selftest.log \
 	  && echo "TEST PASSED top.native_image_selftest" > $@ \

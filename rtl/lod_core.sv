@@ -105,6 +105,9 @@ module lod_core
   redirect_t                     commit_issue_redirect;
   logic [NUM_ARCH_REGS-1:0][XLEN-1:0] commit_issue_shadow_x;
   logic [NUM_ARCH_REGS-1:0][FLEN-1:0] commit_issue_shadow_f;
+  logic [NUM_ARCH_REGS-1:0][XLEN-1:0] issue_commit_regs_x;
+  logic [NUM_ARCH_REGS-1:0][FLEN-1:0] issue_commit_regs_f;
+  logic                          fetch_commit_lookup_error;
   retire_t                       commit_retire;
   commit_lsu_t                   commit_lsu_ctrl;
   lsu_commit_t                   lsu_commit_status;
@@ -120,6 +123,7 @@ module lod_core
   logic                          mmu_fetch_itlb_ready;
   tlb_fill_t                     mmu_fetch_itlb_fill;
   tlb_req_t [1:0]                lsu_mmu_dtlb_req;
+  logic [1:0]                    lsu_mmu_dtlb_bare;
   logic [1:0]                    mmu_lsu_dtlb_ready;
   tlb_fill_t                     mmu_lsu_dtlb_fill;
   tlb_flush_t                    mmu_tlb_flush;
@@ -140,10 +144,6 @@ module lod_core
   logic                          biu_lsu_w_ready;
   axi_b_t                        biu_lsu_b;
   logic                          biu_commit_bus_error;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Read by commit once dbtstatus holds LOOKUPERR
-  logic                          fetch_commit_lookup_error;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   lod_fetch u_fetch (
     .clk                  (clk),
@@ -242,6 +242,8 @@ module lod_core
     .commit_issue_redirect  (commit_issue_redirect),
     .commit_issue_shadow_x  (commit_issue_shadow_x),
     .commit_issue_shadow_f  (commit_issue_shadow_f),
+    .issue_commit_regs_x    (issue_commit_regs_x),
+    .issue_commit_regs_f    (issue_commit_regs_f),
     .runahead_ctrl          (runahead_ctrl),
     .issue_runahead         (issue_runahead)
   );
@@ -285,6 +287,7 @@ module lod_core
     .commit_lsu_ctrl    (commit_lsu_ctrl),
     .lsu_commit_status  (lsu_commit_status),
     .lsu_mmu_dtlb_req   (lsu_mmu_dtlb_req),
+    .lsu_mmu_dtlb_bare  (lsu_mmu_dtlb_bare),
     .mmu_lsu_dtlb_ready (mmu_lsu_dtlb_ready),
     .mmu_lsu_dtlb_fill  (mmu_lsu_dtlb_fill),
     .mmu_tlb_flush      (mmu_tlb_flush),
@@ -311,6 +314,7 @@ module lod_core
     .mmu_fetch_itlb_ready (mmu_fetch_itlb_ready),
     .mmu_fetch_itlb_fill  (mmu_fetch_itlb_fill),
     .lsu_mmu_dtlb_req     (lsu_mmu_dtlb_req),
+    .lsu_mmu_dtlb_bare    (lsu_mmu_dtlb_bare),
     .mmu_lsu_dtlb_ready   (mmu_lsu_dtlb_ready),
     .mmu_lsu_dtlb_fill    (mmu_lsu_dtlb_fill),
     .mmu_tlb_flush        (mmu_tlb_flush),
@@ -336,6 +340,8 @@ module lod_core
     .commit_issue_redirect (commit_issue_redirect),
     .commit_issue_shadow_x (commit_issue_shadow_x),
     .commit_issue_shadow_f (commit_issue_shadow_f),
+    .issue_commit_regs_x   (issue_commit_regs_x),
+    .issue_commit_regs_f   (issue_commit_regs_f),
     .commit_retire         (commit_retire),
     .commit_lsu_ctrl       (commit_lsu_ctrl),
     .lsu_commit_status     (lsu_commit_status),
@@ -344,6 +350,7 @@ module lod_core
     .mmu_commit_done       (mmu_commit_done),
     .commit_fetch_ctrl     (commit_fetch_ctrl),
     .fetch_commit_done     (fetch_commit_done),
+    .fetch_commit_lookup_error (fetch_commit_lookup_error),
     .bpu_commit_uint       (bpu_commit_uint),
     .commit_bpu_uint_ack   (commit_bpu_uint_ack),
     .biu_commit_bus_error  (biu_commit_bus_error),

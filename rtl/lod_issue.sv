@@ -46,6 +46,8 @@ module lod_issue
   input  redirect_t commit_issue_redirect,
   input  logic [NUM_ARCH_REGS-1:0][XLEN-1:0] commit_issue_shadow_x,
   input  logic [NUM_ARCH_REGS-1:0][FLEN-1:0] commit_issue_shadow_f,
+  output logic [NUM_ARCH_REGS-1:0][XLEN-1:0] issue_commit_regs_x,
+  output logic [NUM_ARCH_REGS-1:0][FLEN-1:0] issue_commit_regs_f,
   /* verilator lint_off UNUSEDSIGNAL */
   // Runahead exit arrives as a commit flush and restore
   input  runahead_ctrl_t runahead_ctrl,
@@ -153,7 +155,9 @@ module lod_issue
     .write_w             (register_write_w),
     .restore             (commit_issue_ctrl.restore),
     .shadow_x            (commit_issue_shadow_x),
-    .shadow_f            (commit_issue_shadow_f)
+    .shadow_f            (commit_issue_shadow_f),
+    .lower_x             (issue_commit_regs_x),
+    .lower_f             (issue_commit_regs_f)
   );
 
   lod_issue_scoreboard u_scoreboard (
@@ -330,7 +334,7 @@ module lod_issue
       issue_lsu_e1[p].uop = uop;
       issue_lsu_e1[p].base = operand_now[ST_E1][p][OPND_A].data;
       issue_lsu_e1[p].base_invalid = operand_used(uop, p, OPND_A) & operand_now[ST_E1][p][OPND_A].invalid;
-      issue_lsu_e1[p].native_mode = stage_bundle[ST_E1].native;
+      issue_lsu_e1[p].native_mode = stage_bundle[ST_E1].native & ~csr_cfg.firmware;
 
       uop = stage_bundle[ST_E5].slot[p];
       issue_lsu_e5[p].valid = valid[ST_E5] & operand_used(uop, p, OPND_B) &

@@ -85,6 +85,9 @@ module lod_tb_top;
   bit           runahead_was_active = 0;
   logic [33:0]  prefetch_line [$];
   int unsigned  prefetch_episode [$];
+  bit           runahead_native = 0;
+  int unsigned  native_episodes = 0;
+  int unsigned  runahead_native_max = 0;
   bit           finished = 0;
   logic         rst_n_previous = 1'b0;
 
@@ -274,6 +277,10 @@ module lod_tb_top;
         episodes++;
         runahead_episode_max = data_reads_outstanding;
         runahead_episode_new = 0;
+        runahead_native = u_core.csr_cfg.native_mode;
+        if (runahead_native) begin
+          native_episodes++;
+        end
       end
       if (data_reads_outstanding > runahead_episode_max) begin
         runahead_episode_max = data_reads_outstanding;
@@ -285,6 +292,9 @@ module lod_tb_top;
       end
       if (runahead_episode_max > runahead_max) begin
         runahead_max = runahead_episode_max;
+      end
+      if (runahead_native && runahead_episode_max > runahead_native_max) begin
+        runahead_native_max = runahead_episode_max;
       end
       if (runahead_episode_new > runahead_episode_new_max) begin
         runahead_episode_new_max = runahead_episode_new;
@@ -336,6 +346,8 @@ module lod_tb_top;
     $display("runahead: episodes %0d, most refills outstanding in one episode %0d, most sent in one episode %0d, most outstanding overall %0d",
              episodes, runahead_max, runahead_episode_new_max, overall_max);
     report_prefetch();
+    $display("runahead: native episodes %0d, most refills outstanding in one native episode %0d",
+             native_episodes, runahead_native_max);
     $display("tb: %0d reads and %0d writes accepted", u_memory.reads_accepted,
              u_memory.writes_accepted);
     u_core.u_commit.u_commit_monitor.report();
