@@ -87,7 +87,9 @@ writes only when it returns 0.
 
 A row write that no committed store explains waits up to 64 cycles before it
 fails, because an atomic writes the D-cache before its old value returns to
-issue. A device store reaches the bus before its entry leaves the store
+issue. For the same reason an atomic's result is also matched against the row
+writes of the last 64 cycles, so a byte that the atomic leaves unchanged is not
+reported as a store that never arrived. A device store reaches the bus before its entry leaves the store
 buffer, so it is matched against the oldest committed store then. A line that
 gets an error response is left out, because its stores may be lost, and a
 reset empties the scoreboard with the caches. The scoreboard runs in every

@@ -54,6 +54,10 @@ package lod_tb_store_pkg;
   row_write_t  row_queue [$];
   row_write_t  row_suspect [$];
 
+  // Row writes that passed within the window, for atomics whose result is
+  // known only after their row was written
+  row_write_t  recent_rows [$];
+
   // Lines of every load and store that left W outside runahead, for the
   // runahead prefetch count
   bit          needed_line [bit [33:0]];
@@ -107,7 +111,18 @@ package lod_tb_store_pkg;
   function automatic void atomic_result(logic [39:0] address, int unsigned size,
                                         logic [63:0] value);
     for (int unsigned i = 0; i < size; i++) begin
-      add_pending(address + 40'(i), value[i*8+:8]);
+      logic [39:0] byte_address = address + 40'(i);
+      add_pending(byte_address, value[i*8+:8]);
+      // A row write that already carried the result confirms it now; a byte
+      // the atomic leaves unchanged passed that check as memory's own value
+      for (int r = recent_rows.size() - 1; r >= 0; r--) begin
+        if (recent_rows[r].address[39:4] == byte_address[39:4]) begin
+          if (recent_rows[r].data[int'(byte_address[3:0])*8+:8] == value[i*8+:8]) begin
+            confirm(byte_address, byte_pending[byte_address].size() - 1);
+          end
+          break;
+        end
+      end
     end
   endfunction
 
@@ -220,6 +235,10 @@ package lod_tb_store_pkg;
     end
     for (int i = 0; i < 16; i++) begin
       confirm(write.address + 40'(i), match[i]);
+    end
+    recent_rows.push_back(write);
+    while (recent_rows.size() != 0 && cycle - recent_rows[0].cycle > ROW_WINDOW) begin
+      void'(recent_rows.pop_front());
     end
     return 1;
   endfunction
