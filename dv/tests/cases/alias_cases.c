@@ -55,6 +55,17 @@ static uint64_t canary[2] = {0x5a5a, 0xa5a5};
     a3_ + a4_;                                                                 \
   })
 
+// Calls spaced by a pause: a lookup that misses while the refill engine is
+// busy starts no refill, and the routines' entries are refilled again after
+// rollbacks
+#define CASE_PAUSED(name, store, value, load, count)                            \
+  ({                                                                           \
+    uint64_t result_ = CASE(name, store, value, load, count);                  \
+    for (volatile int wait_ = 0; wait_ < 100; wait_++) {                       \
+    }                                                                          \
+    result_;                                                                   \
+  })
+
 #define WARM(name)                                                             \
   do {                                                                         \
     sum += CASE(name, &words[6], 0, &words[6], 0);                              \
@@ -81,15 +92,15 @@ int main(void)
   for (uint64_t i = 0; i < 6; i++) {
     uint64_t *other = &words[4 + (i & 1)];
     words[i & 3] = 0x1000 + i;
-    sum += CASE(alias_same, &words[0], 0x20 + i, &words[0], 0);
-    sum += CASE(alias_same, &words[1], 0x30 + i, other, 0);
-    sum += CASE(alias_cross, &words[2], 0x40 + i, &words[2], 0);
-    sum += CASE(alias_cross, &words[3], 0x50 + i, other, 0);
-    sum += CASE(alias_young, &words[0], 0x60 + i, &words[0], i);
-    sum += CASE(alias_last_ls0_same, &words[1], 0x70 + i, &words[1], 0);
-    sum += CASE(alias_last_ls1_same, &words[2], 0x80 + i, &words[2], 0);
-    sum += CASE(alias_last_ls0_next, &words[3], 0x90 + i, &words[3], 0);
-    sum += CASE(alias_last_ls1_next, &words[0], 0xa0 + i, &words[0], 0);
+    sum += CASE_PAUSED(alias_same, &words[0], 0x20 + i, &words[0], 0);
+    sum += CASE_PAUSED(alias_same, &words[1], 0x30 + i, other, 0);
+    sum += CASE_PAUSED(alias_cross, &words[2], 0x40 + i, &words[2], 0);
+    sum += CASE_PAUSED(alias_cross, &words[3], 0x50 + i, other, 0);
+    sum += CASE_PAUSED(alias_young, &words[0], 0x60 + i, &words[0], i);
+    sum += CASE_PAUSED(alias_last_ls0_same, &words[1], 0x70 + i, &words[1], 0);
+    sum += CASE_PAUSED(alias_last_ls1_same, &words[2], 0x80 + i, &words[2], 0);
+    sum += CASE_PAUSED(alias_last_ls0_next, &words[3], 0x90 + i, &words[3], 0);
+    sum += CASE_PAUSED(alias_last_ls1_next, &words[0], 0xa0 + i, &words[0], 0);
   }
 
   native_off();
