@@ -51,6 +51,16 @@ static void pause(void)
 static volatile uint64_t traps;
 static volatile uint64_t last_cause, last_epc, last_tval;
 static uint64_t walk_results[4];
+static int first_failure;
+
+// Keeps going after a failed check, so the later parts still run
+static void soft_check(int condition, int code)
+{
+  if (!condition && first_failure == 0) {
+    printf_lite("tcprot_native: check %d failed\n", code);
+    first_failure = code;
+  }
+}
 
 uint64_t handle_trap(uint64_t cause, uint64_t epc, uint64_t tval, uint64_t *regs)
 {
@@ -138,8 +148,8 @@ int main(void)
     read_back = a3;
   }
   printf_lite("tcprot_native: native-class pass, %lu traps\n", traps - before);
-  check(read_back == 0x5003, 5);
-  check(traps - before <= 4, 6);
+  soft_check(read_back == 0x5003, 5);
+  soft_check(traps - before <= 4, 6);
 
   // S-mode: the walk of a translated load meets the table in the range
   csr_write(satp, (8ul << 60) | ((uint64_t)root >> 12));
@@ -149,11 +159,11 @@ int main(void)
   csr_write(satp, 0);
   asm volatile ("sfence.vma" ::: "memory");
   native_off();
-  check(traps == before + 4, 7);
-  check(last_cause == 5 && last_epc == (uint64_t)xlate_tc_walk_load && last_tval == TEST_VA + 16, 8);
+  soft_check(traps == before + 4, 7);
+  soft_check(last_cause == 5 && last_epc == (uint64_t)xlate_tc_walk_load && last_tval == TEST_VA + 16, 8);
   for (int i = 0; i < 4; i++) {
-    check(walk_results[i] == 0xdead, 9);
+    soft_check(walk_results[i] == 0xdead, 9);
   }
   printf_lite("tcprot_native: %lu traps\n", traps);
-  return 0;
+  return first_failure;
 }
