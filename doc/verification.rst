@@ -1447,6 +1447,23 @@ process beside the cases checks that the request never changes before its
 acknowledgment. Like the alias table bench it was written by the unit's
 designer, from the specification.
 
+Page walker testbench
+^^^^^^^^^^^^^^^^^^^^^
+
+The walker bench (``dv/unit/mmu``) drives ``lod_mmu`` with its bound checker
+in place of fetch, the load/store unit and commit. It builds Sv39 tables for
+two address spaces in its own memory, answers PTE and bitmap reads after three
+cycles or holds them on request, and checks every fill against the tables it
+wrote. The directed cases are two walks in flight at once, bitmap bits at an
+unaligned ``dbtbitmap`` (set and clear, from an L2 hit, for a DTLB request
+that joins an ITLB walk), a generation change while the bitmap read is out, an
+error on the bitmap read, a level-1 table and a root inside the translation
+cache range, bare-mode requests beside translated ones, and a ``satp`` write
+without a flush followed by a restart, once by a generation change and once by
+an SFENCE.VMA, where the walk of the old ASID restarts onto the page that the
+other walk holds. The last case counts the DTLB fills of the page, which must
+be one.
+
 Running the tests
 ^^^^^^^^^^^^^^^^^
 
@@ -1475,6 +1492,9 @@ the log is ``TEST PASSED``.
      - 1
    * - ``test-unit-bpu``
      - ``unit-bpu-profile``
+     - 1
+   * - ``test-unit-mmu``
+     - ``unit-mmu``
      - 1
 
 Each bench compiles ``lod_pkg.sv``, its unit's files and the unit's bound
