@@ -7,6 +7,7 @@ static uint64_t level1[512] __attribute__((aligned(PAGE)));
 static uint64_t level0[512] __attribute__((aligned(PAGE)));
 static volatile uint64_t result;
 static volatile uint64_t calls;
+static volatile uint64_t fetch_cause;
 
 // One page of code, mapped at virtual address 0
 asm(".section .text.page0, \"ax\", @progbits\n"
@@ -31,12 +32,21 @@ uint64_t handle_trap(uint64_t cause, uint64_t epc, uint64_t tval, uint64_t *regs
     csr_set(mstatus, MSTATUS_MPP);
     return return_pc[0];
   }
+  if (cause == 1 && epc == 0 && fetch_cause == 0) {
+    fetch_cause = cause | (tval << 8);
+    return regs[1];
+  }
   printf_lite("vm_page0: trap cause %lx epc %lx tval %lx\n", cause, epc, tval);
   exit(0x80 | (int)(cause & 0x3f));
 }
 
 int main(void)
 {
+  // Without translation, address 0 is device memory: a fetch there is an
+  // access fault, before any fetch has faulted
+  asm volatile ("jalr ra, 0(zero)" ::: "ra", "memory");
+  check(fetch_cause == 1, 4);
+
   root[0] = pte((uint64_t)level1, PTE_V);
   root[1] = pte(0x40000000ul, PTE_LEAF | PTE_G);
   root[2] = pte(0x80000000ul, PTE_LEAF | PTE_X | PTE_G);
