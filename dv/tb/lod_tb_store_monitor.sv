@@ -112,22 +112,6 @@ module lod_tb_store_monitor
     endcase
   endfunction
 
-  function automatic void translate(ref record_t record);
-    logic [VPN_W-1:0] vpn = record.va[VPN_W+11:12];
-    record.pa = record.va[39:0];
-    record.pa_known = 1;
-    // Native-class accesses carry physical addresses
-    if (csr_cfg.translate_data && !record.native_class) begin
-      if (tlb_asid.exists({csr_cfg.asid, vpn})) begin
-        record.pa[39:12] = tlb_asid[{csr_cfg.asid, vpn}];
-      end else if (tlb_global.exists(vpn)) begin
-        record.pa[39:12] = tlb_global[vpn];
-      end else begin
-        record.pa_known = 0;
-      end
-    end
-  endfunction
-
   function automatic void commit_record(record_t record);
     store_t store;
     store.number = 0;
@@ -196,7 +180,21 @@ module lod_tb_store_monitor
           stage[ST_E3][p].decided = 1;
           stage[ST_E3][p].faulted = lsu_issue_e3[p].fault.valid;
           stage[ST_E3][p].pending = lsu_issue_e3[p].status == LS_PENDING;
-          translate(stage[ST_E3][p]);
+
+          // Physical address from the DTLB fills; native-class accesses carry
+          // physical addresses already
+          stage[ST_E3][p].pa = stage[ST_E3][p].va[39:0];
+          stage[ST_E3][p].pa_known = 1;
+          if (csr_cfg.translate_data && !stage[ST_E3][p].native_class) begin
+            automatic logic [VPN_W-1:0] vpn = stage[ST_E3][p].va[VPN_W+11:12];
+            if (tlb_asid.exists({csr_cfg.asid, vpn})) begin
+              stage[ST_E3][p].pa[39:12] = tlb_asid[{csr_cfg.asid, vpn}];
+            end else if (tlb_global.exists(vpn)) begin
+              stage[ST_E3][p].pa[39:12] = tlb_global[vpn];
+            end else begin
+              stage[ST_E3][p].pa_known = 0;
+            end
+          end
         end
         if (issue_lsu_e5[p].valid && stage[ST_E5][p].valid) begin
           stage[ST_E5][p].data = issue_lsu_e5[p].data;
