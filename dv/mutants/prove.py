@@ -150,7 +150,7 @@ def main():
         script = work / "proof.ys"
         script.write_text("\n".join([
             f"read_slang {' '.join(files)} --top {name} --top {name}_mutant",
-            f"prep", "opt_clean -purge",
+            "proc", "async2sync", "opt_clean -purge",
             f"equiv_make {name} {name}_mutant equivalence",
             "hierarchy -top equivalence", "equiv_simple -seq 2", "equiv_induct", "equiv_status -assert"]) + "\n")
         command = ["yosys", "-q", "-s", str(script)]
