@@ -415,7 +415,12 @@ instructions have no encoding, so they are unknown opcodes.
 
 A fetch fault on any byte of a bundle is delivered in the same way with the
 fetch fault's cause, and ``tval`` is the address of the first faulting byte the
-bundle needs.
+bundle needs. The header decides which bytes a bundle needs, so the checks run
+in this order: a fault of the block that holds the header, then a header whose
+address is not 4-byte aligned or whose ``LEN`` is 0 or over 8 (an illegal
+bundle), then a fault of the next block when the bundle reaches into it. For
+example, a header at an address ending in 2 in a block without a fault is an
+illegal bundle even if the next block faults.
 
 Decoded bundle
 --------------
