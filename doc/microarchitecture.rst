@@ -674,7 +674,10 @@ not reached the table yet.
 
 An overlap (same doubleword, at least one common byte) raises
 ``EVT_ALIAS_FAULT`` on the store in E3. The check is done in the store's first
-E3 cycle beside the store buffer check and adds no stall.
+E3 cycle beside the store buffer check and adds no stall. When the store is in
+``LS0`` and the overlapping load is in ``LS1`` of the same bundle, the bundle
+is illegal as well, and only the illegal bundle is reported
+(``EVT_ILLEGAL_BUNDLE`` on ``LS1``).
 
 ============================================  ===========================================
 Event                                         Entries cleared
@@ -734,8 +737,17 @@ E2, with the store's virtual address in ``tval``, after every exception and
 protection check. The store is not written to the store buffer. In guest mode
 commit takes the code-modification micro-interrupt precisely at the store, and
 in a native region bundle the region rolls back and the store raises the
-micro-interrupt on replay. Firmware context is not checked. With data
-translation off there is no DTLB entry and no check.
+micro-interrupt on replay. Firmware context is not checked.
+
+With data translation off, a guest-class store, AMO or SC still looks up the
+DTLB while native execution is enabled and the bitmap base is not zero. It
+looks for a bare entry, an identity page that carries only the translated bit,
+and on a miss sends a request marked bare (``lsu_mmu_dtlb_bare``) with the
+physical page number as the VPN. Bare entries match bare lookups only and
+translated entries translated lookups only, so a store waits for a bare fill
+once per page. Loads never need the bit and look up nothing while translation
+is off. An access fault on a bare fill (a bus error on the bitmap read) is the
+store's access fault.
 
 Translation
 -----------
@@ -846,7 +858,10 @@ is zero otherwise. ``commit_lsu_ctrl.commit`` is sent with the W bundle's
 region only for a commit point. ``csr_cfg.native_mode`` is 1 while the code at
 W is a native translation outside firmware context, and ``csr_cfg.firmware``
 is 1 in firmware context; both are registered and follow the bundle at W or the
-redirect of a flush.
+redirect of a flush. Decisions about a single access use the request's own
+flag instead (``ls_req_t.native_mode``), which is set for a bundle of a
+translation outside firmware context, because the bundles in E1 to E3 can
+belong to another mode than the one at W.
 
 Rollback
 ^^^^^^^^
@@ -897,8 +912,11 @@ to ``dbtfwvec``, still in firmware context. ``SYS_UINT_RETURN`` retires,
 leaves firmware context and redirects with ``RD_RETURN`` to ``fwresumepc`` in
 the mode of ``fwresumemode`` bit 0. A return to guest mode also sets the
 checkpoint guest PC to ``fwresumepc``, and a return to native mode sets the
-checkpoint native address to it. The privilege mode is not changed by entry or
-return.
+checkpoint native address to it. A firmware that resumes a translation other
+than the interrupted one writes the guest PC of its entry point to
+``fwckptpc`` first, so that a rollback before the translation's first commit
+point replays the right guest code. The privilege mode is not changed by entry
+or return.
 
 The firmware operations are performed at W. CSR access follows the guest
 instructions, with firmware context counted as M-mode for the privilege check.

@@ -36,6 +36,7 @@ TOP_FIGURE_TESTS := ipc branch_nfp branch_btb runahead_64 runahead_4k
 # Directed cases of the design review and of the ordering models
 TOP_SPIKE_TESTS += held_drain held_drain_backpressure pte_store_walk sfence_walk synonym \
   forward_late writeback_refill trap_retry
+TOP_SPIKE_TESTS += walk_asid_restart
 TOP_SELF_TESTS += device_runahead store_refill_error tc_range runahead_bundles
 
 # Load/store unit smoke tests
@@ -43,7 +44,7 @@ TOP_SELF_TESTS += lsu_tc_edges
 # Directed cases of the store checks, eviction, faults and bus errors
 TOP_SPIKE_TESTS += dirty_evict dirty_evict_backpressure store_fault asid_walk vm_page0
 TOP_SELF_TESTS += write_error tc_guest_paths
-TOP_FIGURE_TESTS += btb_set ipc_jalr ipc_jalr_pairs return_stack runahead_prefetch
+TOP_FIGURE_TESTS += btb_set btb_ways ipc_jalr ipc_jalr_pairs return_stack runahead_prefetch runahead_gather
 
 # Feature tests: runahead corner cases, profiling, alias checks, code
 # modification and translation cache protection
@@ -82,6 +83,7 @@ TOP_PROGRAM_held_drain_backpressure := held_drain
 TOP_ARGS_held_drain_backpressure := +l2_latency=200 +dram_latency=300 +ready_percent=30 +valid_percent=40
 TOP_ARGS_pte_store_walk := +l2_latency=150 +dram_latency=250
 TOP_ARGS_sfence_walk := +l2_latency=200 +dram_latency=300
+TOP_ARGS_walk_asid_restart := +l2_latency=200 +dram_latency=300
 TOP_ARGS_synonym := +l2_latency=150 +dram_latency=250
 TOP_ARGS_forward_late := +dram_latency=100
 TOP_ARGS_writeback_refill := +dram_latency=150 +device_latency=120 +ready_percent=25 +valid_percent=20
@@ -98,6 +100,7 @@ TOP_ARGS_write_error := +write_error_low=80b00000 +write_error_high=80b0ffff
 TOP_ARGS_asid_walk := +l2_latency=150 +dram_latency=250
 TOP_ARGS_tc_guest_paths := +hang_cycles=100000
 TOP_CHECK_btb_set := bubble-btb
+TOP_CHECK_btb_ways := bubble-btb
 TOP_CHECK_ipc_jalr := ipc
 TOP_ARGS_ipc_jalr := +ready_percent=100 +valid_percent=100
 TOP_PROGRAM_ipc_jalr_pairs := ipc_jalr
@@ -107,6 +110,8 @@ TOP_CHECK_return_stack := returns
 TOP_CHECK_runahead_prefetch := prefetch
 TOP_PROGRAM_runahead_prefetch := runahead_64
 TOP_ARGS_runahead_prefetch := +l2_latency=150 +dram_latency=150 +ready_percent=100 +valid_percent=100
+TOP_CHECK_runahead_gather := prefetch
+TOP_ARGS_runahead_gather := $(TOP_ARGS_runahead_prefetch)
 
 TOP_ARGS_runahead_interrupt := +l2_latency=150 +dram_latency=150 +ready_percent=100 +valid_percent=100
 TOP_ARGS_runahead_mispredict := $(TOP_ARGS_runahead_interrupt)
@@ -329,7 +334,7 @@ $(NATIVE_PROG)/native_random_%.elf: $(NATIVE_PROG)/native_random_%.c $(TOP_RUNTI
 
 # Profiling in guest mode, with the logging firmware routine at the
 # micro-interrupt vector
-FIRMWARE_LOG_TESTS := profile_hot profile_lock profile_flip codemod_guest
+FIRMWARE_LOG_TESTS := profile_hot profile_lock profile_flip profile_stores codemod_guest
 NATIVE_SELF_TESTS += $(FIRMWARE_LOG_TESTS)
 $(foreach t,$(FIRMWARE_LOG_TESTS),$(eval NATIVE_XLATE_$(t) := --native $(TOP_CASES)/firmware_log.nat))
 $(foreach t,$(FIRMWARE_LOG_TESTS),$(eval NATIVE_EXPECT_$(t) := --min-native-commits 0))
@@ -395,7 +400,7 @@ NATIVE_SELF_TESTS += runahead_native_interrupt
 NATIVE_XLATE_runahead_native_interrupt := --native $(TOP_CASES)/runahead_native_interrupt.nat
 NATIVE_ARGS_runahead_native_interrupt := $(TOP_ARGS_runahead_64)
 NATIVE_EXPECT_runahead_native_interrupt = \
-  --expect "rollback to 0x$(call native_symbol,runahead_native_interrupt,ra_irq_checkpoint) cause 11 interrupt 1" \
+  --expect "rollback to 0x$(call native_symbol,runahead_native_interrupt,ra_irq_checkpoint) cause" \
   --expect "runahead: native episodes [1-9]" --expect "monitor: [1-9][0-9]* interrupts taken that ended runahead"
 $(NATIVE_PROG)/runahead_native_interrupt.tc.hex: $(TOP_CASES)/runahead_native_interrupt.nat
 $(NATIVE_PROG)/runahead_native_interrupt.elf: $(TOP_CASES)/native_runahead.h

@@ -39,9 +39,28 @@ uint64_t xlate_tc_walk_load(uint64_t address);
 extern char tc_native_rw[];
 
 static uint64_t root[512] __attribute__((aligned(PAGE)));
+static uint64_t plain[8];
+
+// The lookup cache refills one bucket at a time, so each routine is first
+// called on its own, outside the range, with a pause for its refill
+static void pause(void)
+{
+  for (volatile int wait = 0; wait < 100; wait++) {
+  }
+}
 static volatile uint64_t traps;
 static volatile uint64_t last_cause, last_epc, last_tval;
 static uint64_t walk_results[4];
+static int first_failure;
+
+// Keeps going after a failed check, so the later parts still run
+static void soft_check(int condition, int code)
+{
+  if (!condition && first_failure == 0) {
+    printf_lite("tcprot_native: check %d failed\n", code);
+    first_failure = code;
+  }
+}
 
 uint64_t handle_trap(uint64_t cause, uint64_t epc, uint64_t tval, uint64_t *regs)
 {
@@ -70,6 +89,11 @@ static void expect_trap(uint64_t before, uint64_t cause, void *pc, uint64_t tval
 
 static void supervisor_walks(void)
 {
+  for (int i = 0; i < 2; i++) {
+    walk_results[i] = xlate_tc_walk_load((uint64_t)plain);
+    for (volatile int wait = 0; wait < 100; wait++) {
+    }
+  }
   for (int i = 0; i < 4; i++) {
     walk_results[i] = xlate_tc_walk_load(TEST_VA);
   }
@@ -84,9 +108,23 @@ int main(void)
   root[2] = pte(0x80000000ul, PTE_LEAF | PTE_X);
   root[3] = pte(TC_TABLE, PTE_V);
   native_setup();
+  for (int i = 0; i < 2; i++) {
+    (void)xlate_tc_load((uint64_t)plain);
+    pause();
+    xlate_tc_store((uint64_t)plain, 1);
+    pause();
+    register uint64_t a0 asm("a0") = (uint64_t)plain;
+    register uint64_t a1 asm("a1") = 7;
+    register uint64_t a3 asm("a3") = 0;
+    asm volatile ("call tc_native_rw" : "+r"(a0), "+r"(a1), "+r"(a3) :: "ra", "memory");
+    pause();
+  }
+  check(traps == 0, 10);
 
-  // Guest-class load and store in M-mode: every call faults precisely, the
-  // first in guest mode and the rest after a rollback of the translation
+  // Guest-class load and store in M-mode: every call faults precisely. The
+  // first call after the warm ones enters the translation and rolls back;
+  // the entry is not looked up again, because its faulting first
+  // instruction never retires in guest mode
   for (int i = 0; i < 4; i++) {
     uint64_t before = traps;
     uint64_t value = xlate_tc_load(TC_WORD);
@@ -110,8 +148,8 @@ int main(void)
     read_back = a3;
   }
   printf_lite("tcprot_native: native-class pass, %lu traps\n", traps - before);
-  check(read_back == 0x5003, 5);
-  check(traps - before <= 4, 6);
+  soft_check(read_back == 0x5003, 5);
+  soft_check(traps - before <= 4, 6);
 
   // S-mode: the walk of a translated load meets the table in the range
   csr_write(satp, (8ul << 60) | ((uint64_t)root >> 12));
@@ -121,11 +159,11 @@ int main(void)
   csr_write(satp, 0);
   asm volatile ("sfence.vma" ::: "memory");
   native_off();
-  check(traps == before + 4, 7);
-  check(last_cause == 5 && last_epc == (uint64_t)xlate_tc_walk_load && last_tval == TEST_VA + 16, 8);
+  soft_check(traps == before + 4, 7);
+  soft_check(last_cause == 5 && last_epc == (uint64_t)xlate_tc_walk_load && last_tval == TEST_VA + 16, 8);
   for (int i = 0; i < 4; i++) {
-    check(walk_results[i] == 0xdead, 9);
+    soft_check(walk_results[i] == 0xdead, 9);
   }
   printf_lite("tcprot_native: %lu traps\n", traps);
-  return 0;
+  return first_failure;
 }
