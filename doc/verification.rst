@@ -465,7 +465,9 @@ address. Loads of bytes that the model has not seen written in the current
 native episode take the core's value, which the model then remembers. FP and
 firmware operations outside the model's subset take the core's result. A
 fault that the model cannot predict (page faults, access faults, code
-modification) is followed. The model does not see the core's stores directly.
+modification) is followed. Bundles that pass W in runahead are not executed,
+because their results never retire, and at runahead entry the model returns to
+the last commit point, where the core resumes after the episode. The model does not see the core's stores directly.
 A gated store is checked through later loads of the same episode and through
 Spike's state at the commit points.
 
