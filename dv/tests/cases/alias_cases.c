@@ -18,8 +18,11 @@
   #name "_ret:\n"                     \
   "  ret\n"
 
+// The translated routines have a code page of their own, which the
+// translated-page bitmap marks, so no guest store of the program writes it
 asm(
-  "  .text\n"
+  "  .section .text.translated, \"ax\"\n"
+  "  .balign 4096\n"
   "  .balign 64\n"
   GUEST_STORE_LOAD(alias_same)
   GUEST_STORE_LOAD(alias_cross)
@@ -34,7 +37,9 @@ asm(
   "alias_young_store:\n"
   "  sd a1, 0(a0)\n"
   "  ld a3, 0(a2)\n"
-  "  ret\n");
+  "  ret\n"
+  "  .balign 4096\n"
+  "  .text\n");
 
 static uint64_t words[8];
 static uint64_t canary[2] = {0x5a5a, 0xa5a5};

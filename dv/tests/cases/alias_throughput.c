@@ -18,11 +18,16 @@
   "  bnez a2, 1b\n"                   \
   "  ret\n"
 
+// The translated routines have a code page of their own, which the
+// translated-page bitmap marks, so no guest store of the program writes it
 asm(
-  "  .text\n"
+  "  .section .text.translated, \"ax\"\n"
+  "  .balign 4096\n"
   "  .balign 64\n"
   GUEST_LOOP(loop_plain)
-  GUEST_LOOP(loop_checked));
+  GUEST_LOOP(loop_checked)
+  "  .balign 4096\n"
+  "  .text\n");
 
 static uint64_t buffer[4] = {11, 22, 33, 44};
 

@@ -10,14 +10,19 @@
 
 #define ROUNDS 3
 
+// The translated routines have a code page of their own, which the
+// translated-page bitmap marks, so no guest store of the program writes it
 asm(
-  "  .text\n"
+  "  .section .text.translated, \"ax\"\n"
+  "  .balign 4096\n"
   "  .globl xlate_flip_loop\n"
   "xlate_flip_loop:\n"
   "  addi a0, a0, -1\n"
   "  addi a1, a1, 1\n"
   "  bnez a0, xlate_flip_loop\n"
-  "  ret\n");
+  "  ret\n"
+  "  .balign 4096\n"
+  "  .text\n");
 
 static uint64_t resolutions;
 

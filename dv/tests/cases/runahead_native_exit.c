@@ -9,8 +9,11 @@
 #include "native.h"
 #include "native_runahead.h"
 
+// The translated routines have a code page of their own, which the
+// translated-page bitmap marks, so no guest store of the program writes it
 asm(
-  "  .text\n"
+  "  .section .text.translated, \"ax\"\n"
+  "  .balign 4096\n"
   "  .globl ra_counter\n"
   "ra_counter:\n"
   "  addi a4, a4, 1\n"
@@ -35,7 +38,9 @@ asm(
   "  add a3, t0, t1\n"
   "  add a3, a3, t2\n"
   "  add a3, a3, t3\n"
-  "  ret\n");
+  "  ret\n"
+  "  .balign 4096\n"
+  "  .text\n");
 
 #define LINES 16
 #define LINE_BASE 0x81000000ul

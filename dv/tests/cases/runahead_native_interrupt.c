@@ -6,8 +6,11 @@
 #include "native.h"
 #include "native_runahead.h"
 
+// The translated routines have a code page of their own, which the
+// translated-page bitmap marks, so no guest store of the program writes it
 asm(
-  "  .text\n"
+  "  .section .text.translated, \"ax\"\n"
+  "  .balign 4096\n"
   "  .globl ra_irq\n"
   "ra_irq:\n"
   "  addi a4, a4, 1\n"
@@ -16,7 +19,9 @@ asm(
   "  sd a4, 0(a1)\n"
   "  ld t1, 0(a0)\n"
   "  add a3, t1, a4\n"
-  "  ret\n");
+  "  ret\n"
+  "  .balign 4096\n"
+  "  .text\n");
 
 extern char ra_irq_checkpoint[];
 

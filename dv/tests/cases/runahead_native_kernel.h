@@ -10,8 +10,11 @@
 #define WARM_BASE  0x81800000ul
 
 // a0 address, a1 count, a2 sum, a3 stride; returns the sum in a2
+// The translated routines have a code page of their own, which the
+// translated-page bitmap marks, so no guest store of the program writes it
 asm(
-  "  .text\n"
+  "  .section .text.translated, \"ax\"\n"
+  "  .balign 4096\n"
   "  .globl xlate_stride_loop\n"
   "xlate_stride_loop:\n"
   "  ld t0, 0(a0)\n"
@@ -19,7 +22,9 @@ asm(
   "  add a0, a0, a3\n"
   "  addi a1, a1, -1\n"
   "  bnez a1, xlate_stride_loop\n"
-  "  ret\n");
+  "  ret\n"
+  "  .balign 4096\n"
+  "  .text\n");
 
 static uint64_t stride_sum(uint64_t address, uint64_t count)
 {

@@ -11,8 +11,11 @@
 #define TC_TABLE  0x803fe000ul
 #define TEST_VA   0xc0000000ul
 
+// The translated routines have a code page of their own, which the
+// translated-page bitmap marks, so no guest store of the program writes it
 asm(
-  "  .text\n"
+  "  .section .text.translated, \"ax\"\n"
+  "  .balign 4096\n"
   "  .globl xlate_tc_load\n"
   "xlate_tc_load:\n"
   "  ld a0, 8(a0)\n"
@@ -31,7 +34,9 @@ asm(
   "tc_native_rw:\n"
   "  sd a1, 32(a0)\n"
   "  ld a3, 32(a0)\n"
-  "  ret\n");
+  "  ret\n"
+  "  .balign 4096\n"
+  "  .text\n");
 
 uint64_t xlate_tc_load(uint64_t address);
 void xlate_tc_store(uint64_t address, uint64_t value);
