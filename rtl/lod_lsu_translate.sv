@@ -170,8 +170,8 @@ module lod_lsu_translate
         fault_e2[p].valid = 1'b1;
         fault_e2[p].cause = EVT_DEVICE_NATIVE;
       end
-      // Native-class accesses belong to native bundles only
-      if (native_class_e2[p] && !native_e2[p]) begin
+      // Native-class accesses belong to translations and firmware only
+      if (native_class_e2[p] && !native_e2[p] && !csr_cfg.firmware) begin
         fault_e2[p] = '0;
         fault_e2[p].valid = 1'b1;
         fault_e2[p].cause = EXC_ILLEGAL_INST;
