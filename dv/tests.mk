@@ -244,6 +244,7 @@ compare-selftest: $(TOP_RUN)/compare_selftest.result
 # (nspike), or the program's own verdict (nself), or a figure.
 NATIVE_PROG := $(TOP_PROG)/native
 NATIVE_CFLAGS := $(subst -march=rv64gc,-march=rv64g,$(RISCV_CFLAGS))
+NATIVE_LDFLAGS := $(subst $(TOP_CASES)/link.ld,$(TOP_CASES)/native_link.ld,$(RISCV_LDFLAGS))
 NATIVE_SPIKE_TESTS := native_basic
 NATIVE_SELF_TESTS :=
 NATIVE_FIGURE_TESTS :=
@@ -324,8 +325,8 @@ $(NATIVE_PROG)/native_random_irq_%.c: $(TOP_CASES)/native_random.py | $(NATIVE_P
 $(NATIVE_PROG)/native_random_%.c: $(TOP_CASES)/native_random.py | $(NATIVE_PROG)
 	$(PYTHON) $< --seed $* $@ $(NATIVE_PROG)/native_random_$*.opts
 
-$(NATIVE_PROG)/native_random_%.elf: $(NATIVE_PROG)/native_random_%.c $(TOP_RUNTIME) $(TOP_CASES)/native.h
-	$(RISCV_CC) $(NATIVE_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
+$(NATIVE_PROG)/native_random_%.elf: $(NATIVE_PROG)/native_random_%.c $(TOP_RUNTIME) $(TOP_CASES)/native.h $(TOP_CASES)/native_link.ld
+	$(RISCV_CC) $(NATIVE_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(NATIVE_LDFLAGS)
 
 # Profiling in guest mode, with the logging firmware routine at the
 # micro-interrupt vector
@@ -409,11 +410,11 @@ native_sim_args = -f $(TOP_CORE_LIST) $(addprefix -f ,$(TOP_CHECKER_LIST)) -f dv
 $(NATIVE_PROG):
 	mkdir -p $@
 
-$(NATIVE_PROG)/%.elf: $(TOP_CASES)/%.c $(TOP_RUNTIME) $(TOP_CASES)/native.h | $(NATIVE_PROG)
-	$(RISCV_CC) $(NATIVE_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
+$(NATIVE_PROG)/%.elf: $(TOP_CASES)/%.c $(TOP_RUNTIME) $(TOP_CASES)/native.h $(TOP_CASES)/native_link.ld | $(NATIVE_PROG)
+	$(RISCV_CC) $(NATIVE_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(NATIVE_LDFLAGS)
 
-$(NATIVE_PROG)/%.elf: $(TOP_CASES)/%.S $(TOP_RUNTIME) $(TOP_CASES)/native.h | $(NATIVE_PROG)
-	$(RISCV_CC) $(NATIVE_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
+$(NATIVE_PROG)/%.elf: $(TOP_CASES)/%.S $(TOP_RUNTIME) $(TOP_CASES)/native.h $(TOP_CASES)/native_link.ld | $(NATIVE_PROG)
+	$(RISCV_CC) $(NATIVE_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(NATIVE_LDFLAGS)
 
 $(NATIVE_PROG)/%.syms: $(NATIVE_PROG)/%.elf
 	$(RISCV_NM) $< > $@
