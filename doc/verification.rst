@@ -404,7 +404,9 @@ PC:
 
 A conditional branch back to the block's entry becomes a native loop with one
 commit point per iteration. Programs are built with ``-march=rv64g``, so the
-translator sees no compressed code.
+translator sees no compressed code, and linked with ``native_link.ld``, which
+starts the data on a page of its own. A store of the program to a page with
+translated code would otherwise raise the code-modification micro-interrupt.
 
 .. list-table::
    :header-rows: 1
