@@ -847,9 +847,9 @@ region only for a commit point. ``csr_cfg.native_mode`` is 1 while the code at
 W is a native translation outside firmware context, and ``csr_cfg.firmware``
 is 1 in firmware context; both are registered and follow the bundle at W or the
 redirect of a flush. Decisions about a single access use the request's own
-flag instead (``ls_req_t.native_mode``), which is set for a bundle of a
-translation outside firmware context, because the bundles in E1 to E3 can
-belong to another mode than the one at W.
+flag instead (``ls_req_t.native_mode``, the bundle's ``native`` bit, so set for
+firmware bundles too), because the bundles in E1 to E3 can belong to another
+mode than the one at W.
 
 Rollback
 ^^^^^^^^

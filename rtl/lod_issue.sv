@@ -334,7 +334,7 @@ module lod_issue
       issue_lsu_e1[p].uop = uop;
       issue_lsu_e1[p].base = operand_now[ST_E1][p][OPND_A].data;
       issue_lsu_e1[p].base_invalid = operand_used(uop, p, OPND_A) & operand_now[ST_E1][p][OPND_A].invalid;
-      issue_lsu_e1[p].native_mode = stage_bundle[ST_E1].native & ~csr_cfg.firmware;
+      issue_lsu_e1[p].native_mode = stage_bundle[ST_E1].native;
 
       uop = stage_bundle[ST_E5].slot[p];
       issue_lsu_e5[p].valid = valid[ST_E5] & operand_used(uop, p, OPND_B) &
