@@ -536,7 +536,7 @@ M-mode.
      - native PC of that exception
    * - 0x7E6
      - ``fwexctval``
-     - faulting address or instruction of that exception
+     - faulting address or instruction of that exception, and the bundle address for an illegal bundle
    * - 0x7E7
      - ``fwexcpriv``
      - privilege at that exception
