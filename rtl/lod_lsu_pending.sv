@@ -363,11 +363,13 @@ module lod_lsu_pending
     end
   end
 
-  // Entries of killed bundles: cut the tail back to the oldest killed store
+  // Entries of killed bundles: cut the tail back to the oldest killed store.
+  // W is left out because its stores are either committed or discarded by
+  // commit in the same cycle, and a cut there would drop a committing store.
   always_comb begin
     sb_cut_tail = 1'b0;
     sb_cut_index = '0;
-    for (int s = FIRST; s <= LAST; s++) begin
+    for (int s = FIRST; s < LAST; s++) begin
       for (int p = NUM_LS - 1; p >= 0; p--) begin
         if (record_q[s][p].valid && record_q[s][p].sb_valid && issue_pipe.kill[s]) begin
           sb_cut_tail = 1'b1;
