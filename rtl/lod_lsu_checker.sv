@@ -42,6 +42,8 @@ module lod_lsu_checker
   input  logic [NUM_LS-1:0][LSU_DWORD_W-1:0] sb_alloc_dword_e3,
   input  logic [NUM_LS-1:0][7:0]             sb_alloc_mask_e3,
   input  logic [SB_ENTRIES-1:0]              sb_commit_now,
+  input  logic                               sb_cut_tail,
+  input  logic [SB_INDEX_W-1:0]              sb_cut_index,
   input  logic                               atomic_store,
   input  logic [PADDR_W-1:0]                 atomic_address,
   input  logic [ALIAS_ENTRIES-1:0]           alias_valid,
@@ -145,6 +147,24 @@ module lod_lsu_checker
   a_sb_alloc_not_committing: assert property (@(posedge clk) disable iff (!rst_n)
       commit_lsu_ctrl.commit && |sb_alloc_valid_e3 |-> e3_region != commit_lsu_ctrl.commit_region)
     else $error("a store of the committing region entered the store buffer after its commit point");
+
+  // A kill cut drops gated entries only, never one that is committed or
+  // committing in the same cycle
+  logic sb_cut_drops_committed;
+
+  always_comb begin
+    sb_cut_drops_committed = 1'b0;
+    for (int i = 0; i < SB_ENTRIES; i++) begin
+      if (sb_valid[i] && (sb_committed[i] || sb_commit_now[i])
+          && SB_INDEX_W'(SB_INDEX_W'(i) - sb_head) >= SB_INDEX_W'(sb_cut_index - sb_head)) begin
+        sb_cut_drops_committed = 1'b1;
+      end
+    end
+  end
+
+  a_sb_cut_gated_only: assert property (@(posedge clk) disable iff (!rst_n)
+      sb_cut_tail && !commit_lsu_ctrl.discard_gated |-> !sb_cut_drops_committed)
+    else $error("a kill cut the store buffer tail into a committed store");
 
   a_sb_discard_all_gated: assert property (@(posedge clk) disable iff (!rst_n)
       commit_lsu_ctrl.discard_gated |=> !(|(sb_valid & ~sb_committed)))
@@ -256,6 +276,8 @@ bind lod_lsu lod_lsu_checker u_lsu_checker (
   .sb_alloc_dword_e3   (sb_alloc_dword_e3),
   .sb_alloc_mask_e3    (sb_alloc_mask_e3),
   .sb_commit_now       (u_sb.commit_now),
+  .sb_cut_tail         (sb_cut_tail),
+  .sb_cut_index        (sb_cut_index),
   .atomic_store        (u_fill.atomic_store),
   .atomic_address      (u_fill.lookup_address_q),
   .alias_valid         (u_alias.valid_q),
