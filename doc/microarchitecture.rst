@@ -345,9 +345,19 @@ which F1 does not read the TLC, and writes it then into the first invalid way
 of the set or, with none free, the way named by a two-bit round-robin counter.
 F2 compares the result register like a fifth way, so a steady loop that reads
 the TLC every cycle still sees the entry and never loses an F1 cycle to the
-write. The engine has one refill in flight, and a miss while it is busy starts
-nothing; the target is looked up again at its next visit. Fetch never waits
-for the engine.
+write. The engine has one refill in flight. A miss while it is busy is kept in
+a one-entry pending slot (target, privilege and generation) and starts as soon
+as the engine is idle, unless a miss in F2 starts in that cycle. The slot keeps
+the first such miss and ignores the target of the refill in flight. It is
+emptied by a generation change, a TLC invalidate or the install of its own
+target, and further misses while it is full start nothing; such a target is
+looked up again at its next visit. A lookup of a block that faults or still
+needs its ITLB entry refills nothing. Fetch never waits for the engine.
+
+We keep the pending slot because fetch runs ahead of execution along predicted
+calls and returns. Without it, the lookup of a return site that is not
+translated takes the engine, and the call to a translated routine right behind
+it misses every time, most visibly after a rollback replays a routine.
 
 A refill is marked stale when ``csr_cfg.generation`` changes (TLC invalidate,
 L1 TLB flush, SFENCE.VMA, micro-interrupt entry) or a TLC invalidate arrives

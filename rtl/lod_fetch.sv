@@ -289,7 +289,48 @@ module lod_fetch
                       && tlc_ppn_f2 == paddr_f2[PADDR_W-1:PAGE_OFFSET_W];
   assign tlc_redirect_f2 = live_f2 && tlc_hit_f2;
   assign tlc_invalidate = tlc_invalidate_all || tlc_invalidate_line;
-  assign refill_start = live_f2 && lookup_f2_q && !tlc_match_f2 && refill_idle && !tlc_invalidate;
+  // A miss that finds the refill engine busy waits in one pending slot and
+  // starts when the engine is free, so the call right behind a refill still
+  // gets its entry. A lookup of a faulting block refills nothing.
+  logic                       miss_f2;
+  logic                       miss_in_flight_f2;
+  logic                       pending_valid_q;
+  logic [TLC_GUEST_W-1:0]     pending_guest_q;
+  priv_e                      pending_priv_q;
+  logic [GENERATION_W-1:0]    pending_generation_q;
+  logic                       pending_drop;
+  logic                       pending_start;
+  logic [TLC_GUEST_W-1:0]     refill_guest;
+  priv_e                      refill_priv;
+
+  assign miss_f2 = live_f2 && lookup_f2_q && !tlc_match_f2 && !fault_f2 && !need_tlb_f2
+                   && !tlc_invalidate;
+  assign miss_in_flight_f2 = !refill_idle && install_guest == pc_f2_q[TLC_GUEST_W:1]
+                             && install_entry.priv == csr_cfg.priv;
+  assign pending_drop = pending_valid_q
+                        && (tlc_invalidate || csr_cfg.generation != pending_generation_q
+                            || (install_done && install_guest == pending_guest_q
+                                && install_entry.priv == pending_priv_q));
+  assign pending_start = pending_valid_q && !pending_drop && refill_idle && !miss_f2;
+  assign refill_start = (miss_f2 || pending_start) && refill_idle;
+  assign refill_guest = pending_start ? pending_guest_q : pc_f2_q[TLC_GUEST_W:1];
+  assign refill_priv = pending_start ? pending_priv_q : csr_cfg.priv;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_valid_q <= 1'b0;
+      pending_guest_q <= '0;
+      pending_priv_q <= PRIV_M;
+      pending_generation_q <= '0;
+    end else if (pending_start || pending_drop) begin
+      pending_valid_q <= 1'b0;
+    end else if (miss_f2 && !refill_idle && !miss_in_flight_f2 && !pending_valid_q) begin
+      pending_valid_q <= 1'b1;
+      pending_guest_q <= pc_f2_q[TLC_GUEST_W:1];
+      pending_priv_q <= csr_cfg.priv;
+      pending_generation_q <= csr_cfg.generation;
+    end
+  end
 
   lod_fetch_tlc u_tlc (
     .clk                (clk),
@@ -316,8 +357,8 @@ module lod_fetch
     .rst_n              (rst_n),
     .csr_cfg            (csr_cfg),
     .start_valid        (refill_start),
-    .start_guest        (pc_f2_q[TLC_GUEST_W:1]),
-    .start_priv         (csr_cfg.priv),
+    .start_guest        (refill_guest),
+    .start_priv         (refill_priv),
     .idle               (refill_idle),
     .install_request    (install_request),
     .install_guest      (install_guest),
