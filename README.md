@@ -1,10 +1,11 @@
 # Lodi-DBT
 
 Lodi-DBT is a 64-bit RISC-V application core in SystemVerilog. It decodes
-RV64GC in hardware, two instructions a cycle, and is built to run
-firmware-translated native bundles of up to seven micro-ops a cycle on the same
-in-order, skewed pipeline, with checkpointed commit and rollback, runtime alias
-checks and runahead execution. It targets 400 MHz on ASAP7.
+RV64GC in hardware, two instructions a cycle, and runs firmware-translated
+native bundles of up to seven micro-ops a cycle on the same in-order, skewed
+pipeline, with checkpointed commit and rollback, runtime alias checks, a
+protected translation cache, profiling micro-interrupts and runahead
+execution. It targets 400 MHz on ASAP7.
 
 ```
             +-----------+   +-----------+
@@ -48,8 +49,16 @@ checks and runahead execution. It targets 400 MHz on ASAP7.
   duplicated per load/store pipe
 - next-fetch predictor, 4K-entry BTB, TAGE direction predictor, indirect
   predictor, 32-entry return stack
-- 32-entry gated store buffer with region numbers, shadow-register checkpoint
-- runahead on long data misses
+- 1,024-entry 4-way translation lookup cache in fetch, refilled by hardware
+  from the hash table in memory; a lookup hit enters native code
+- native commit points with a shadow-register checkpoint, rollback to guest
+  mode on faults, interrupts, illegal bundles and alias faults
+- 32-entry gated store buffer with region numbers, 16-entry alias table
+- translation cache protection against guest accesses and page-table reads,
+  translated-page bitmap with the code-modification micro-interrupt
+- hot-target counters and prediction-flip events, firmware context with its
+  own vectors and CSRs
+- runahead on long data misses, in guest and native mode
 - AXI4 master with 128-bit data and fixed IDs per requester
 
 ## Using it
@@ -68,30 +77,44 @@ bundle fields).
 ## Measured results
 
 Every figure below was measured on this tree by the make target named with it.
-The top-level figures come from gcc-built programs in guest mode, checked
-instruction by instruction against Spike where Spike models the program.
+The top-level figures come from gcc-built programs, in guest mode or through
+their translations in native mode, checked against Spike where Spike models
+the program.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | guest instructions per cycle, independent RV64GC code | at least 1.8 | 1.98 | `make ipc` (`top.ipc`) |
 | bubbles per taken branch, next-fetch predictor hit | 0 | 0.05 | `make ipc` (`top.branch_nfp`) |
 | bubbles per taken branch, BTB hit only | 1 | 1.03 | `make ipc` (`top.branch_btb`) |
-| data refills outstanding in one runahead episode, 150-cycle memory, 64 B and 4 KB stride | at least 4 | 8 and 8 | `make runahead-figure` |
-| micro-ops per cycle, seven-slot bundle loop, loop head at each of the eight 4-byte alignments | at least 6.0 | 6.58 at every alignment | `make native-figure` (`top.native_loop_a0` to `_a7`) |
+| data refills outstanding in one runahead episode, 150-cycle memory, 64 B and 4 KB stride | at least 4 | 8 and 8 in guest mode, 8 and 8 in native mode | `make runahead-figure` (`top.runahead_64`, `_4k`, `top.runahead_native_64`, `_4k`) |
+| micro-ops per cycle, seven-slot bundle loop, 0 to 7 words of padding ahead of the loop (the loop head starts its fetch block, as the native code contract requires of a branch target) | at least 6.0 | 6.58 in every variant | `make native-figure` (`top.native_loop_a0` to `_a7`) |
 | bubbles on a translation lookup hit | at most 2 | 2.00 | `make lookup-figure` (`top.native_lookup`) |
-| clock at the slow corner of ASAP7 (synthesis estimate, no layout) | 400 MHz | met with 96 ps to spare | `make synth` |
-| line and branch coverage of the RTL (procedural code) | 90 % | 95.7 % and 93.6 % | `make coverage` |
+| clock at the slow corner of ASAP7 (synthesis estimate, no layout) | 400 MHz | met with 55 ps to spare (netlist without buffering: -509 ps) | `make synth` |
+| line and branch coverage of the RTL (procedural code) | 90 % | 95.5 % and 94.8 % | `make coverage` |
 
-The test suite (`make test`) holds 35 top-level programs and figures and three
-unit testbenches (FPU against SoftFloat, native decoder against a reference
-decoder, native reference model). Known failures and features not yet built
-are listed in `dv/known_failures.txt` and in the note below.
+The test suite (`make test`) holds 114 top-level tests and figures (guest
+programs against Spike, native programs against Spike at every commit point
+and against the reference model at every bundle, directed and random, and
+self-checking feature tests) and 11 unit testbench runs (FPU against
+SoftFloat, native decoder against a reference decoder, the native reference
+model, the page walker, the alias table and the profiling counters). Known
+failures are listed in `dv/known_failures.txt` and summarized below.
 
-## Not built yet
+## Known issues
 
-Native execution at the top level (translation lookup cache and its refill,
-commit points in native mode, rollback, the alias table, micro-interrupts,
-firmware context, hot-target counters and prediction-flip events) is not
-built. The native decoder, the shadow checkpoint, region numbers and the
-runahead machinery that native mode uses are in place and tested in guest mode
-or in their own testbenches.
+Native execution, the lookup cache and its refill, commit points, rollback,
+firmware context, the alias table, translation cache protection, code
+modification, profiling and native runahead are built and run at the top
+level. What still fails or is missing is listed, a line each with its reason,
+in `dv/known_failures.txt`. The main items are:
+
+- alias checks add cycles to a loop of a protected load and a checking store
+  (`top.alias_throughput`), against the target of no stall;
+- a native-class load right after a native-class store to the same doubleword
+  inside the translation cache range rolls back instead of forwarding
+  (`top.tcprot_native`);
+- the return stack is repaired only at its pointer and top entry after a
+  mispredict, so deep call chains mispredict returns (`top.return_stack`);
+- some mutants survive their tests or have no equivalence proof yet;
+- the netlist slack of the whole core is negative without buffering (the
+  estimate meets the clock); no layout has been run.
