@@ -918,9 +918,10 @@ run failed. A failed run still adds its coverage, and the report names it.
 Exclusions
 ^^^^^^^^^^
 
-Only code that no input can reach is excluded. Paths that only native
-execution reaches are not exclusions: they stay in the table as uncovered
-until the native top-level tests exist.
+Only code that no input can reach is excluded. Note that a default of a
+state case whose state has unnamed encodings is not excluded, because the
+random start state can put the register there before reset, and the default
+then runs (the page walker's state has ten named encodings of sixteen).
 
 .. list-table::
    :header-rows: 1
@@ -931,9 +932,6 @@ until the native top-level tests exist.
    * - ``lod_fpu_csa_tree.sv``
      - 20 to 30
      - constant function that sizes the tree at elaboration, with no run-time code
-   * - ``lod_mmu_walk.sv``
-     - 319 to 321
-     - default of a case that names all eight encodings of the walk state
    * - ``lod_fetch_icache.sv``
      - 353 to 355
      - default of the fill buffer state, which is reset to ``BUFFER_FREE`` and only written with its five named states
@@ -941,8 +939,9 @@ until the native top-level tests exist.
 Results
 ^^^^^^^
 
-The top-level suite (33 tests) and the unit benches (FPU on 3 seeds, native
-decoder on 4) give the following.
+The top-level suite (114 tests) and the unit benches (FPU on 3 seeds, native
+decoder on 4, the reference model, the page walker, the alias table and the
+profiling counters) give the following.
 
 .. list-table::
    :header-rows: 1
@@ -958,53 +957,53 @@ decoder on 4) give the following.
      - 30/30
      - 100.0
    * - bpu
-     - 468/485
-     - 96.5
-     - 138/142
-     - 97.2
+     - 550/577
+     - 95.3
+     - 171/184
+     - 92.9
    * - commit
-     - 789/834
-     - 94.6
-     - 221/236
-     - 93.6
+     - 879/949
+     - 92.6
+     - 241/258
+     - 93.4
    * - fetch
-     - 349/375
-     - 93.1
-     - 119/134
-     - 88.8
+     - 495/517
+     - 95.7
+     - 167/178
+     - 93.8
    * - fpu
      - 539/547
      - 98.5
      - 182/184
      - 98.9
    * - gdec
-     - 685/701
-     - 97.7
+     - 689/701
+     - 98.3
      - 156/162
      - 96.3
    * - int
-     - 297/314
-     - 94.6
-     - 72/78
-     - 92.3
-   * - issue
-     - 458/472
-     - 97.0
-     - 124/132
-     - 93.9
-   * - lsu
-     - 1303/1374
-     - 94.8
-     - 361/398
-     - 90.7
-   * - mmu
-     - 339/384
-     - 88.3
-     - 86/102
-     - 84.3
-   * - ndec
-     - 438/438
+     - 310/314
+     - 98.7
+     - 78/78
      - 100.0
+   * - issue
+     - 478/484
+     - 98.8
+     - 127/132
+     - 96.2
+   * - lsu
+     - 1397/1478
+     - 94.5
+     - 388/416
+     - 93.3
+   * - mmu
+     - 400/463
+     - 86.4
+     - 101/116
+     - 87.1
+   * - ndec
+     - 434/438
+     - 99.1
      - 127/128
      - 99.2
    * - ram
@@ -1018,38 +1017,17 @@ decoder on 4) give the following.
      - 7/8
      - 87.5
    * - total
-     - 5764/6023
-     - 95.7
-     - 1627/1738
-     - 93.6
+     - 6270/6567
+     - 95.5
+     - 1779/1878
+     - 94.7
 
-The largest gaps are these:
+The page walker has the largest gap (86.4 % of its lines). The uncovered lines
+of this run were not listed unit by unit.
 
-- ``lod_mmu``: the walker's fault exits (a bus error on a PTE read, a
-  misaligned superpage, a non-leaf entry at level 0, a PPN beyond the
-  physical range, a table inside the translation cache), the lookup-hit exit,
-  and the selective flush sweep of the L2 TLB that an ``SFENCE.VMA`` with an
-  address or ASID starts.
-- ``lod_lsu``: access faults from the physical range and the translation
-  cache protection, device access in native mode, the gated store-buffer-full
-  and same-bundle faults, the no-forward fault in native mode, forwarding from
-  the runahead store cache, the single-line clean job and a bus error while
-  draining.
-- ``lod_fetch``: a non-canonical fetch address, the decode correction after a
-  decode redirect, and the invalidation of one instruction cache line.
-- ``lod_commit``: ``WFI`` and its wake-up, the plain ``FENCE`` drain, reads of
-  ``misa``, ``mhartid``, ``marchid``, ``mconfigptr`` and ``scounteren``, writes
-  of ``sip``, ``mcycle``, ``minstret`` and ``mcountinhibit``, and the
-  supervisor software interrupt.
-- ``lod_int`` and ``lod_issue``: the native exit resolution and the invalid
-  results of runahead in the scoreboard.
-
-Cover points that were not hit in the run above: ``c_r_stalled``,
-``c_write_error``, ``c_runahead_interrupt`` and ``c_exception`` for cause 7.
-``c_r_stalled`` is now excluded (``cover`` lines in the exclusions file name
-the point and the reason; an excluded point that is hit fails the target), and
-``write_error`` and ``store_fault`` are written for the next two. The coverage
-run has not been repeated with them. The generated cover
+Every cover point of the bench was hit except ``c_r_stalled``, which is
+excluded (``cover`` lines in the exclusions file name the point and the
+reason; an excluded point that is hit fails the target). The generated cover
 points are reported with their index, so ``g_cover_exception[6]`` is the
 seventh cause of the list under Cover points (cause 7).
 
