@@ -176,13 +176,8 @@ module lod_fetch
   assign paddr_f2 = translate_f2 ? {tlb_ppn_f2, pc_f2_q[PAGE_OFFSET_W-1:0]}
                                  : pc_f2_q[PADDR_W-1:0];
   assign device_f2 = paddr_f2 < MEMORY_BASE;
-  // Translation cache range [base, base | ~mask], the rule of the load/store
-  // unit and the walker, so an unaligned base means the same range everywhere
-  logic [PADDR_W-1:0]         code_last;
-
-  assign code_last = csr_cfg.tc_base | ~csr_cfg.tc_mask;
-  assign code_range_f2 = csr_cfg.tc_mask != '0 && paddr_f2 >= csr_cfg.tc_base
-                         && paddr_f2 <= code_last;
+  // Same range rule as the load/store unit and the walker
+  assign code_range_f2 = tc_overlaps(paddr_f2, paddr_f2, csr_cfg.tc_base, csr_cfg.tc_mask);
 
   always_comb begin
     need_tlb_f2 = 1'b0;

@@ -723,6 +723,15 @@ package lod_pkg;
     return guest[15:0] ^ guest[31:16] ^ {9'b0, guest[38:32]};
   endfunction
 
+  // Translation cache range [base, base | ~mask] against the bytes first to
+  // last of an access; a zero mask disables the range
+  function automatic logic tc_overlaps(input logic [PADDR_W-1:0] first,
+                                       input logic [PADDR_W-1:0] last,
+                                       input logic [PADDR_W-1:0] base,
+                                       input logic [PADDR_W-1:0] mask);
+    return |mask && last >= base && first <= (base | ~mask);
+  endfunction
+
   typedef struct packed {
     logic                  icache_invalidate_all;
     logic                  icache_invalidate_line;
