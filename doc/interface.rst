@@ -561,6 +561,63 @@ are WARL. A write of the reserved value 2 is stored as 0 (U), as for
 ``mstatus.MPP``, so a return never enters a reserved mode. Bits 63:3 read 0
 and ignore writes.
 
+``fwckptpc`` and ``fwckptnative`` show the checkpoint that a rollback returns
+to. A CSR read takes place at W, so it returns the value left by the bundles
+that passed W before the reading bundle. ``fwckptnative`` holds the native
+address of the bundle after the last native commit point, or 1 when the
+checkpoint has no native address. It reads 1 after every guest instruction
+and after a native commit point with an EXIT.
+
+Every rollback that resumes in guest mode sets ``fwckptnative`` to 1 in the
+cycle in which W decides it. The first bundle that reaches W afterwards, and
+every later one, reads 1 until the next native commit point or a firmware
+write changes it. ``fwckptpc`` keeps the guest PC at which the rollback
+resumes. A runahead exit that resumes at the native checkpoint changes
+neither register. The outcome for each cause is given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rollback
+     - Resumes at
+     - ``fwckptnative`` reads afterwards
+   * - alias fault at a native bundle (cause 32)
+     - ``fwckptpc`` in guest mode
+     - 1
+   * - exception at a native bundle (an exception of one of its accesses, ECALL, EBREAK or an illegal system operation), which recurs in guest mode and traps there
+     - ``fwckptpc`` in guest mode
+     - 1
+   * - interrupt at a native bundle, which is taken at the guest instruction
+     - ``fwckptpc`` in guest mode
+     - 1
+   * - illegal bundle (cause 33)
+     - ``fwckptpc`` in guest mode
+     - 1
+   * - other internal event at a native bundle (causes 34 to 37)
+     - ``fwckptpc`` in guest mode
+     - 1
+   * - internal event other than a code modification at a guest instruction
+     - ``fwckptpc`` in guest mode
+     - 1
+   * - runahead exit caused by an interrupt
+     - ``fwckptpc`` in guest mode
+     - 1
+   * - runahead exit of an episode that started in guest mode
+     - ``fwckptpc`` in guest mode
+     - 1
+   * - other runahead exit of an episode that started in native mode
+     - ``fwckptnative`` in native mode
+     - unchanged, the native address of the bundle the exit resumes at
+
+For example, when a translation whose last commit point left ``0x8800_0140``
+in ``fwckptnative`` rolls back on an alias fault, a ``csrr`` of
+``fwckptnative`` in the guest instruction at ``fwckptpc`` reads 1, and so does
+a read in the trap handler after an exception that recurs there.
+
+A micro-interrupt return sets ``fwckptnative`` to ``fwresumepc`` when it
+resumes in native mode and to 1 when it resumes in guest mode. Other
+firmware bundles change it only by writing it.
+
 .. list-table::
    :header-rows: 1
 
@@ -596,7 +653,7 @@ and ignore writes.
      - guest PC of the last commit; a write in firmware context sets it, and in guest mode it follows every instruction
    * - 0x7E9
      - ``fwckptnative``
-     - native address of the bundle after the last commit (bit 0 set while there is none, as after every guest instruction); a write in firmware context sets it
+     - native address of the bundle after the last native commit point, or 1 while there is none (after every guest instruction and every rollback to guest mode); a write in firmware context sets it
 
 Translation cache protection
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^

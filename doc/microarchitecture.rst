@@ -1044,9 +1044,10 @@ internal events: alias fault, store buffer full of gated stores, a load that
 cannot forward from a gated store, a device access, code modification), and
 when an interrupt is pending and enabled. Every older bundle has already left
 W, so the rollback acts at once. It writes nothing of the W bundle, restores
-the checkpoint registers, ``fcsr`` and the privilege mode, sends
-``discard_gated`` and ``clear_alias``, flushes IS to W and redirects fetch with
-``RD_ROLLBACK`` to the checkpoint guest PC in guest mode and without a lookup.
+the checkpoint registers, ``fcsr`` and the privilege mode, marks the checkpoint
+native address invalid, sends ``discard_gated`` and ``clear_alias``, flushes
+IS to W and redirects fetch with ``RD_ROLLBACK`` to the checkpoint guest PC in
+guest mode and without a lookup.
 ``commit_retire`` reports it with ``rollback`` set and the internal cause or
 the exception or interrupt cause. The guest replay then reaches the fault
 precisely, or takes the interrupt at its first bundle, so ``mepc`` or ``sepc``
@@ -1083,8 +1084,9 @@ and ``fwexcpriv``, discards the bundle's stores and redirects with ``RD_TRAP``
 to ``dbtfwvec``, still in firmware context. ``SYS_UINT_RETURN`` retires,
 leaves firmware context and redirects with ``RD_RETURN`` to ``fwresumepc`` in
 the mode of ``fwresumemode`` bit 0. A return to guest mode also sets the
-checkpoint guest PC to ``fwresumepc``, and a return to native mode sets the
-checkpoint native address to it. A firmware that resumes a translation other
+checkpoint guest PC to ``fwresumepc`` and marks the checkpoint native
+address invalid, and a return to native mode sets the checkpoint native
+address to it. A firmware that resumes a translation other
 than the interrupted one writes the guest PC of its entry point to
 ``fwckptpc`` first, so that a rollback before the translation's first commit
 point replays the right guest code. Entry leaves the privilege mode alone,
