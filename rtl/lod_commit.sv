@@ -641,15 +641,19 @@ module lod_commit
     end
   end
 
+  // Clear the native address on a rollback or return to guest mode, because
+  // the first guest instruction after either could otherwise read the old one
   always_comb begin
     shadow_native_load = 1'b1;
     shadow_native_next = XLEN'(1);
-    if (commit_point_w & translation_w & ~w_bundle.ctrl_exit) begin
+    if (rollback_w & ~runahead_native_w) begin
+      shadow_native_next = XLEN'(1);
+    end else if (commit_point_w & translation_w & ~w_bundle.ctrl_exit) begin
       shadow_native_next = next_w;
     end else if (commit_point_w & ~firmware_q) begin
       shadow_native_next = XLEN'(1);
-    end else if (return_w & resume_mode[0]) begin
-      shadow_native_next = resume_pc;
+    end else if (return_w) begin
+      shadow_native_next = resume_mode[0] ? resume_pc : XLEN'(1);
     end else if (ckpt_native_write) begin
       shadow_native_next = csr_write_w.data;
     end else begin
