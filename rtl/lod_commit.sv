@@ -1,13 +1,9 @@
-// Commit unit: decides at W whether the bundle retires, waits, traps or
-// rolls back, and drives the register write mask, the CSR result, the flush
-// and the fetch redirect for it. Guest bundles, firmware bundles and native
-// bundles with the commit attribute are commit points: they update the
-// checkpoint, count guest instructions and commit their region's stores. A
-// fault or interrupt at a native bundle rolls back to the checkpoint in guest
-// mode. Micro-interrupts are taken after a commit point and enter firmware
-// context, which never rolls back. Memory-side system instructions and
-// firmware operations run short sequences while W holds, and a runahead exit
-// is performed here as a rollback.
+// Commit unit. The W decision says whether the bundle at W retires, waits,
+// traps, enters the firmware or rolls back, and this level turns it into the
+// register write mask, the CSR result, the flush, the fetch redirect and the
+// checkpoint update. Memory-side system instructions and firmware operations
+// run in the sequence machine while W holds, and a runahead exit is performed
+// as a rollback.
 module lod_commit
   import lod_pkg::*;
   import lod_commit_pkg::*;
@@ -157,348 +153,124 @@ module lod_commit
   assign access_priv = firmware_q ? PRIV_M : csr_priv;
   assign resume_priv = priv_e'(resume_mode[RESUME_MODE_W-1:1]);
 
-  // Kind of the W bundle: guest, native translation, or firmware
-  logic  guest_w;
-  logic  translation_w;
-  logic  point_kind_w;
+  // W decision
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Watched by the bound checker
+  logic                     point_kind_w;
+  logic                     exc_w;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                     guest_w;
+  logic                     translation_w;
+  logic                     mret_w;
+  logic                     sret_w;
+  logic                     wfi_w;
+  logic                     fence_i_w;
+  logic                     sfence_w;
+  logic                     tlc_inval_w;
+  logic                     tlb_flush_w;
+  logic                     icache_inval_w;
+  logic                     dcache_clean_w;
+  logic                     take_irq_w;
+  logic                     code_uint_w;
+  logic                     partial_w;
+  logic                     event_rollback_w;
+  logic                     native_rollback_w;
+  logic                     runahead_native_w;
+  logic                     rollback_w;
+  logic                     trap_w;
+  logic                     fw_exc_w;
+  logic                     retire_full_w;
+  logic                     xret_w;
+  logic                     serial_w;
+  logic                     return_w;
+  logic                     seq_start_w;
+  logic                     flush_w;
+  logic                     hold_w;
+  logic                     commit_point_w;
+  logic                     commit_stores_w;
+  logic [7:0]               retire_count_w;
+  logic                     uint_take_w;
+  logic                     uint_entry_w;
+  logic [XLEN-1:0]          exc_tval_w;
+  logic [XLEN-1:0]          exc_epc_w;
+  logic [XLEN-1:0]          csr_rdata_w;
+  csr_write_t               csr_write_w;
+  logic [NUM_SLOTS-1:0]     write_mask_w;
+  logic                     csr_rd_valid_w;
+  logic                     native_checkpoint;
+  seq_state_e               seq_q;
+  logic [GENERATION_W-1:0]  generation_q;
 
-  assign guest_w = ~w_bundle.native;
-  assign translation_w = w_bundle.native & ~firmware_q;
-  assign point_kind_w = guest_w | firmware_q | w_bundle.commit.valid;
+  assign native_checkpoint = ~shadow_native[0];
 
-  // W bundle classes
-  logic  w_ready;
-  logic  suppress_w;
-  logic  sys_w;
-  logic  csr_op_w;
-  logic  ecall_w;
-  logic  ebreak_w;
-  logic  mret_w;
-  logic  sret_w;
-  logic  wfi_w;
-  logic  fence_w;
-  logic  fence_i_w;
-  logic  sfence_w;
-  logic  firmware_op_w;
-  logic  uint_return_w;
-  logic  tlc_inval_w;
-  logic  tlb_flush_w;
-  logic  icache_inval_w;
-  logic  dcache_clean_w;
-  logic  maintenance_w;
-
-  assign w_ready = w_bundle.valid & w_bundle.complete;
-  assign suppress_w = runahead_ctrl.active | runahead_ctrl.enter;
-  assign sys_w = w_bundle.sys_valid & ~w_bundle.fault.valid;
-  assign csr_op_w = sys_w & ((w_bundle.sys_op == SYS_CSRRW) | (w_bundle.sys_op == SYS_CSRRS)
-                           | (w_bundle.sys_op == SYS_CSRRC));
-  assign ecall_w = sys_w & (w_bundle.sys_op == SYS_ECALL);
-  assign ebreak_w = sys_w & (w_bundle.sys_op == SYS_EBREAK);
-  assign mret_w = sys_w & (w_bundle.sys_op == SYS_MRET);
-  assign sret_w = sys_w & (w_bundle.sys_op == SYS_SRET);
-  assign wfi_w = sys_w & (w_bundle.sys_op == SYS_WFI);
-  assign fence_w = sys_w & (w_bundle.sys_op == SYS_FENCE);
-  assign fence_i_w = sys_w & (w_bundle.sys_op == SYS_FENCE_I);
-  assign sfence_w = sys_w & (w_bundle.sys_op == SYS_SFENCE_VMA);
-  assign firmware_op_w = sys_w & ~(csr_op_w | ecall_w | ebreak_w | mret_w | sret_w | wfi_w
-                                 | fence_w | fence_i_w | sfence_w);
-  assign uint_return_w = firmware_op_w & (w_bundle.sys_op == SYS_UINT_RETURN);
-  assign tlc_inval_w = firmware_op_w & (w_bundle.sys_op == SYS_TLC_INVAL);
-  assign tlb_flush_w = firmware_op_w & (w_bundle.sys_op == SYS_TLB_FLUSH);
-  assign icache_inval_w = firmware_op_w & (w_bundle.sys_op == SYS_ICACHE_INVAL);
-  assign dcache_clean_w = firmware_op_w & (w_bundle.sys_op == SYS_DCACHE_CLEAN);
-  assign maintenance_w = tlc_inval_w | tlb_flush_w | icache_inval_w | dcache_clean_w;
-
-  // CSR access checks common to the standard and counter CSRs
-  logic  csr_level_ok;
-  logic  csr_read_only;
-  logic  csr_generic_illegal;
-  logic  csr_illegal_w;
-  logic  [XLEN-1:0] csr_rdata_w;
-  logic  [XLEN-1:0] csr_rmw_base_w;
-  logic  [XLEN-1:0] csr_wdata_w;
-
-  assign csr_level_ok = (access_priv >= w_bundle.csr_addr[9:8]);
-  assign csr_read_only = (w_bundle.csr_addr[11:10] == 2'b11);
-  assign csr_generic_illegal = ~csr_level_ok | (w_bundle.csr_write & csr_read_only);
-
-  always_comb begin
-    if (dbt_hit_w) begin
-      csr_illegal_w = dbt_illegal_w | (w_bundle.csr_write & csr_read_only);
-    end else if (std_hit_w) begin
-      csr_illegal_w = std_illegal_w | csr_generic_illegal;
-    end else if (timer_hit_w) begin
-      csr_illegal_w = timer_illegal_w | csr_generic_illegal;
-    end else begin
-      csr_illegal_w = 1'b1;
-    end
-  end
-
-  assign csr_rdata_w = (std_hit_w ? std_rdata_w : '0) | (timer_hit_w ? timer_rdata_w : '0)
-                     | (dbt_hit_w ? dbt_rdata_w : '0);
-  assign csr_rmw_base_w = std_hit_w ? std_rmw_base_w : csr_rdata_w;
-
-  always_comb begin
-    unique case (w_bundle.sys_op)
-      SYS_CSRRS: csr_wdata_w = csr_rmw_base_w | w_bundle.sys_a;
-      SYS_CSRRC: csr_wdata_w = csr_rmw_base_w & ~w_bundle.sys_a;
-      default:   csr_wdata_w = w_bundle.sys_a;
-    endcase
-  end
-
-  // Privileged instruction checks
-  logic sys_illegal_w;
-
-  assign sys_illegal_w = (csr_op_w & csr_illegal_w)
-                       | (mret_w & (access_priv != PRIV_M))
-                       | (sret_w & ((access_priv == PRIV_U) | ((access_priv == PRIV_S) & csr_mstatus.tsr)))
-                       | (wfi_w & ((access_priv == PRIV_U) | ((access_priv == PRIV_S) & csr_mstatus.tw)))
-                       | (sfence_w & ((access_priv == PRIV_U) | ((access_priv == PRIV_S) & csr_mstatus.tvm)))
-                       | (firmware_op_w & ~(firmware_q & (uint_return_w | maintenance_w)));
-
-  // Decision at W
-  seq_state_e  seq_q;
-  seq_state_e  seq_d;
-  seq_kind_e   seq_kind_q;
-  seq_kind_e   seq_kind_d;
-  logic        decide_w;
-  logic        take_irq_w;
-  logic        fault_event_w;
-  logic        fault_exc_w;
-  logic        code_modified_w;
-  logic        sys_exc_w;
-  logic        exc_w;
-  logic        partial_w;
-  logic        event_rollback_w;
-  logic        native_rollback_w;
-  logic        runahead_native_w;
-  logic        rollback_w;
-  logic        trap_w;
-  logic        fw_exc_w;
-  logic        code_uint_w;
-  logic        plain_w;
-  logic        retire_now_w;
-  logic        seq_start_w;
-  logic        seq_finish_w;
-  logic        retire_full_w;
-  logic        xret_w;
-  logic        serial_w;
-  logic        return_w;
-  logic        flush_w;
-  logic        hold_w;
-  logic [7:0]  retire_count_w;
-  logic        commit_point_w;
-  logic        commit_stores_w;
-  logic        uint_request;
-  logic        uint_take_w;
-  logic        uint_entry_w;
-
-  assign decide_w = w_ready & (seq_q == SEQ_IDLE) & ~suppress_w & ~runahead_ctrl.exit;
-  assign fault_event_w = w_bundle.fault.valid & w_bundle.fault.cause[CAUSE_W-1];
-  assign fault_exc_w = w_bundle.fault.valid & ~w_bundle.fault.cause[CAUSE_W-1];
-  assign code_modified_w = fault_event_w & (w_bundle.fault.cause == EVT_CODE_MODIFIED);
-  assign sys_exc_w = sys_illegal_w | ecall_w | ebreak_w;
-
-  // Guest bundles trap precisely. A guest store to a translated page enters
-  // the firmware instead, and the other internal events roll back.
-  assign take_irq_w = decide_w & guest_w & irq_take;
-  assign exc_w = decide_w & guest_w & ~irq_take & ~fault_event_w & (fault_exc_w | sys_exc_w);
-  assign code_uint_w = decide_w & guest_w & ~irq_take & code_modified_w;
-  assign partial_w = ((exc_w & fault_exc_w) | code_uint_w) & w_bundle.fault_seq;
-  assign event_rollback_w = decide_w & guest_w & ~irq_take & fault_event_w & ~code_modified_w;
-
-  // A translation rolls back on any fault and on an interrupt
-  assign native_rollback_w = decide_w & translation_w & (irq_take | w_bundle.fault.valid | sys_exc_w);
-
-  // Firmware context never rolls back; interrupts are held there
-  assign fw_exc_w = decide_w & firmware_q & (w_bundle.fault.valid | sys_exc_w);
-
-  // A runahead exit goes back to the native checkpoint unless an interrupt
-  // ended it; the exit comes one cycle after the interrupt request it saw.
-  // The mode is taken at entry, because the bundles that pass W in runahead
-  // may have left the region through its exit.
-  logic irq_take_q;
-  logic runahead_native_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_take_q <= 1'b0;
-      runahead_native_q <= 1'b0;
-    end else begin
-      irq_take_q <= irq_take;
-      if (runahead_ctrl.enter) begin
-        runahead_native_q <= native_mode_q & ~shadow_native[0];
-      end
-    end
-  end
-
-  assign runahead_native_w = runahead_ctrl.exit & runahead_native_q & ~irq_take_q & ~irq_take;
-  assign rollback_w = runahead_ctrl.exit | event_rollback_w | native_rollback_w;
-  assign trap_w = take_irq_w | exc_w;
-
-  // Bundles that pass W without an exception or interrupt
-  assign plain_w = decide_w & ~(irq_take & ~firmware_q) & ~w_bundle.fault.valid & ~sys_exc_w;
-
-  // Sequences start for FENCE with stores left, FENCE.I, SFENCE.VMA, WFI
-  // without a wake-up and the firmware maintenance operations
-  assign seq_start_w = plain_w & ((fence_w & ~lsu_issue_status.sb_empty) | fence_i_w | sfence_w
-                                | (wfi_w & ~wfi_wake) | maintenance_w);
-  assign retire_now_w = plain_w & ~seq_start_w;
-  assign seq_finish_w = (seq_q == SEQ_RETIRE) | ((seq_q == SEQ_WFI) & wfi_wake);
-  assign retire_full_w = retire_now_w | seq_finish_w;
-  assign xret_w = retire_now_w & (mret_w | sret_w);
-  assign return_w = retire_now_w & uint_return_w;
-  assign serial_w = (retire_now_w & ((csr_op_w & w_bundle.csr_write) | fence_w | wfi_w)) | seq_finish_w;
-
-  // Micro-interrupt requests wait for a commit point that retires without a
-  // flush of its own
-  assign uint_request = sw_uint_pending | bpu_commit_uint.valid;
-  assign uint_take_w = retire_now_w & point_kind_w & ~firmware_q & uint_request
-                     & csr_cfg.native_enable & ~(xret_w | serial_w | return_w);
-  assign uint_entry_w = uint_take_w | code_uint_w;
-
-  assign flush_w = trap_w | xret_w | serial_w | rollback_w | return_w | fw_exc_w | uint_entry_w;
-  assign hold_w = seq_start_w | ((seq_q != SEQ_IDLE) & ~seq_finish_w);
-  assign commit_point_w = (retire_full_w & point_kind_w) | trap_w | code_uint_w | fw_exc_w;
-  assign commit_stores_w = (retire_full_w & point_kind_w) | partial_w;
-
-  always_comb begin
-    if (retire_full_w & guest_w) begin
-      retire_count_w = {6'd0, w_bundle.guest_count};
-    end else if (retire_full_w & translation_w & w_bundle.commit.valid) begin
-      retire_count_w = w_bundle.commit.guest_count;
-    end else if (partial_w) begin
-      retire_count_w = 8'd1;
-    end else begin
-      retire_count_w = 8'd0;
-    end
-  end
-
-  // Sequence state
-  always_comb begin
-    seq_d = seq_q;
-    seq_kind_d = seq_kind_q;
-    unique case (seq_q)
-      SEQ_IDLE: begin
-        if (seq_start_w) begin
-          if (wfi_w) begin
-            seq_d = SEQ_WFI;
-          end else begin
-            seq_d = SEQ_DRAIN;
-          end
-          if (fence_i_w) begin
-            seq_kind_d = SEQ_KIND_FENCE_I;
-          end else if (sfence_w) begin
-            seq_kind_d = SEQ_KIND_SFENCE;
-          end else if (tlb_flush_w) begin
-            seq_kind_d = SEQ_KIND_TLB_FLUSH;
-          end else if (icache_inval_w) begin
-            seq_kind_d = SEQ_KIND_ICACHE;
-          end else if (dcache_clean_w) begin
-            seq_kind_d = SEQ_KIND_DCACHE;
-          end else if (tlc_inval_w) begin
-            seq_kind_d = SEQ_KIND_TLC;
-          end else begin
-            seq_kind_d = SEQ_KIND_FENCE;
-          end
-        end
-      end
-      SEQ_DRAIN: begin
-        if (lsu_issue_status.sb_empty) begin
-          unique case (seq_kind_q)
-            SEQ_KIND_FENCE_I,
-            SEQ_KIND_DCACHE:    seq_d = SEQ_CLEAN;
-            SEQ_KIND_SFENCE,
-            SEQ_KIND_TLB_FLUSH: seq_d = SEQ_SFENCE;
-            SEQ_KIND_ICACHE,
-            SEQ_KIND_TLC:       seq_d = SEQ_INVALIDATE;
-            default:            seq_d = SEQ_RETIRE;
-          endcase
-        end
-      end
-      SEQ_CLEAN: begin
-        if (lsu_commit_status.clean_done) begin
-          seq_d = (seq_kind_q == SEQ_KIND_DCACHE) ? SEQ_RETIRE : SEQ_INVALIDATE;
-        end
-      end
-      SEQ_INVALIDATE: begin
-        if (fetch_commit_done) begin
-          seq_d = SEQ_RETIRE;
-        end
-      end
-      SEQ_SFENCE: begin
-        seq_d = mmu_commit_done ? SEQ_RETIRE : SEQ_SFENCE_WAIT;
-      end
-      SEQ_SFENCE_WAIT: begin
-        if (mmu_commit_done) begin
-          seq_d = SEQ_RETIRE;
-        end
-      end
-      SEQ_WFI: begin
-        if (wfi_wake) begin
-          seq_d = SEQ_IDLE;
-        end
-      end
-      default: begin
-        seq_d = SEQ_IDLE;
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_q <= SEQ_IDLE;
-      seq_kind_q <= SEQ_KIND_FENCE;
-    end else begin
-      seq_q <= seq_d;
-      seq_kind_q <= seq_kind_d;
-    end
-  end
-
-  // Generation advances as a TLB flush or lookup invalidate starts, and at
-  // micro-interrupt entry
-  logic [GENERATION_W-1:0] generation_q;
-  logic                    generation_step;
-
-  assign generation_step = ((seq_q == SEQ_DRAIN) & lsu_issue_status.sb_empty
-                            & ((seq_kind_q == SEQ_KIND_SFENCE) | (seq_kind_q == SEQ_KIND_TLB_FLUSH)
-                               | (seq_kind_q == SEQ_KIND_TLC)))
-                         | uint_entry_w;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      generation_q <= '0;
-    end else if (generation_step) begin
-      generation_q <= generation_q + 1'b1;
-    end
-  end
-
-  // Exception cause, value and PC
-  logic [XLEN-1:0]  exc_tval_w;
-  logic [XLEN-1:0]  exc_epc_w;
-
-  always_comb begin
-    exc_cause_w = w_bundle.fault.cause;
-    exc_tval_w = w_bundle.fault.tval;
-    if (!w_bundle.fault.valid) begin
-      if (sys_illegal_w) begin
-        exc_cause_w = EXC_ILLEGAL_INST;
-        exc_tval_w = {32'd0, w_bundle.fault_inst};
-      end else if (ecall_w) begin
-        unique case (access_priv)
-          PRIV_U:  exc_cause_w = EXC_ECALL_U;
-          PRIV_S:  exc_cause_w = EXC_ECALL_S;
-          default: exc_cause_w = EXC_ECALL_M;
-        endcase
-        exc_tval_w = '0;
-      end else begin
-        exc_cause_w = EXC_BREAKPOINT;
-        exc_tval_w = w_bundle.pc;
-      end
-    end
-  end
-
-  assign exc_epc_w = (w_bundle.fault.valid & w_bundle.fault_seq) ? w_bundle.pc_second : w_bundle.pc;
+  lod_commit_decide u_decide (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .w_bundle          (w_bundle),
+    .csr_mstatus       (csr_mstatus),
+    .firmware_q        (firmware_q),
+    .native_mode_q     (native_mode_q),
+    .native_checkpoint (native_checkpoint),
+    .access_priv       (access_priv),
+    .runahead_ctrl     (runahead_ctrl),
+    .seq_q             (seq_q),
+    .sb_empty          (lsu_issue_status.sb_empty),
+    .std_hit_w         (std_hit_w),
+    .std_illegal_w     (std_illegal_w),
+    .std_rdata_w       (std_rdata_w),
+    .std_rmw_base_w    (std_rmw_base_w),
+    .timer_hit_w       (timer_hit_w),
+    .timer_illegal_w   (timer_illegal_w),
+    .timer_rdata_w     (timer_rdata_w),
+    .dbt_hit_w         (dbt_hit_w),
+    .dbt_illegal_w     (dbt_illegal_w),
+    .dbt_rdata_w       (dbt_rdata_w),
+    .irq_take          (irq_take),
+    .wfi_wake          (wfi_wake),
+    .uint_request      (sw_uint_pending | bpu_commit_uint.valid),
+    .native_enable     (dbt_ctrl[DBT_CTRL_NATIVE]),
+    .guest_w           (guest_w),
+    .translation_w     (translation_w),
+    .point_kind_w      (point_kind_w),
+    .mret_w            (mret_w),
+    .sret_w            (sret_w),
+    .wfi_w             (wfi_w),
+    .fence_i_w         (fence_i_w),
+    .sfence_w          (sfence_w),
+    .tlc_inval_w       (tlc_inval_w),
+    .tlb_flush_w       (tlb_flush_w),
+    .icache_inval_w    (icache_inval_w),
+    .dcache_clean_w    (dcache_clean_w),
+    .take_irq_w        (take_irq_w),
+    .exc_w             (exc_w),
+    .code_uint_w       (code_uint_w),
+    .partial_w         (partial_w),
+    .event_rollback_w  (event_rollback_w),
+    .native_rollback_w (native_rollback_w),
+    .runahead_native_w (runahead_native_w),
+    .rollback_w        (rollback_w),
+    .trap_w            (trap_w),
+    .fw_exc_w          (fw_exc_w),
+    .retire_full_w     (retire_full_w),
+    .xret_w            (xret_w),
+    .serial_w          (serial_w),
+    .return_w          (return_w),
+    .seq_start_w       (seq_start_w),
+    .flush_w           (flush_w),
+    .hold_w            (hold_w),
+    .commit_point_w    (commit_point_w),
+    .commit_stores_w   (commit_stores_w),
+    .retire_count_w    (retire_count_w),
+    .uint_take_w       (uint_take_w),
+    .uint_entry_w      (uint_entry_w),
+    .exc_cause_w       (exc_cause_w),
+    .exc_tval_w        (exc_tval_w),
+    .exc_epc_w         (exc_epc_w),
+    .csr_rdata_w       (csr_rdata_w),
+    .csr_write_w       (csr_write_w),
+    .write_mask_w      (write_mask_w),
+    .csr_rd_valid_w    (csr_rd_valid_w)
+  );
 
   trap_entry_t trap_entry_w;
 
@@ -511,39 +283,37 @@ module lod_commit
     trap_entry_w.tval = take_irq_w ? '0 : exc_tval_w;
   end
 
-  // CSR write of a retiring CSR instruction
-  csr_write_t csr_write_w;
+  // Sequences of the memory-side system instructions
+  logic seq_lsu_drain;
+  logic seq_lsu_clean_all;
+  logic seq_lsu_clean_line;
 
-  assign csr_write_w.valid = retire_now_w & csr_op_w & w_bundle.csr_write;
-  assign csr_write_w.addr = w_bundle.csr_addr;
-  assign csr_write_w.data = csr_wdata_w;
-
-  // Register write mask and CSR result
-  logic [NUM_SLOTS-1:0] valid_writes_w;
-  logic [NUM_SLOTS-1:0] first_writes_w;
-  logic [NUM_SLOTS-1:0] write_mask_w;
-  logic                 csr_rd_valid_w;
-
-  always_comb begin
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      valid_writes_w[s] = w_bundle.writes[s].valid;
-      first_writes_w[s] = w_bundle.writes[s].valid & ~w_bundle.writes[s].seq;
-    end
-  end
-
-  always_comb begin
-    if (rollback_w) begin
-      write_mask_w = '0;
-    end else if ((suppress_w & w_ready) | retire_full_w) begin
-      write_mask_w = valid_writes_w;
-    end else if (partial_w) begin
-      write_mask_w = first_writes_w;
-    end else begin
-      write_mask_w = '0;
-    end
-  end
-
-  assign csr_rd_valid_w = ~rollback_w & csr_op_w & ((suppress_w & w_ready) | retire_now_w);
+  lod_commit_seq u_seq (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .seq_start_w       (seq_start_w),
+    .wfi_w             (wfi_w),
+    .fence_i_w         (fence_i_w),
+    .sfence_w          (sfence_w),
+    .tlb_flush_w       (tlb_flush_w),
+    .icache_inval_w    (icache_inval_w),
+    .dcache_clean_w    (dcache_clean_w),
+    .tlc_inval_w       (tlc_inval_w),
+    .uint_entry_w      (uint_entry_w),
+    .w_bundle          (w_bundle),
+    .sb_empty          (lsu_issue_status.sb_empty),
+    .clean_done        (lsu_commit_status.clean_done),
+    .fetch_done        (fetch_commit_done),
+    .mmu_done          (mmu_commit_done),
+    .wfi_wake          (wfi_wake),
+    .seq_q             (seq_q),
+    .generation_q      (generation_q),
+    .lsu_drain         (seq_lsu_drain),
+    .lsu_clean_all     (seq_lsu_clean_all),
+    .lsu_clean_line    (seq_lsu_clean_line),
+    .commit_mmu_ctrl   (commit_mmu_ctrl),
+    .commit_fetch_ctrl (commit_fetch_ctrl)
+  );
 
   // Guest PC and native address after a retiring bundle
   logic [XLEN-1:0]  next_w;
@@ -606,7 +376,8 @@ module lod_commit
   end
 
   // Checkpoint guest PC and native address. Firmware bundles leave both alone,
-  // except that a return sets the one it resumes and the firmware may write them.
+  // except that a return sets them for the mode it resumes in and the firmware
+  // may write them.
   logic             shadow_pc_load;
   logic [XLEN-1:0]  shadow_pc_next;
   logic             shadow_native_load;
@@ -905,62 +676,24 @@ module lod_commit
     commit_retire.firmware = firmware_q;
   end
 
-  // Memory side; a register 0 operand of a firmware operation names the whole structure
-  logic maintenance_all;
-
-  assign maintenance_all = w_bundle.sys_rs1_zero;
-
+  // Memory side
   always_comb begin
     commit_lsu_ctrl.commit = commit_stores_w;
     commit_lsu_ctrl.commit_region = w_bundle.region;
     commit_lsu_ctrl.discard_gated = trap_w | rollback_w | fw_exc_w | code_uint_w;
-    commit_lsu_ctrl.drain = (seq_q == SEQ_DRAIN);
-    commit_lsu_ctrl.clean_all = (seq_q == SEQ_CLEAN)
-                              & ((seq_kind_q == SEQ_KIND_FENCE_I) | maintenance_all);
-    commit_lsu_ctrl.clean_line = (seq_q == SEQ_CLEAN) & (seq_kind_q == SEQ_KIND_DCACHE)
-                               & ~maintenance_all;
+    commit_lsu_ctrl.drain = seq_lsu_drain;
+    commit_lsu_ctrl.clean_all = seq_lsu_clean_all;
+    commit_lsu_ctrl.clean_line = seq_lsu_clean_line;
     commit_lsu_ctrl.clear_runahead = runahead_ctrl.exit;
     commit_lsu_ctrl.clear_alias = rollback_w;
     commit_lsu_ctrl.address = w_bundle.sys_a;
-  end
-
-  // The TLB flush request is a single pulse, answered by one done pulse.
-  // SFENCE.VMA with rs1 = x0 covers every address, with rs2 = x0 every ASID.
-  // The firmware flush covers every ASID.
-  logic tlb_flush_seq;
-
-  assign tlb_flush_seq = (seq_kind_q == SEQ_KIND_TLB_FLUSH);
-
-  always_comb begin
-    commit_mmu_ctrl.sfence = (seq_q == SEQ_SFENCE);
-    commit_mmu_ctrl.flush_all = 1'b0;
-    commit_mmu_ctrl.flush.valid = (seq_q == SEQ_SFENCE);
-    commit_mmu_ctrl.flush.all_addresses = tlb_flush_seq ? maintenance_all
-                                                        : (w_bundle.fault_inst[19:15] == 5'd0);
-    commit_mmu_ctrl.flush.all_asids = tlb_flush_seq | (w_bundle.fault_inst[24:20] == 5'd0);
-    commit_mmu_ctrl.flush.vpn = w_bundle.sys_a[VPN_W+PAGE_OFFSET_W-1:PAGE_OFFSET_W];
-    commit_mmu_ctrl.flush.asid = w_bundle.sys_b[ASID_W-1:0];
-  end
-
-  logic invalidate_state;
-
-  assign invalidate_state = (seq_q == SEQ_INVALIDATE);
-
-  always_comb begin
-    commit_fetch_ctrl.icache_invalidate_all = invalidate_state & ((seq_kind_q == SEQ_KIND_FENCE_I)
-                                            | ((seq_kind_q == SEQ_KIND_ICACHE) & maintenance_all));
-    commit_fetch_ctrl.icache_invalidate_line = invalidate_state & (seq_kind_q == SEQ_KIND_ICACHE)
-                                             & ~maintenance_all;
-    commit_fetch_ctrl.tlc_invalidate_all = invalidate_state & (seq_kind_q == SEQ_KIND_TLC) & maintenance_all;
-    commit_fetch_ctrl.tlc_invalidate_line = invalidate_state & (seq_kind_q == SEQ_KIND_TLC) & ~maintenance_all;
-    commit_fetch_ctrl.address = w_bundle.sys_a;
   end
 
   always_comb begin
     commit_runahead.interrupt_pending = irq_take;
     commit_runahead.commit_point = commit_point_w;
     commit_runahead.firmware = firmware;
-    commit_runahead.native_checkpoint = ~shadow_native[0];
+    commit_runahead.native_checkpoint = native_checkpoint;
   end
 
   // Configuration broadcast

@@ -63,6 +63,8 @@ rtl/lod_commit_timer.sv
 rtl/lod_commit_dbt.sv
 rtl/lod_commit_trap.sv
 rtl/lod_commit_checkpoint.sv
+rtl/lod_commit_decide.sv
+rtl/lod_commit_seq.sv
 rtl/lod_commit.sv
 rtl/lod_runahead.sv
 rtl/lod_biu_skid.sv
