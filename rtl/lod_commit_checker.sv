@@ -181,6 +181,14 @@ module lod_commit_checker
      && !issue_commit_w.commit.valid && !firmware_q)
     |-> (commit_issue_ctrl.restore && commit_lsu_ctrl.discard_gated));
 
+  // The region count restarts at every flush, so in native mode only a bundle
+  // with the commit attribute may flush at W without rolling back
+  a_native_flush_needs_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (commit_issue_ctrl.flush && !commit_issue_ctrl.restore && issue_commit_w.valid
+     && issue_commit_w.native && !firmware_q)
+    |-> issue_commit_w.commit.valid);
+
   // Firmware context never rolls back and holds interrupts; nothing enters it twice
   a_firmware_no_rollback :
   assert property (@(posedge clk) disable iff (!rst_n) firmware_q |-> !commit_issue_ctrl.restore);
