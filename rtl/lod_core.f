@@ -30,6 +30,7 @@ rtl/lod_int_alu.sv
 rtl/lod_int_mul.sv
 rtl/lod_int_div.sv
 rtl/lod_int.sv
+rtl/lod_fpu_pkg.sv
 rtl/lod_fpu_lzc.sv
 rtl/lod_fpu_csa_tree.sv
 rtl/lod_fpu_unpack.sv
@@ -37,6 +38,9 @@ rtl/lod_fpu_round.sv
 rtl/lod_fpu_misc.sv
 rtl/lod_fpu_to_int.sv
 rtl/lod_fpu_special.sv
+rtl/lod_fpu_prepare.sv
+rtl/lod_fpu_align.sv
+rtl/lod_fpu_add.sv
 rtl/lod_fpu_pipe.sv
 rtl/lod_fpu_divsqrt.sv
 rtl/lod_fpu.sv

@@ -1,0 +1,90 @@
+// Widths, stage registers and result select of the FMA pipes
+package lod_fpu_pkg;
+  import lod_pkg::*;
+
+  localparam int unsigned MANT_W = 53;
+  localparam int unsigned PROD_W = 2 * MANT_W;
+  localparam int unsigned ROWS_MID = 8;
+  localparam int unsigned WINDOW_W = 165;
+  localparam int unsigned MAG_W = WINDOW_W + 2;
+  localparam int unsigned SUM_W = MAG_W + 1;
+  localparam int unsigned ALIGN_W = WINDOW_W + MANT_W;
+  localparam int unsigned LZC_W = 8;
+  localparam int unsigned INT_W = 66;
+  localparam int unsigned F2I_W = INT_W + 64;
+
+  // Addend shift: the addend starts at the top of the window, the product
+  // sits at window bits 108:3, and a negative shift means the product is
+  // only a sticky bit below the addend
+  localparam int signed ALIGN_OFFSET = 57;
+  localparam int signed WINDOW_LSB_PRODUCT = 107;
+  localparam int signed WINDOW_LSB_ADDEND = 164;
+
+  localparam logic [2:0] RM_RDN = 3'b010;
+
+  typedef enum logic [1:0] {
+    SEL_ROUND = 2'd0,
+    SEL_MISC  = 2'd1,
+    SEL_INT   = 2'd2
+  } result_sel_e;
+
+  typedef struct packed {
+    fp_fmt_e                  fmt;
+    logic [2:0]               rm;
+    result_sel_e              sel;
+    logic                     fma;
+    logic                     convert;
+    logic                     sign_product;
+    logic                     sign_addend;
+    logic                     product_sticky;
+    logic signed [13:0]       exp_lsb;
+    logic [LZC_W-1:0]         align_shift;
+    logic [63:0]              addend;
+    logic [FLEN-1:0]          misc_data;
+    logic [4:0]               misc_flags;
+    logic [6:0]               int_shift;
+    logic                     int_small;
+    logic                     int_big;
+    logic                     int_nan;
+    logic                     int_unsigned;
+    logic                     int_long;
+  } stage_e5_t;
+
+  typedef struct packed {
+    fp_fmt_e                  fmt;
+    logic [2:0]               rm;
+    result_sel_e              sel;
+    logic                     fma;
+    logic                     sign_product;
+    logic                     sign_addend;
+    logic                     product_sticky;
+    logic signed [13:0]       exp_lsb;
+    logic [PROD_W-1:0]        product_sum;
+    logic [PROD_W-1:0]        product_carry;
+    logic [MAG_W-1:0]         addend;
+    logic [FLEN-1:0]          misc_data;
+    logic [4:0]               misc_flags;
+    logic [INT_W-1:0]         int_value;
+    logic                     int_guard;
+    logic                     int_sticky;
+    logic                     int_big;
+    logic                     int_nan;
+    logic                     int_unsigned;
+    logic                     int_long;
+  } stage_e6_t;
+
+  typedef struct packed {
+    fp_fmt_e                  fmt;
+    logic [2:0]               rm;
+    result_sel_e              sel;
+    logic                     sign;
+    logic signed [13:0]       exp_lsb;
+    logic [MAG_W-1:0]         mag;
+    logic [LZC_W-1:0]         lzc;
+    logic                     zero;
+    logic [FLEN-1:0]          misc_data;
+    logic [4:0]               misc_flags;
+    logic                     int_long;
+  } stage_e7_t;
+
+endpackage
