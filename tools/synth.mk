@@ -30,9 +30,11 @@ SYN_UNITS = fetch bpu gdec ndec issue int fpu lsu mmu commit runahead biu
 # apart from their surroundings and timed far off.
 SYN_CORE_KEEP = $(addprefix lod_,$(SYN_UNITS))
 
-# A unit alone: the shared package, the RAM wrapper and its own files
+# A unit alone: the shared package, the RAM wrapper and its own files, with
+# its packages first
 syn_unit_sources = rtl/lod_pkg.sv \
   $(wildcard rtl/lod_$(1)_pkg.sv) \
+  $(wildcard rtl/lod_$(1)_*_pkg.sv) \
   rtl/lod_ram_sp.sv rtl/lod_ram_macro.sv \
   $(filter-out %_pkg.sv %_checker.sv,$(wildcard rtl/lod_$(1)_*.sv)) \
   rtl/lod_$(1).sv
