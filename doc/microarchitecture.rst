@@ -740,7 +740,10 @@ Block                      Holds
 ``lod_lsu_sb``             gated store buffer
 ``lod_lsu_pending``        stage registers E3 to W of loads that did not finish in E3
 ``lod_lsu_fill``           fill engine, with ``lod_lsu_fill_select`` (which MSHR it
-                           serves) and ``lod_lsu_victim`` (victim way and evicted rows)
+                           serves), ``lod_lsu_victim`` (victim way and evicted rows),
+                           ``lod_lsu_fill_read`` (tag compare and merged rows) and
+                           ``lod_lsu_fill_drive`` (array ports, MSHR allocation and
+                           results)
 ``lod_lsu_write``          array write stage, port arbitration and store drain
 ``lod_lsu_miss``           MSHRs, writeback buffer and the bus channels
 ``lod_lsu_rsc``            runahead store cache

@@ -51,7 +51,10 @@ rtl/lod_lsu_sb.sv
 rtl/lod_lsu_arrays.sv
 rtl/lod_lsu_miss.sv
 rtl/lod_lsu_victim.sv
+rtl/lod_lsu_fill_pkg.sv
 rtl/lod_lsu_fill_select.sv
+rtl/lod_lsu_fill_read.sv
+rtl/lod_lsu_fill_drive.sv
 rtl/lod_lsu_fill.sv
 rtl/lod_lsu_alias.sv
 rtl/lod_lsu_rsc.sv

@@ -3,9 +3,12 @@
 // before a miss goes to the bus, walker reads, retried lookups and atomics of
 // pending loads, store drains by read-modify-write, and cleans. Reads use
 // copy 0 and writes go to both copies, so the copies stay identical. A drain or
-// walk that misses waits on its MSHR without holding the engine.
+// walk that misses waits on its MSHR without holding the engine. The tag
+// compare and the array, MSHR and result outputs are built in their own
+// modules from the engine registers kept here.
 module lod_lsu_fill
   import lod_pkg::*;
+  import lod_lsu_fill_pkg::*;
 #(
   localparam int unsigned LINE_W = PADDR_W - LINE_OFFSET_W,
   localparam int unsigned SET_W = 8,
@@ -110,27 +113,6 @@ module lod_lsu_fill
   output logic [SET_W-1:0]                   busy_write_set
 );
 
-  typedef enum logic [2:0] {
-    ENG_IDLE,
-    ENG_READ,          // tags and one data row of set_q are read
-    ENG_DECIDE,        // read data present
-    ENG_EVICT,         // victim rows read for the writeback buffer
-    ENG_EVICT_LAST,
-    ENG_WRITE_LINE,    // refill rows written to both copies
-    ENG_ATOMIC_WRITE,  // atomic result written to both copies
-    ENG_CLEAN_WAIT     // clean waits for the last write response
-  } engine_state_e;
-
-  typedef enum logic [2:0] {
-    JOB_REFILL,
-    JOB_PROBE,
-    JOB_WALK,
-    JOB_LOOKUP,
-    JOB_DRAIN,
-    JOB_CLEAN_ALL,
-    JOB_CLEAN_LINE
-  } job_e;
-
   engine_state_e          state_q;
   job_e                   job_q;
   logic [INDEX_W-1:0]     mshr_q;
@@ -194,25 +176,33 @@ module lod_lsu_fill
     .data           (fill_data)
   );
 
-  // Read results
+  // Read results and merged rows
   logic [WAYS-1:0]  way_match;
   logic             read_hit;
   logic [1:0]       hit_way;
   logic [ROW_W-1:0] hit_row;
+  logic [ROW_W-1:0] drain_row;
+  logic [ROW_W-1:0] atomic_row;
 
-  always_comb begin
-    for (int w = 0; w < WAYS; w++) begin
-      way_match[w] = state_valid[w] && tag_read_data[w] == tag_q;
-    end
-    read_hit = |way_match;
-    hit_way = '0;
-    for (int w = WAYS - 1; w >= 0; w--) begin
-      if (way_match[w]) begin
-        hit_way = 2'(w);
-      end
-    end
-    hit_row = data_read_data[hit_way];
-  end
+  lod_lsu_fill_read u_read (
+    .state_valid    (state_valid),
+    .tag_read_data  (tag_read_data),
+    .data_read_data (data_read_data),
+    .tag_q          (tag_q),
+    .way_match      (way_match),
+    .read_hit       (read_hit),
+    .hit_way        (hit_way),
+    .hit_row        (hit_row),
+    .drain_upper    (drain_dword[0]),
+    .drain_mask     (drain_mask),
+    .drain_data     (drain_data),
+    .drain_row      (drain_row),
+    .atomic_row_q   (atomic_row_q),
+    .atomic_upper   (lookup_address_q[3]),
+    .atomic_mask    (atomic_mask),
+    .atomic_data    (atomic_data),
+    .atomic_row     (atomic_row)
+  );
 
   // Victim choice and eviction rows
   logic [1:0]             refill_way;
@@ -236,27 +226,6 @@ module lod_lsu_fill
     .victim_data    (victim_data)
   );
 
-  // Merge of a drained store into its row
-  logic [ROW_W-1:0] drain_row;
-  always_comb begin
-    drain_row = hit_row;
-    for (int b = 0; b < 8; b++) begin
-      if (drain_mask[b]) begin
-        drain_row[int'(drain_dword[0])*64+b*8+:8] = drain_data[b*8+:8];
-      end
-    end
-  end
-
-  logic [ROW_W-1:0] atomic_row;
-  always_comb begin
-    atomic_row = atomic_row_q;
-    for (int b = 0; b < 8; b++) begin
-      if (atomic_mask[b]) begin
-        atomic_row[int'(lookup_address_q[3])*64+b*8+:8] = atomic_data[b*8+:8];
-      end
-    end
-  end
-
   // Next candidate set of a probe: the two bits above the page offset step
   function automatic logic [SET_W-1:0] next_candidate(logic [SET_W-1:0] set);
     return {set[SET_W-1:SET_W-2] + 2'd1, set[SET_W-3:0]};
@@ -271,78 +240,92 @@ module lod_lsu_fill
   logic atomic_store;
   assign atomic_store = state_q == ENG_ATOMIC_WRITE && atomic_write;
 
-  // Port and state drive
-  always_comb begin
-    port_enable = '0;
-    port_tag_write = '0;
-    port_data_write = '0;
-    port_set = set_q;
-    port_row = row_q;
-    tag_write_data = tags_q;
-    data_write_data = fill_data[int'(row_q) * ROW_W +: ROW_W];
-    state_set = set_q;
-    state_write = 1'b0;
-    state_write_way = victim_q;
-    state_write_valid = 1'b1;
-    state_write_dirty = 1'b0;
-    busy_write = 1'b0;
-    case (state_q)
-      ENG_READ, ENG_EVICT: begin
-        port_enable[0] = 1'b1;
-      end
-      ENG_DECIDE: begin
-        if (probe_more) begin
-          port_enable[0] = 1'b1;
-          port_set = next_candidate(set_q);
-        end else if (job_q == JOB_DRAIN && read_hit) begin
-          port_enable = '1;
-          port_data_write[0][hit_way] = 1'b1;
-          port_data_write[1][hit_way] = 1'b1;
-          data_write_data = drain_row;
-          state_write = 1'b1;
-          state_write_way = WAYS'(1) << hit_way;
-          state_write_dirty = 1'b1;
-          busy_write = 1'b1;
-        end
-      end
-      ENG_EVICT_LAST: begin
-        if (victim_invalidate_q) begin
-          state_write = 1'b1;
-          state_write_valid = (job_q == JOB_CLEAN_ALL || job_q == JOB_CLEAN_LINE);
-          state_write_dirty = 1'b0;
-          busy_write = 1'b1;
-        end
-      end
-      ENG_WRITE_LINE: begin
-        port_enable = '1;
-        port_data_write[0] = victim_q;
-        port_data_write[1] = victim_q;
-        port_tag_write = (row_q == 2'd0) ? '1 : '0;
-        busy_write = 1'b1;
-        if (row_q == 2'd3) begin
-          state_write = 1'b1;
-          state_write_valid = 1'b1;
-          state_write_dirty = 1'b0;
-        end
-      end
-      ENG_ATOMIC_WRITE: begin
-        if (atomic_store) begin
-          port_enable = '1;
-          port_data_write[0][atomic_way_q] = 1'b1;
-          port_data_write[1][atomic_way_q] = 1'b1;
-          data_write_data = atomic_row;
-          state_write = 1'b1;
-          state_write_way = WAYS'(1) << atomic_way_q;
-          state_write_dirty = 1'b1;
-          busy_write = 1'b1;
-        end
-      end
-      default: begin
-      end
-    endcase
-  end
+  // Ports, MSHR allocation and results
+  logic             fill_error_now;
+  logic [SET_W-1:0] probe_next_set;
 
-  assign busy_write_set = set_q;
+  assign probe_next_set = next_candidate(set_q);
+
+  lod_lsu_fill_drive u_drive (
+    .state_q             (state_q),
+    .job_q               (job_q),
+    .mshr_q              (mshr_q),
+    .set_q               (set_q),
+    .row_q               (row_q),
+    .candidate_q         (candidate_q),
+    .line_q              (line_q),
+    .tags_q              (tags_q),
+    .victim_q            (victim_q),
+    .victim_line_q       (victim_line_q),
+    .victim_invalidate_q (victim_invalidate_q),
+    .victim_dirty_q      (victim_dirty_q),
+    .walk_q              (walk_q),
+    .walk_wait_q         (walk_wait_q),
+    .walk_mshr_q         (walk_mshr_q),
+    .drain_wait_q        (drain_wait_q),
+    .drain_mshr_q        (drain_mshr_q),
+    .atomic_row_q        (atomic_row_q),
+    .atomic_way_q        (atomic_way_q),
+    .atomic_q            (atomic_q),
+    .lookup_address_q    (lookup_address_q),
+    .read_hit            (read_hit),
+    .hit_way             (hit_way),
+    .hit_row             (hit_row),
+    .drain_row           (drain_row),
+    .atomic_row          (atomic_row),
+    .atomic_store        (atomic_store),
+    .probe_more          (probe_more),
+    .probe_next_set      (probe_next_set),
+    .fill_data           (fill_data),
+    .victim_data         (victim_data),
+    .refill_waiting      (refill_waiting),
+    .refill_pick         (refill_pick),
+    .refill_error        (refill_error),
+    .refill_line         (refill_line),
+    .port_enable         (port_enable),
+    .port_tag_write      (port_tag_write),
+    .port_data_write     (port_data_write),
+    .port_set            (port_set),
+    .port_row            (port_row),
+    .tag_write_data      (tag_write_data),
+    .data_write_data     (data_write_data),
+    .state_set           (state_set),
+    .state_write         (state_write),
+    .state_write_way     (state_write_way),
+    .state_write_valid   (state_write_valid),
+    .state_write_dirty   (state_write_dirty),
+    .busy_write          (busy_write),
+    .busy_write_set      (busy_write_set),
+    .alloc_valid         (alloc_valid),
+    .alloc_line          (alloc_line),
+    .alloc_set           (alloc_set),
+    .alloc_walker        (alloc_walker),
+    .alloc_walk_id       (alloc_walk_id),
+    .alloc_granted       (alloc_granted),
+    .alloc_index         (alloc_index),
+    .walk_to_memory      (walk_to_memory),
+    .probe_done          (probe_done),
+    .probe_index         (probe_index),
+    .fill_error_now      (fill_error_now),
+    .fill_done           (fill_done),
+    .fill_index          (fill_index),
+    .fill_error          (fill_error),
+    .fill_line           (fill_line),
+    .drain_pop           (drain_pop),
+    .drain_error         (drain_error),
+    .lookup_done         (lookup_done),
+    .lookup_done_address (lookup_done_address),
+    .lookup_hit          (lookup_hit),
+    .lookup_data         (lookup_data),
+    .lookup_mshr         (lookup_mshr),
+    .atomic_old          (atomic_old),
+    .ptw_resp            (ptw_resp),
+    .writeback_valid     (writeback_valid),
+    .writeback_line      (writeback_line),
+    .writeback_data      (writeback_data),
+    .evict_valid         (evict_valid),
+    .evict_line          (evict_line)
+  );
 
   // Job selection
   logic idle_pick;
@@ -367,115 +350,6 @@ module lod_lsu_fill
       idle_job = JOB_CLEAN_LINE;
     end else begin
       idle_pick = 1'b0;
-    end
-  end
-
-  // MSHR allocation from the engine
-  always_comb begin
-    alloc_valid = 1'b0;
-    alloc_line = line_q;
-    alloc_set = set_q;
-    alloc_walker = 1'b0;
-    alloc_walk_id = walk_q.walk_id;
-    if (state_q == ENG_DECIDE && !read_hit) begin
-      case (job_q)
-        JOB_DRAIN: begin
-          alloc_valid = 1'b1;
-        end
-        JOB_LOOKUP: begin
-          alloc_valid = 1'b1;
-        end
-        JOB_WALK: begin
-          if (candidate_q == 2'd3) begin
-            alloc_valid = 1'b1;
-            alloc_walker = 1'b1;
-            alloc_set = walk_q.paddr[LINE_OFFSET_W +: SET_W];
-          end
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
-
-  assign walk_to_memory = alloc_valid && alloc_walker && alloc_granted;
-
-  // Results
-  logic fill_error_now;
-  assign fill_error_now = state_q == ENG_IDLE && refill_waiting && refill_error;
-
-  always_comb begin
-    probe_done = 1'b0;
-    probe_index = mshr_q;
-    fill_done = 1'b0;
-    fill_index = mshr_q;
-    fill_error = 1'b0;
-    fill_line = line_q;
-    drain_pop = 1'b0;
-    drain_error = 1'b0;
-    lookup_done = 1'b0;
-    lookup_hit = 1'b0;
-    lookup_data = hit_row[int'(lookup_address_q[3]) * 64 +: 64];
-    lookup_done_address = lookup_address_q;
-    lookup_mshr = alloc_index;
-    atomic_old = atomic_row_q[int'(lookup_address_q[3]) * 64 +: 64];
-    ptw_resp = '0;
-    ptw_resp.walk_id = walk_q.walk_id;
-    ptw_resp.data = hit_row[int'(walk_q.paddr[3]) * 64 +: 64];
-    writeback_valid = 1'b0;
-    writeback_line = victim_line_q;
-    writeback_data = victim_data;
-    evict_valid = 1'b0;
-    evict_line = victim_line_q;
-
-    if (fill_error_now) begin
-      fill_done = 1'b1;
-      fill_index = refill_pick;
-      fill_error = 1'b1;
-      fill_line = refill_line;
-    end
-    if (state_q == ENG_DECIDE) begin
-      case (job_q)
-        JOB_DRAIN: begin
-          drain_pop = read_hit;
-        end
-        JOB_LOOKUP: begin
-          lookup_done = (read_hit && !atomic_q) || (!read_hit && alloc_granted);
-          lookup_hit = read_hit;
-        end
-        JOB_WALK: begin
-          ptw_resp.valid = read_hit;
-        end
-        JOB_PROBE: begin
-          probe_done = !read_hit && candidate_q == 2'd2;
-        end
-        default: begin
-        end
-      endcase
-    end
-    if (state_q == ENG_ATOMIC_WRITE) begin
-      lookup_done = 1'b1;
-      lookup_hit = 1'b1;
-      lookup_data = atomic_old;
-    end
-    if (state_q == ENG_EVICT_LAST) begin
-      writeback_valid = victim_dirty_q;
-      probe_done = (job_q == JOB_PROBE);
-      evict_valid = victim_invalidate_q;
-    end
-    if (state_q == ENG_WRITE_LINE && row_q == 2'd0) begin
-      evict_valid = 1'b1;
-    end
-    if (state_q == ENG_WRITE_LINE && row_q == 2'd3) begin
-      fill_done = 1'b1;
-    end
-    if (drain_wait_q && fill_done && fill_index == drain_mshr_q && fill_error) begin
-      drain_pop = 1'b1;
-      drain_error = 1'b1;
-    end
-    if (walk_wait_q && fill_done && fill_index == walk_mshr_q && fill_error) begin
-      ptw_resp.valid = 1'b1;
-      ptw_resp.access_fault = 1'b1;
     end
   end
 
