@@ -271,8 +271,9 @@ a later commit of region 0 could commit them or leave them behind. No such
 flush exists today, because every operation that flushes on its own (CSR
 writes, fences, returns, micro-interrupt entry) is either a guest instruction,
 a firmware operation or taken only at a commit point. The commit checker
-asserts the rule (``a_flush_settles_regions`` and
-``a_translation_flush_rolls_back``), so a new flushing operation in native
+asserts the rule on the region reset (``a_flush_settles_regions`` and
+``a_translation_flush_rolls_back``) and on the flush itself
+(``a_native_flush_needs_commit``), so a new flushing operation in native
 bundles must first be made a commit point.
 
 Fetch queue and decoders
