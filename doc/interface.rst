@@ -570,8 +570,8 @@ and after a native commit point with an EXIT.
 
 Every rollback that resumes in guest mode sets ``fwckptnative`` to 1 in the
 cycle in which W decides it. The first bundle that reaches W afterwards, and
-every later one, reads 1 until the next native commit point or a firmware
-write changes it. ``fwckptpc`` keeps the guest PC at which the rollback
+every later one, reads 1 until a native commit point, a micro-interrupt
+return to native mode or a firmware write changes it. ``fwckptpc`` keeps the guest PC at which the rollback
 resumes. A runahead exit that resumes at the native checkpoint changes
 neither register. The outcome for each cause is given below.
 
