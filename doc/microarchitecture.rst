@@ -271,8 +271,9 @@ a later commit of region 0 could commit them or leave them behind. No such
 flush exists today, because every operation that flushes on its own (CSR
 writes, fences, returns, micro-interrupt entry) is either a guest instruction,
 a firmware operation or taken only at a commit point. The commit checker
-asserts the rule (``a_flush_settles_regions`` and
-``a_translation_flush_rolls_back``), so a new flushing operation in native
+asserts the rule on the region reset (``a_flush_settles_regions`` and
+``a_translation_flush_rolls_back``) and on the flush itself
+(``a_native_flush_needs_commit``), so a new flushing operation in native
 bundles must first be made a commit point.
 
 Fetch queue and decoders
@@ -740,7 +741,10 @@ Block                      Holds
 ``lod_lsu_sb``             gated store buffer
 ``lod_lsu_pending``        stage registers E3 to W of loads that did not finish in E3
 ``lod_lsu_fill``           fill engine, with ``lod_lsu_fill_select`` (which MSHR it
-                           serves) and ``lod_lsu_victim`` (victim way and evicted rows)
+                           serves), ``lod_lsu_victim`` (victim way and evicted rows),
+                           ``lod_lsu_fill_read`` (tag compare and merged rows) and
+                           ``lod_lsu_fill_drive`` (array ports, MSHR allocation and
+                           results)
 ``lod_lsu_write``          array write stage, port arbitration and store drain
 ``lod_lsu_miss``           MSHRs, writeback buffer and the bus channels
 ``lod_lsu_rsc``            runahead store cache
@@ -1044,9 +1048,10 @@ internal events: alias fault, store buffer full of gated stores, a load that
 cannot forward from a gated store, a device access, code modification), and
 when an interrupt is pending and enabled. Every older bundle has already left
 W, so the rollback acts at once. It writes nothing of the W bundle, restores
-the checkpoint registers, ``fcsr`` and the privilege mode, sends
-``discard_gated`` and ``clear_alias``, flushes IS to W and redirects fetch with
-``RD_ROLLBACK`` to the checkpoint guest PC in guest mode and without a lookup.
+the checkpoint registers, ``fcsr`` and the privilege mode, marks the checkpoint
+native address invalid, sends ``discard_gated`` and ``clear_alias``, flushes
+IS to W and redirects fetch with ``RD_ROLLBACK`` to the checkpoint guest PC in
+guest mode and without a lookup.
 ``commit_retire`` reports it with ``rollback`` set and the internal cause or
 the exception or interrupt cause. The guest replay then reaches the fault
 precisely, or takes the interrupt at its first bundle, so ``mepc`` or ``sepc``
@@ -1083,8 +1088,9 @@ and ``fwexcpriv``, discards the bundle's stores and redirects with ``RD_TRAP``
 to ``dbtfwvec``, still in firmware context. ``SYS_UINT_RETURN`` retires,
 leaves firmware context and redirects with ``RD_RETURN`` to ``fwresumepc`` in
 the mode of ``fwresumemode`` bit 0. A return to guest mode also sets the
-checkpoint guest PC to ``fwresumepc``, and a return to native mode sets the
-checkpoint native address to it. A firmware that resumes a translation other
+checkpoint guest PC to ``fwresumepc`` and marks the checkpoint native
+address invalid, and a return to native mode sets the checkpoint native
+address to it. A firmware that resumes a translation other
 than the interrupted one writes the guest PC of its entry point to
 ``fwckptpc`` first, so that a rollback before the translation's first commit
 point replays the right guest code. Entry leaves the privilege mode alone,

@@ -30,6 +30,7 @@ rtl/lod_int_alu.sv
 rtl/lod_int_mul.sv
 rtl/lod_int_div.sv
 rtl/lod_int.sv
+rtl/lod_fpu_pkg.sv
 rtl/lod_fpu_lzc.sv
 rtl/lod_fpu_csa_tree.sv
 rtl/lod_fpu_unpack.sv
@@ -37,6 +38,9 @@ rtl/lod_fpu_round.sv
 rtl/lod_fpu_misc.sv
 rtl/lod_fpu_to_int.sv
 rtl/lod_fpu_special.sv
+rtl/lod_fpu_prepare.sv
+rtl/lod_fpu_align.sv
+rtl/lod_fpu_add.sv
 rtl/lod_fpu_pipe.sv
 rtl/lod_fpu_divsqrt.sv
 rtl/lod_fpu.sv
@@ -47,7 +51,10 @@ rtl/lod_lsu_sb.sv
 rtl/lod_lsu_arrays.sv
 rtl/lod_lsu_miss.sv
 rtl/lod_lsu_victim.sv
+rtl/lod_lsu_fill_pkg.sv
 rtl/lod_lsu_fill_select.sv
+rtl/lod_lsu_fill_read.sv
+rtl/lod_lsu_fill_drive.sv
 rtl/lod_lsu_fill.sv
 rtl/lod_lsu_alias.sv
 rtl/lod_lsu_rsc.sv
@@ -63,6 +70,8 @@ rtl/lod_commit_timer.sv
 rtl/lod_commit_dbt.sv
 rtl/lod_commit_trap.sv
 rtl/lod_commit_checkpoint.sv
+rtl/lod_commit_decide.sv
+rtl/lod_commit_seq.sv
 rtl/lod_commit.sv
 rtl/lod_runahead.sv
 rtl/lod_biu_skid.sv
