@@ -143,7 +143,7 @@ class Runner:
 
     def plant_and_test(self, row):
         options = self.options
-        baseline = self.baselines[row["test"]]
+        baseline = self.baselines[row["test"]].result()[1]
         if not baseline["ok"]:
             return "baseline failed", 0.0, baseline["detail"]
         tree = os.path.join(self.work, row["id"])
@@ -227,10 +227,11 @@ def main():
     os.makedirs(options.work, exist_ok=True)
     runner = Runner(options)
 
-    # Every test must pass on the unchanged RTL first
+    # Every test must pass on the unchanged RTL first. The baselines are queued
+    # ahead of the mutants, so a mutant waits only for its own test's baseline.
     tests = sorted({row["test"] for row in rows})
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        runner.baselines = dict(pool.map(runner.baseline, tests))
+        runner.baselines = {test: pool.submit(runner.baseline, test) for test in tests}
         results = list(pool.map(runner.mutant, rows))
 
     path = os.path.join(options.work, "results.csv")
