@@ -16,18 +16,20 @@ COVERAGE_FLAGS := --binary --timing --assert --coverage-line --coverage-user \
 COVERAGE_TOP_BIN := $(COVERAGE_BUILD)/top/obj/Vlod_tb_top
 COVERAGE_FPU_BIN := $(COVERAGE_BUILD)/fpu/obj/Vlod_fpu_tb
 COVERAGE_NDEC_BIN := $(COVERAGE_BUILD)/ndec/obj/Vlod_ndec_tb
+COVERAGE_MMU_BIN := $(COVERAGE_BUILD)/mmu/obj/Vlod_mmu_tb
 
-COVERAGE_TOP_RUNS := $(addprefix $(COVERAGE_BUILD)/top/,$(addsuffix .dat,$(TOP_TESTS)))
+COVERAGE_TOP_RUNS := $(addprefix $(COVERAGE_BUILD)/top/,$(addsuffix .dat,$(TOP_TESTS) $(NATIVE_TESTS)))
 COVERAGE_FPU_RUNS := $(addprefix $(COVERAGE_BUILD)/fpu/seed,$(addsuffix .dat,$(UNIT_FPU_SEEDS)))
 COVERAGE_NDEC_RUNS := $(addprefix $(COVERAGE_BUILD)/ndec/seed,$(addsuffix .dat,$(UNIT_NDEC_SEEDS)))
-COVERAGE_RUNS := $(COVERAGE_TOP_RUNS) $(COVERAGE_FPU_RUNS) $(COVERAGE_NDEC_RUNS)
+COVERAGE_MMU_RUNS := $(COVERAGE_BUILD)/mmu/seed1.dat
+COVERAGE_RUNS := $(COVERAGE_TOP_RUNS) $(COVERAGE_FPU_RUNS) $(COVERAGE_NDEC_RUNS) $(COVERAGE_MMU_RUNS)
 
 .PHONY: coverage coverage-build
 
 coverage: $(COVERAGE_BUILD)/report.txt
 	@cat $<; ! grep -q '^coverage: FAILED' $<
 
-coverage-build: $(COVERAGE_TOP_BIN) $(COVERAGE_FPU_BIN) $(COVERAGE_NDEC_BIN)
+coverage-build: $(COVERAGE_TOP_BIN) $(COVERAGE_FPU_BIN) $(COVERAGE_NDEC_BIN) $(COVERAGE_MMU_BIN)
 
 # Models; a failed build leaves its log and stops the run
 # $(call coverage_model,FILES,TOP,OUTPUT)
@@ -43,6 +45,9 @@ $(COVERAGE_FPU_BIN): $(FPU_RTL_FILES) dv/unit/fpu/lod_fpu_tb.sv
 
 $(COVERAGE_NDEC_BIN): $(NDEC_RTL_FILES) dv/model/lod_native_pkg.sv dv/unit/ndec/lod_ndec_tb.sv
 	@$(call coverage_model,$^,lod_ndec_tb,$@)
+
+$(COVERAGE_MMU_BIN): $(MMU_RTL_FILES) dv/unit/mmu/lod_mmu_tb.sv
+	@$(call coverage_model,$^,lod_mmu_tb,$@)
 
 # Each run keeps its log, its coverage file and a verdict line. A run that
 # fails still counts towards coverage, and the report names it.
@@ -68,6 +73,18 @@ $(COVERAGE_BUILD)/top/$(1).dat: $(COVERAGE_TOP_BIN) $(TOP_PROG)/$(call top_progr
 endef
 $(foreach test,$(TOP_TESTS),$(eval $(call coverage_top_rule,$(test))))
 
+# Native tests: guest image, translation and plusargs as in their own runs
+coverage_native_args = +image=$(NATIVE_PROG)/$(call native_program,$(1)).hex \
+  +native_image=$(NATIVE_PROG)/$(1).tc.hex +commit_log=$(COVERAGE_BUILD)/top/$(1).commit \
+  $(NATIVE_ARGS_$(1)) $$$$(cat $(NATIVE_PROG)/$(1).tc.window)
+
+define coverage_native_rule
+$(COVERAGE_BUILD)/top/$(1).dat: $(COVERAGE_TOP_BIN) $(NATIVE_PROG)/$(call native_program,$(1)).hex \
+  $(NATIVE_PROG)/$(1).tc.hex $(NATIVE_PROG)/$(call native_program,$(1)).syms
+	@$$(call coverage_run,$(COVERAGE_TOP_BIN),$(call coverage_native_args,$(1)),$(or $(NATIVE_SEED_$(1)),1),$$@)
+endef
+$(foreach test,$(NATIVE_TESTS),$(eval $(call coverage_native_rule,$(test))))
+
 # Unit benches on the seeds of their own runs
 $(COVERAGE_BUILD)/fpu/seed%.vec: dv/unit/fpu/fpu_vectors.py
 	@mkdir -p $(@D)
@@ -78,6 +95,9 @@ $(COVERAGE_BUILD)/fpu/seed%.dat: $(COVERAGE_FPU_BIN) $(COVERAGE_BUILD)/fpu/seed%
 
 $(COVERAGE_BUILD)/ndec/seed%.dat: $(COVERAGE_NDEC_BIN)
 	@$(call coverage_run,$(COVERAGE_NDEC_BIN),+streams=$(UNIT_NDEC_STREAMS) +seed=$*,$*,$@)
+
+$(COVERAGE_BUILD)/mmu/seed%.dat: $(COVERAGE_MMU_BIN)
+	@$(call coverage_run,$(COVERAGE_MMU_BIN),,$*,$@)
 
 .PRECIOUS: $(COVERAGE_BUILD)/fpu/seed%.vec
 
