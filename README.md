@@ -65,8 +65,11 @@ execution. It targets 400 MHz on ASAP7.
 
 CI (`bash .ci/run`) installs the cross compiler, Spike and softfloatpy, then
 runs `make lint`, `make elab`, `make formal`, `make test`, `make coverage` and
-`make mutants`, with the equivalence proofs of the mutant rows marked
-equivalent beside the coverage run. Lint includes a check that every RTL file
+`make mutants`. Steps that do not depend on each other overlap. The formal
+proofs, the equivalence proofs of the mutant rows marked equivalent and the
+build of the coverage models start right after the install, and the coverage
+runs go beside the mutants once the tests are done. Each step prints its
+time. Lint includes a check that every RTL file
 is in the Verible layout given by `rtl/verible.flags`, and `make format`
 applies it. `make model` runs the Murphi models of the memory ordering
 protocol. The tools and the steps they
