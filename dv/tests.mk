@@ -37,6 +37,11 @@ TOP_FIGURE_TESTS := ipc branch_nfp branch_btb runahead_64 runahead_4k
 TOP_SPIKE_TESTS += held_drain held_drain_backpressure pte_store_walk sfence_walk synonym \
   forward_late writeback_refill trap_retry
 TOP_SPIKE_TESTS += walk_asid_restart walk_handover
+# Walks that end in a page or access fault at each level
+TOP_SPIKE_TESTS += walk_faults
+# Page-table reads that end in a bus error
+TOP_SELF_TESTS += walk_bus_error
+TOP_ARGS_walk_bus_error := +slverr_low=80c00000 +slverr_high=80c00fff
 TOP_SPIKE_TESTS += mshr_full_pair
 TOP_SELF_TESTS += device_runahead store_refill_error tc_range runahead_bundles
 
