@@ -87,6 +87,14 @@ def main():
     def excluded(file_name, line):
         return any(line in lines for lines, _ in exclusions.get(file_name, []))
 
+    # Both arms of an if carry the line of the if, so an arm is excluded by
+    # the lines it spans, and by that line only when it spans none
+    def excluded_arm(file_name, point):
+        span = span_lines(point.get("S", ""))
+        if span:
+            return all(excluded(file_name, line) for line in span)
+        return excluded(file_name, int(point.get("l", "0")))
+
     # Merge instances: a line or a branch is covered if any instance ran it
     line_hits = collections.defaultdict(int)
     branch_hits = collections.defaultdict(int)
@@ -112,7 +120,7 @@ def main():
                 line_hits[(file_name, covered_line)] += point["count"]
         if kind == "branch":
             key = (file_name, line, point.get("n", ""), point.get("o", ""))
-            if excluded(file_name, line):
+            if excluded_arm(file_name, point):
                 excluded_hits[(file_name, line)] += point["count"]
             else:
                 branch_hits[key] += point["count"]
