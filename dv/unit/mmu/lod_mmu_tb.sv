@@ -122,7 +122,15 @@ module lod_mmu_tb;
   logic [PADDR_W-1:0]       range_limit;
   bit                       range_on;
 
-  assign ptw_ready = 1'b1;
+  // The D-cache port can refuse every other cycle
+  logic port_stall;
+  logic port_phase;
+
+  always @(posedge clk) begin
+    port_phase <= !rst_n ? 1'b0 : !port_phase;
+  end
+
+  assign ptw_ready = !(port_stall && port_phase);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -265,6 +273,21 @@ module lod_mmu_tb;
     idle(2);
   endtask
 
+  // SFENCE.VMA of one page, or of every address of one ASID, answered by done
+  task automatic flush_asid(input logic [VPN_W-1:0] vpn, input logic [ASID_W-1:0] asid,
+                            input bit all_addresses);
+    commit_ctrl.sfence <= 1'b1;
+    commit_ctrl.flush.valid <= 1'b1;
+    commit_ctrl.flush.all_addresses <= all_addresses;
+    commit_ctrl.flush.vpn <= vpn;
+    commit_ctrl.flush.asid <= asid;
+    @(posedge clk);
+    commit_ctrl <= '0;
+    for (int cycle = 0; cycle < TIMEOUT && !commit_done; cycle++) begin
+      @(posedge clk);
+    end
+  endtask
+
   task automatic set_satp(input logic [ASID_W-1:0] asid, input logic [PADDR_W-1:0] root);
     csr_cfg.asid <= asid;
     csr_cfg.root_ppn <= (PPN_W+16)'(root[PADDR_W-1:12]);
@@ -301,6 +324,7 @@ module lod_mmu_tb;
     pool_next = TABLE_POOL;
     hold = '0;
     hold_bitmap = 0;
+    port_stall = 0;
     most_pending = 0;
     pte_reads = 0;
     bitmap_reads = 0;
@@ -513,6 +537,60 @@ module lod_mmu_tb;
     idle(300);
     if (count_fills(1, vpn) != 1) fail($sformatf("%0d DTLB fills for one page", count_fills(1, vpn)));
     check_fill(1, vpn, 40'h00_8300_a000, 1'b0, 1'b0, "two walks restarting together");
+
+    // A D-cache port that refuses every other cycle, for PTE and bitmap reads
+    set_satp(16'd1, ROOT_A);
+    for (int page = 0; page < 4; page++) begin
+      map_page(ROOT_A, VPN_W'(27'h40040 + page), 40'h00_8600_0000 + 40'(page) * 40'h1000);
+    end
+    set_translated(BITMAP, 28'h86001, 1'b1);
+    csr_cfg.native_enable <= 1'b1;
+    port_stall = 1;
+    idle(2);
+    fork
+      request(1, 27'h40040);
+      request(0, 27'h40041);
+    join
+    request(2, 27'h40042);
+    wait_fills(1, 27'h40040, 1);
+    wait_fills(0, 27'h40041, 1);
+    wait_fills(1, 27'h40042, 1);
+    check_fill(1, 27'h40040, 40'h00_8600_0000, 1'b0, 1'b0, "walk on a stalling port");
+    check_fill(0, 27'h40041, 40'h00_8600_1000, 1'b0, 1'b0, "fetch walk on a stalling port");
+    check_fill(1, 27'h40042, 40'h00_8600_2000, 1'b0, 1'b0, "bitmap read on a stalling port");
+    port_stall = 0;
+    csr_cfg.native_enable <= 1'b0;
+    idle(2);
+
+    // A walk that starts during the sweep of an ASID flush waits for the L2 TLB
+    flush_asid('0, 16'd7, 1'b1);
+    request(1, 27'h40043);
+    wait_fills(1, 27'h40043, 1);
+    check_fill(1, 27'h40043, 40'h00_8600_3000, 1'b0, 1'b0, "walk behind an ASID sweep");
+    fork
+      request(1, 27'h40043);
+      flush_asid('0, 16'd1, 1'b1);
+    join
+    wait_fills(1, 27'h40043, 2);
+    check_fill(1, 27'h40043, 40'h00_8600_3000, 1'b0, 1'b0, "walk beside an ASID sweep");
+
+    // A flush of another page one to twelve cycles after a walk starts makes
+    // it stale in each of its states in turn; it restarts and fills once
+    for (int delay = 0; delay < 12; delay++) begin
+      vpn = VPN_W'(27'h40050 + delay);
+      map_page(ROOT_A, vpn, 40'h00_8700_0000 + 40'(delay) * 40'h1000);
+      fork
+        request(1, vpn);
+        begin
+          idle(delay + 1);
+          flush_asid(27'h7ffff, 16'd5, 1'b0);
+        end
+      join
+      wait_fills(1, vpn, 1);
+      idle(8);
+      if (count_fills(1, vpn) != 1) fail($sformatf("%0d DTLB fills for one page", count_fills(1, vpn)));
+      check_fill(1, vpn, 40'h00_8700_0000 + 40'(delay) * 40'h1000, 1'b0, 1'b0, "walk behind a flush");
+    end
 
     $display("mmu_tb: %0d PTE reads, %0d bitmap reads, %0d DTLB and %0d ITLB fills",
              pte_reads, bitmap_reads, dtlb_fills.size(), itlb_fills.size());
