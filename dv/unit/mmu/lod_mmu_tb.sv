@@ -122,15 +122,15 @@ module lod_mmu_tb;
   logic [PADDR_W-1:0]       range_limit;
   bit                       range_on;
 
-  // The D-cache port can refuse every other cycle
-  logic port_stall;
-  logic port_phase;
+  // The D-cache port can refuse two cycles of every three
+  logic       port_stall;
+  logic [1:0] port_phase;
 
   always @(posedge clk) begin
-    port_phase <= !rst_n ? 1'b0 : !port_phase;
+    port_phase <= (!rst_n || port_phase == 2'd2) ? 2'd0 : port_phase + 2'd1;
   end
 
-  assign ptw_ready = !(port_stall && port_phase);
+  assign ptw_ready = !(port_stall && port_phase != 2'd0);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -538,7 +538,7 @@ module lod_mmu_tb;
     if (count_fills(1, vpn) != 1) fail($sformatf("%0d DTLB fills for one page", count_fills(1, vpn)));
     check_fill(1, vpn, 40'h00_8300_a000, 1'b0, 1'b0, "two walks restarting together");
 
-    // A D-cache port that refuses every other cycle, for PTE and bitmap reads
+    // A D-cache port that refuses two cycles of three, for PTE and bitmap reads
     set_satp(16'd1, ROOT_A);
     for (int page = 0; page < 4; page++) begin
       map_page(ROOT_A, VPN_W'(27'h40040 + page), 40'h00_8600_0000 + 40'(page) * 40'h1000);
@@ -558,6 +558,28 @@ module lod_mmu_tb;
     check_fill(1, 27'h40040, 40'h00_8600_0000, 1'b0, 1'b0, "walk on a stalling port");
     check_fill(0, 27'h40041, 40'h00_8600_1000, 1'b0, 1'b0, "fetch walk on a stalling port");
     check_fill(1, 27'h40042, 40'h00_8600_2000, 1'b0, 1'b0, "bitmap read on a stalling port");
+
+    // A bitmap read that finds the port taken by the other walk's PTE read
+    for (int offset = 0; offset < 8; offset++) begin
+      logic [VPN_W-1:0] other;
+      vpn = VPN_W'(27'h40060 + 2 * offset);
+      other = vpn + 1'b1;
+      map_page(ROOT_A, vpn, 40'h00_8600_0000 + 40'(offset + 4) * 40'h2000);
+      map_page(ROOT_A, other, 40'h00_8600_1000 + 40'(offset + 4) * 40'h2000);
+      fork
+        request(1, vpn);
+        begin
+          idle(offset);
+          request(2, other);
+        end
+      join
+      wait_fills(1, vpn, 1);
+      wait_fills(1, other, 1);
+      check_fill(1, vpn, 40'h00_8600_0000 + 40'(offset + 4) * 40'h2000, 1'b0, 1'b0,
+                 "bitmap read beside a PTE read");
+      check_fill(1, other, 40'h00_8600_1000 + 40'(offset + 4) * 40'h2000, 1'b0, 1'b0,
+                 "PTE read beside a bitmap read");
+    end
     port_stall = 0;
     csr_cfg.native_enable <= 1'b0;
     idle(2);
@@ -574,10 +596,10 @@ module lod_mmu_tb;
     wait_fills(1, 27'h40043, 2);
     check_fill(1, 27'h40043, 40'h00_8600_3000, 1'b0, 1'b0, "walk beside an ASID sweep");
 
-    // A flush of another page one to twelve cycles after a walk starts makes
+    // A flush of another page one to forty cycles after a walk starts makes
     // it stale in each of its states in turn; it restarts and fills once
-    for (int delay = 0; delay < 12; delay++) begin
-      vpn = VPN_W'(27'h40050 + delay);
+    for (int delay = 0; delay < 40; delay++) begin
+      vpn = VPN_W'(27'h40300 + delay);
       map_page(ROOT_A, vpn, 40'h00_8700_0000 + 40'(delay) * 40'h1000);
       fork
         request(1, vpn);
@@ -590,6 +612,74 @@ module lod_mmu_tb;
       idle(8);
       if (count_fills(1, vpn) != 1) fail($sformatf("%0d DTLB fills for one page", count_fills(1, vpn)));
       check_fill(1, vpn, 40'h00_8700_0000 + 40'(delay) * 40'h1000, 1'b0, 1'b0, "walk behind a flush");
+    end
+
+    // Two walks of one page under two ASIDs, then a generation change swept
+    // over their states: either may hand its requesters to the other, and
+    // every fill must carry the translation of its own ASID
+    for (int delay = 0; delay < 40; delay++) begin
+      vpn = VPN_W'(27'h40080 + delay);
+      map_page(ROOT_A, vpn, 40'h00_8800_0000 + 40'(delay) * 40'h1000);
+      map_page(ROOT_B, vpn, 40'h00_8900_0000 + 40'(delay) * 40'h1000);
+      set_satp(16'd1, ROOT_A);
+      request(1, vpn);
+      set_satp(16'd2, ROOT_B);
+      fork
+        request(2, vpn);
+        begin
+          idle(delay);
+          csr_cfg.generation <= csr_cfg.generation + 1'b1;
+        end
+      join
+      idle(60);
+      foreach (dtlb_fills[i]) begin
+        if (dtlb_fills[i].vpn == vpn
+            && (dtlb_fills[i].access_fault || dtlb_fills[i].page_fault
+                || dtlb_fills[i].entry.ppn != (dtlb_fills[i].entry.asid == 16'd1
+                                               ? 28'h88000 : 28'h89000) + 28'(delay))) begin
+          fail($sformatf("fill of VPN %h under ASID %0d with PPN %h", vpn, dtlb_fills[i].entry.asid,
+                         dtlb_fills[i].entry.ppn));
+        end
+      end
+      if (last_fill(1, vpn).entry.asid != 16'd2) fail("no fill under the ASID of the second walk");
+    end
+
+    // The same with the first walk's PTE read held for a while, so that the
+    // change finds the two walks in every pair of states
+    for (int release_at = 0; release_at < 8; release_at++) begin
+      for (int delay = 0; delay < 36; delay++) begin
+        logic [PPN_W-1:0] offset;
+        offset = PPN_W'(release_at * 36 + delay);
+        vpn = VPN_W'(27'h40100) + VPN_W'(offset);
+        map_page(ROOT_A, vpn, 40'h00_8A00_0000 + {offset, 12'h000});
+        map_page(ROOT_B, vpn, 40'h00_8B00_0000 + {offset, 12'h000});
+        set_satp(16'd1, ROOT_A);
+        hold = 2'b01;
+        request(1, vpn);
+        set_satp(16'd2, ROOT_B);
+        fork
+          request(2, vpn);
+          begin
+            idle(delay);
+            csr_cfg.generation <= csr_cfg.generation + 1'b1;
+          end
+          begin
+            idle(release_at);
+            hold = '0;
+          end
+        join
+        idle(60);
+        foreach (dtlb_fills[i]) begin
+          if (dtlb_fills[i].vpn == vpn
+              && (dtlb_fills[i].access_fault || dtlb_fills[i].page_fault
+                  || dtlb_fills[i].entry.ppn != (dtlb_fills[i].entry.asid == 16'd1
+                                                 ? 28'h8a000 : 28'h8b000) + offset)) begin
+            fail($sformatf("fill of VPN %h under ASID %0d with PPN %h", vpn,
+                           dtlb_fills[i].entry.asid, dtlb_fills[i].entry.ppn));
+          end
+        end
+        if (last_fill(1, vpn).entry.asid != 16'd2) fail("no fill under the ASID of the second walk");
+      end
     end
 
     $display("mmu_tb: %0d PTE reads, %0d bitmap reads, %0d DTLB and %0d ITLB fills",
