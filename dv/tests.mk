@@ -248,7 +248,11 @@ $(TOP_RUN)/compare_selftest.result: $(TOP_PROG)/sort.spike $(TOP_SCRIPTS)/compar
 	then echo "TEST PASSED top.compare_selftest" > $@; \
 	else echo "TEST FAILED top.compare_selftest" > $@; fi; cat $@
 
-TOP_RESULTS := $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(TOP_TESTS) mem_selftest compare_selftest))
+# The longest runs by simulated time start first in a parallel run, so that
+# the run does not end on one of them
+TOP_LONG_TESTS := sfence_walk synonym pte_store_walk vm sort_slow_memory lockstep matmul sort crc
+TOP_RESULTS := $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(TOP_LONG_TESTS) \
+  $(filter-out $(TOP_LONG_TESTS),$(TOP_TESTS)) mem_selftest compare_selftest))
 
 test-top: $(TOP_RESULTS)
 	@cat $^ | grep -c '^TEST PASSED' | xargs printf 'top-level tests passed: %s\n'; \

@@ -18,7 +18,8 @@ COVERAGE_FPU_BIN := $(COVERAGE_BUILD)/fpu/obj/Vlod_fpu_tb
 COVERAGE_NDEC_BIN := $(COVERAGE_BUILD)/ndec/obj/Vlod_ndec_tb
 COVERAGE_MMU_BIN := $(COVERAGE_BUILD)/mmu/obj/Vlod_mmu_tb
 
-COVERAGE_TOP_RUNS := $(addprefix $(COVERAGE_BUILD)/top/,$(addsuffix .dat,$(TOP_TESTS) $(NATIVE_TESTS)))
+COVERAGE_TOP_RUNS := $(addprefix $(COVERAGE_BUILD)/top/,$(addsuffix .dat,$(TOP_LONG_TESTS) \
+  $(filter-out $(TOP_LONG_TESTS),$(TOP_TESTS) $(NATIVE_TESTS))))
 COVERAGE_FPU_RUNS := $(addprefix $(COVERAGE_BUILD)/fpu/seed,$(addsuffix .dat,$(UNIT_FPU_SEEDS)))
 COVERAGE_NDEC_RUNS := $(addprefix $(COVERAGE_BUILD)/ndec/seed,$(addsuffix .dat,$(UNIT_NDEC_SEEDS)))
 COVERAGE_MMU_RUNS := $(COVERAGE_BUILD)/mmu/seed1.dat
