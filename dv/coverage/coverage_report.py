@@ -39,13 +39,11 @@ def span_lines(span):
 
 
 def read_exclusions(path):
-    """Excluded lines per file, excluded implicit else arms (LINE:else) and
-    excluded cover points (lines starting with "cover")."""
+    """Excluded lines per file, and excluded cover points (lines starting with "cover")."""
     exclusions = collections.defaultdict(list)
-    excluded_elses = {}
     excluded_covers = {}
     if not path:
-        return exclusions, excluded_elses, excluded_covers
+        return exclusions, excluded_covers
     with open(path) as exclusion_file:
         for number, text in enumerate(exclusion_file, 1):
             text = text.strip()
@@ -58,11 +56,8 @@ def read_exclusions(path):
             if file_name == "cover":
                 excluded_covers[lines] = reason
                 continue
-            if lines.endswith(":else"):
-                excluded_elses[(file_name, int(lines[:-len(":else")]))] = reason
-                continue
             exclusions[file_name].append((span_lines(lines), reason))
-    return exclusions, excluded_elses, excluded_covers
+    return exclusions, excluded_covers
 
 
 def unit_of(file_name):
@@ -86,7 +81,7 @@ def main():
     args = parser.parse_args()
 
     points = read_points(args.coverage)
-    exclusions, excluded_elses, excluded_covers = read_exclusions(args.exclusions)
+    exclusions, excluded_covers = read_exclusions(args.exclusions)
     failures = []
 
     def excluded(file_name, line):
@@ -98,8 +93,7 @@ def main():
         span = span_lines(point.get("S", ""))
         if span:
             return all(excluded(file_name, line) for line in span)
-        line = int(point.get("l", "0"))
-        return excluded(file_name, line) or (file_name, line) in excluded_elses
+        return excluded(file_name, int(point.get("l", "0")))
 
     # Merge instances: a line or a branch is covered if any instance ran it
     line_hits = collections.defaultdict(int)
@@ -175,8 +169,7 @@ def main():
         if count > 0:
             failures.append(f"excluded line {file_name}:{line} ran {count} times")
     excluded_count = sum(len(lines) for entries in exclusions.values() for lines, _ in entries)
-    print(f"\nexcluded: {excluded_count} source lines in {len(exclusions)} files,"
-          f" {len(excluded_elses)} implicit else arms")
+    print(f"\nexcluded: {excluded_count} source lines in {len(exclusions)} files")
 
     # Cover points of the test plan
     print("\ncover points")
