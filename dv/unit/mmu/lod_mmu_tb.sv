@@ -614,34 +614,42 @@ module lod_mmu_tb;
       check_fill(1, vpn, 40'h00_8700_0000 + 40'(delay) * 40'h1000, 1'b0, 1'b0, "walk behind a flush");
     end
 
-    // Two walks of one page under two ASIDs, then a generation change swept
-    // over their states: either may hand its requesters to the other, and
-    // every fill must carry the translation of its own ASID
-    for (int delay = 0; delay < 40; delay++) begin
-      vpn = VPN_W'(27'h40080 + delay);
-      map_page(ROOT_A, vpn, 40'h00_8800_0000 + 40'(delay) * 40'h1000);
-      map_page(ROOT_B, vpn, 40'h00_8900_0000 + 40'(delay) * 40'h1000);
-      set_satp(16'd1, ROOT_A);
-      request(1, vpn);
-      set_satp(16'd2, ROOT_B);
-      fork
-        request(2, vpn);
-        begin
-          idle(delay);
-          csr_cfg.generation <= csr_cfg.generation + 1'b1;
+    // Two walks of one page under two ASIDs, the second started up to five
+    // cycles later, then a generation change swept over their states: either
+    // may hand its requesters to the other, and every fill must carry the
+    // translation of its own ASID
+    for (int gap = 0; gap < 6; gap++) begin
+      for (int delay = 0; delay < 40; delay++) begin
+        logic [PPN_W-1:0] offset;
+        offset = PPN_W'(gap * 40 + delay);
+        vpn = VPN_W'(27'h40400) + VPN_W'(offset);
+        map_page(ROOT_A, vpn, 40'h00_8C00_0000 + {offset, 12'h000});
+        map_page(ROOT_B, vpn, 40'h00_8D00_0000 + {offset, 12'h000});
+        set_satp(16'd1, ROOT_A);
+        request(1, vpn);
+        set_satp(16'd2, ROOT_B);
+        fork
+          begin
+            idle(gap);
+            request(2, vpn);
+          end
+          begin
+            idle(delay);
+            csr_cfg.generation <= csr_cfg.generation + 1'b1;
+          end
+        join
+        idle(60);
+        foreach (dtlb_fills[i]) begin
+          if (dtlb_fills[i].vpn == vpn
+              && (dtlb_fills[i].access_fault || dtlb_fills[i].page_fault
+                  || dtlb_fills[i].entry.ppn != (dtlb_fills[i].entry.asid == 16'd1
+                                                 ? 28'h8c000 : 28'h8d000) + offset)) begin
+            fail($sformatf("fill of VPN %h under ASID %0d with PPN %h", vpn,
+                           dtlb_fills[i].entry.asid, dtlb_fills[i].entry.ppn));
+          end
         end
-      join
-      idle(60);
-      foreach (dtlb_fills[i]) begin
-        if (dtlb_fills[i].vpn == vpn
-            && (dtlb_fills[i].access_fault || dtlb_fills[i].page_fault
-                || dtlb_fills[i].entry.ppn != (dtlb_fills[i].entry.asid == 16'd1
-                                               ? 28'h88000 : 28'h89000) + 28'(delay))) begin
-          fail($sformatf("fill of VPN %h under ASID %0d with PPN %h", vpn, dtlb_fills[i].entry.asid,
-                         dtlb_fills[i].entry.ppn));
-        end
+        if (last_fill(1, vpn).entry.asid != 16'd2) fail("no fill under the ASID of the second walk");
       end
-      if (last_fill(1, vpn).entry.asid != 16'd2) fail("no fill under the ASID of the second walk");
     end
 
     // The same with the first walk's PTE read held for a while, so that the
