@@ -9,14 +9,20 @@ JOBS ?= $(shell nproc)
 
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang lint-format format test elab model clean coverage
+.PHONY: all lint lint-verilator lint-verilator-core lint-verilator-checkers lint-slang lint-format format test elab model clean coverage
 
 all: lint test elab
 
 lint: lint-verilator lint-slang lint-format
 
-lint-verilator:
+# The design alone and with its checkers, as separate targets so that make -j
+# runs them side by side
+lint-verilator: lint-verilator-core lint-verilator-checkers
+
+lint-verilator-core:
 	verilator --lint-only -Wall rtl/lint_waivers.vlt -f $(CORE_FILES) --top-module lod_core
+
+lint-verilator-checkers:
 	verilator --lint-only -Wall rtl/lint_waivers.vlt -f $(CORE_FILES) -f $(CHECKER_FILES) -f $(FORMAL_CHECKER_FILES) --top-module lod_core
 
 lint-slang:
