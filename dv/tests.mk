@@ -248,8 +248,8 @@ $(TOP_RUN)/compare_selftest.result: $(TOP_PROG)/sort.spike $(TOP_SCRIPTS)/compar
 	then echo "TEST PASSED top.compare_selftest" > $@; \
 	else echo "TEST FAILED top.compare_selftest" > $@; fi; cat $@
 
-# The longest runs by simulated time start first in a parallel run, so that
-# the run does not end on one of them
+# The longest runs, by their time in the coverage model, start first in a
+# parallel run, so that the run does not end on one of them
 TOP_LONG_TESTS := walk_handover sfence_walk synonym pte_store_walk walk_asid_restart runahead_bundles \
   profile_hot native_commit_regions tc_guest_paths vm asid_walk native_interrupt
 TOP_RESULTS := $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(TOP_LONG_TESTS) \
