@@ -459,6 +459,12 @@ at ``0x8000_0000``.
    * - ``walk_handover``
      - Spike
      - a data walk under the old ASID restarted onto the fetch walk of its page (below)
+   * - ``walk_faults``
+     - Spike
+     - loads and stores whose walks end in a fault: megapage and gigapage leaves with a misaligned PPN and a pointer at level 0 (page faults), a leaf, a level-0 table and a root at 2^40 (access faults), the last one for the fetch
+   * - ``walk_bus_error``
+     - self
+     - a load, a store and a fetch whose level-0 table lies in an SLVERR range; each walk ends in the access fault of its own kind (interface specification, bus errors)
    * - ``return_mispredict``
      - self
      - a return sent past its return address every third round, 16 levels deep (below)
@@ -1090,8 +1096,10 @@ What is run and what is not
 
 ``test-top`` runs every test above in the simulator with the design's bound
 checkers, so their assertions are on. The bench and the memory model self-test
-also build and run in Verilator, which the coverage run uses. The cover
-points are collected only there, because the simulator counts no coverage.
+also build and run in Verilator. The coverage run uses the bench there for
+every test that simulates the core, guest and native (see Coverage), and the
+cover points are collected only there, because the simulator counts no
+coverage.
 
 The native tests cover native bundles, commit and rollback, the
 translation lookup and firmware context. Not covered at the top level yet by
@@ -1115,14 +1123,40 @@ Coverage
 --------
 
 Line and branch coverage are measured in Verilator, because the simulator
-counts none. ``make -j8 coverage`` builds three models with Verilator's line
+counts none. ``make -j8 coverage`` builds four models with Verilator's line
 and user coverage and the design's bound checkers: the top-level bench and the
-FPU and native-decoder unit benches. It then runs every top-level test with its
-own plusargs and seed, runs each unit bench on the seeds of ``test-unit``,
-merges the results and prints one row per unit. The fragment is
+FPU, native-decoder and page walker unit benches. It then runs every
+top-level test that simulates the core, guest and native alike, each with its
+own image, translation, plusargs and seed, and runs the FPU and decoder benches
+on the seeds of ``test-unit`` and the walker bench once. Finally it merges the
+results and prints one row per unit. The fragment is
 ``dv/coverage/coverage.mk``, the table comes from
 ``dv/coverage/coverage_report.py``, and the exclusions are in
 ``dv/coverage/exclusions.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs in the coverage model
+     - Count
+   * - guest-mode tests and figures (``TOP_TESTS``)
+     - 77
+   * - native tests and figures (``NATIVE_TESTS``), with firmware, profiling,
+       alias, code-modification and native runahead tests among them
+     - 52
+   * - FPU bench, seeds 1 to 3
+     - 3
+   * - native-decoder bench, seeds 1 to 4
+     - 4
+   * - page walker bench
+     - 1
+
+Three top-level tests of ``make test`` are not in the model, because they do
+not simulate the core. ``mem_selftest`` checks the memory model alone,
+``compare_selftest`` checks the comparison script on edited logs, and
+``native_image_selftest`` checks the translations against the reference
+decoder. The unit runs of the reference model, the alias table, the profiling
+counters, the return stack and the ITLB are not in the model either.
 
 Only the design's own files (``rtl/lod_*.sv`` without the checkers) are
 counted. Verilator instruments the statements of procedural blocks and
@@ -1149,6 +1183,11 @@ state case whose state has unnamed encodings is not excluded, because the
 random start state can put the register there before reset, and the default
 then runs (the page walker's state has ten named encodings of sixteen).
 
+Verilator gives both arms of an ``if`` the line of the ``if``, so the report
+excludes an arm when every line it spans is excluded. An ``if`` whose taken
+arm cannot run is therefore excluded from its own line to the end of that arm,
+and its other arm still counts.
+
 .. list-table::
    :header-rows: 1
 
@@ -1161,12 +1200,16 @@ then runs (the page walker's state has ten named encodings of sixteen).
    * - ``lod_fetch_icache.sv``
      - 380 to 382
      - default of the fill buffer state, which is reset to ``BUFFER_FREE`` and only written with its five named states
+   * - ``lod_mmu.sv``
+     - 175 to 177
+     - arm taken on ``commit_mmu_ctrl.flush_all``, which ``lod_commit`` drives with a constant 0 (the firmware flush comes as an SFENCE with every ASID)
 
 Results
 ^^^^^^^
 
-The table was measured by ``make coverage`` on the current tree, with the
-130 top-level tests and figures and the 13 unit bench runs of ``make test``.
+The table was measured by ``make coverage`` on this tree with the runs listed
+above: 129 top-level tests (77 guest-mode and 52 native) and 8 unit bench runs,
+137 runs in all, none of which failed.
 
 .. list-table::
    :header-rows: 1
@@ -1182,20 +1225,20 @@ The table was measured by ``make coverage`` on the current tree, with the
      - 30/30
      - 100.0
    * - bpu
-     - 670/700
-     - 95.7
-     - 209/222
-     - 94.1
+     - 691/700
+     - 98.7
+     - 217/222
+     - 97.7
    * - commit
-     - 888/958
-     - 92.7
-     - 247/264
-     - 93.6
+     - 911/949
+     - 96.0
+     - 249/262
+     - 95.0
    * - fetch
-     - 538/562
-     - 95.7
-     - 184/196
-     - 93.9
+     - 550/562
+     - 97.9
+     - 187/196
+     - 95.4
    * - fpu
      - 542/550
      - 98.5
@@ -1207,8 +1250,8 @@ The table was measured by ``make coverage`` on the current tree, with the
      - 157/162
      - 96.9
    * - int
-     - 310/314
-     - 98.7
+     - 314/314
+     - 100.0
      - 78/78
      - 100.0
    * - issue
@@ -1217,15 +1260,15 @@ The table was measured by ``make coverage`` on the current tree, with the
      - 127/132
      - 96.2
    * - lsu
-     - 1394/1472
-     - 94.7
-     - 388/416
-     - 93.3
+     - 1447/1472
+     - 98.3
+     - 403/416
+     - 96.9
    * - mmu
-     - 406/463
-     - 87.7
-     - 101/116
-     - 87.1
+     - 458/460
+     - 99.6
+     - 115/115
+     - 100.0
    * - ndec
      - 467/471
      - 99.2
@@ -1242,13 +1285,87 @@ The table was measured by ``make coverage`` on the current tree, with the
      - 7/8
      - 87.5
    * - total
-     - 6483/6775
-     - 95.7
-     - 1844/1942
-     - 95.0
+     - 6648/6763
+     - 98.3
+     - 1886/1939
+     - 97.3
 
-The page walker has the largest gap (87.7 % of its lines). The uncovered lines
-of this run were not listed unit by unit.
+The native tests and the two new walker tests raise the total from 95.7 % of
+lines and 95.0 % of branches, the figures of the guest-mode tests with the FPU
+and decoder benches on the same tree, to 98.1 % and 96.8 %. The walker bench
+adds the rest. Apart from the walker, the largest gains are in the load/store
+unit, commit and the predictor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs merged
+     - Lines
+     - Branches
+     - Page walker lines
+     - Page walker branches
+   * - guest-mode tests, FPU and decoder benches
+     - 95.7 %
+     - 95.0 %
+     - 406/460
+     - 101/115
+   * - the same and the native tests
+     - 97.7 %
+     - 96.7 %
+     - 421/460
+     - 106/115
+   * - the same and ``walk_faults``, ``walk_bus_error``
+     - 98.1 %
+     - 96.8 %
+     - 445/460
+     - 106/115
+   * - every run, the walker bench included
+     - 98.3 %
+     - 97.3 %
+     - 458/460
+     - 115/115
+
+The page walker had the lowest rows when only the guest tests and two unit
+benches ran (87.7 % of lines, 87.1 % of branches). The annotated sources
+showed what they missed, and the table below gives the answer to each group.
+The walker bench now runs in the model, and its new cases are described under
+Page walker testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Missed code
+     - Reachable
+     - Answer
+   * - fault exits of a walk: misaligned megapage and gigapage leaves, a
+       pointer at level 0, a leaf, a table or a root at 2^40 or above
+     - yes
+     - ``walk_faults``, checked against Spike
+   * - a bus error on a page-table read
+     - yes
+     - ``walk_bus_error``, whose expected causes come from the interface
+       specification (bus errors)
+   * - waits for the D-cache port, for the L2 TLB during an ASID sweep and
+       for the fill port, and a walk in ``WALK_WRITE`` that meets a flush
+     - yes
+     - walker bench, stalling port and flush sweeps
+   * - a stale walk that restarts or hands its requesters to the other walk
+       in ``WALK_WRITE`` and ``WALK_FILL``
+     - yes
+     - walker bench, generation change over two walks of one page
+   * - hand-over of a walk that turns stale in ``WALK_COMPARE``
+       (``lod_mmu_walk.sv`` lines 294 and 295)
+     - yes
+     - not closed
+   * - the arm for ``commit_mmu_ctrl.flush_all`` (``lod_mmu.sv`` 175 to 177)
+     - no
+     - excluded (above)
+
+The hand-over in ``WALK_COMPARE`` needs a flush or a new generation in the
+very cycle that the second walk of a page is granted its L2 lookup, while the
+first walk of that page is restarting in the same cycle. None of the sweeps of
+the bench produced that pair of states, so the two lines stay counted as
+missed.
 
 Every cover point of the bench was hit except ``c_r_stalled``, which is
 excluded (``cover`` lines in the exclusions file name the point and the
@@ -1266,7 +1383,7 @@ Everything goes to ``build/cov`` (``COVERAGE_BUILD``).
 
    * - Output
      - Contents
-   * - ``top/``, ``fpu/``, ``ndec/``
+   * - ``top/``, ``fpu/``, ``ndec/``, ``mmu/``
      - model, build log, and per run the log, coverage file and verdict
    * - ``merged.dat``
      - all runs merged by ``verilator_coverage --write``
@@ -1277,9 +1394,13 @@ Everything goes to ``build/cov`` (``COVERAGE_BUILD``).
    * - ``report.txt``
      - the table, the cover points and the verdict
 
-On 8 cores the whole run takes about 12 minutes, of which about 10 are the
-builds of the top-level bench and the native-decoder bench, which run in
-parallel.
+The runs take about 49 minutes of CPU time, 11 of them for the native tests,
+and the longest one (``walk_handover``) about 6, so on 8 cores they need at
+least 7 minutes after the builds. The longest tests are listed in
+``TOP_LONG_TESTS`` (``dv/tests.mk``) and start first, in ``make test`` as well.
+Most of the build time of the top-level model goes to one large generated
+file, which more build jobs do not shorten, so CI starts the builds right
+after its install step.
 
 Unit testbenches and the native reference model
 -----------------------------------------------
@@ -1678,6 +1799,17 @@ without a flush followed by a restart, once by a generation change and once by
 an SFENCE.VMA, where the walk of the old ASID restarts onto the page that the
 other walk holds. The last case counts the DTLB fills of the page, which must
 be one.
+
+Four sweeps follow, written to reach the waits and restarts of a walk that
+the fixed cases miss. In the first the D-cache port refuses two cycles of
+every three while walks and bitmap reads of two requesters overlap. In the
+second a walk starts during, and beside, the sweep of an ASID flush. The third
+flushes another page 1 to 40 cycles after a walk starts, and the walk must
+still fill once. The last one starts two walks of one page under two ASIDs,
+the second up to five cycles later or with the first one's PTE read held, and
+changes the generation count 0 to 39 cycles later. Either walk may then hand
+its requesters to the other, so the check is that every fill carries the
+translation of its own ASID and the last one that of the new ASID.
 
 ITLB bench
 ^^^^^^^^^^

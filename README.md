@@ -97,9 +97,9 @@ the program.
 | micro-ops per cycle, seven-slot bundle loop, 0 to 7 words of padding ahead of the loop (the loop head starts its fetch block, as the native code contract requires of a branch target) | at least 6.0 | 6.58 in every variant | `make native-figure` (`top.native_loop_a0` to `_a7`) |
 | bubbles on a translation lookup hit | at most 2 | 2.00 | `make lookup-figure` (`top.native_lookup`) |
 | clock at the slow corner of ASAP7 (synthesis estimate, no layout) | 400 MHz | met with 48 ps to spare (netlist without buffering: -454 ps) | `make synth` |
-| line and branch coverage of the RTL (procedural code) | 90 % | 95.7 % and 95.0 % | `make coverage` |
+| line and branch coverage of the RTL (procedural code) over every top-level test that runs the core, guest and native, and the FPU, native-decoder and page walker benches | 90 % | 98.3 % and 97.3 % | `make coverage` |
 
-The test suite (`make test`) holds 130 top-level tests and figures (guest
+The test suite (`make test`) holds 132 top-level tests and figures (guest
 programs against Spike, native programs against Spike at every commit point
 and against the reference model at every bundle, directed and random, and
 self-checking feature tests) and 13 unit testbench runs (FPU against
@@ -117,7 +117,8 @@ level. What still fails or is missing is listed, a line each with its reason,
 in `dv/known_failures.txt`. The main items are:
 
 - two mutants (M09, M15) are waived as equivalent by reading, because no
-  proof closed (`dv/mutants/README.rst`);
+  proof closed, and M31 survives its test without a proof of equivalence, so
+  it counts as a known failure (`dv/mutants/README.rst`);
 - the netlist slack of the whole core is negative without buffering (the
   estimate meets the clock), and no layout has been run;
 - the lookup refill engine serves one refill and one pending miss at a time,
