@@ -68,8 +68,9 @@ runs `make lint`, `make elab`, `make formal`, `make test`, `make coverage` and
 `make mutants`. Steps that do not depend on each other overlap. The formal
 proofs, the equivalence proofs of the mutant rows marked equivalent and the
 build of the coverage models start right after the install, and the coverage
-runs go beside the mutants once the tests are done. Each step prints its
-time. Lint includes a check that every RTL file
+runs go beside the mutants once the tests are done. The mutant proofs run at
+normal priority and everything else at a lower one, because each proof must
+close within its wall-clock budget. Each step prints its time. Lint includes a check that every RTL file
 is in the Verible layout given by `rtl/verible.flags`, and `make format`
 applies it. `make model` runs the Murphi models of the memory ordering
 protocol. The tools and the steps they
