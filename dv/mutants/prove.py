@@ -31,12 +31,28 @@ The proof passes only when the tool says so; an undecided run fails.
 import argparse
 import csv
 import json
+import os
 import pathlib
 import re
+import signal
 import subprocess
 import sys
 
 PORT = re.compile(r"^\s*(input|output)\s+(.*?)\s*([A-Za-z_][A-Za-z0-9_]*)\s*(\[[^\]]*\])?\s*,?\s*(//.*)?$")
+
+
+def run_bounded(command, timeout):
+    """subprocess.run with a time limit that ends the command's whole process
+    group, since a proof engine left behind keeps a core busy."""
+    process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.PIPE, text=True,
+                               start_new_session=True)
+    try:
+        stdout, stderr = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        raise
+    return subprocess.CompletedProcess(command, process.returncode, stdout, stderr)
 
 
 def read_row(table, mutant):
@@ -164,7 +180,7 @@ def checker(row, args):
             + golden + ["--"] + candidate
         print("prove: " + " ".join(command))
         try:
-            result = subprocess.run(command, timeout=args.timeout + 900, capture_output=True, text=True)
+            result = run_bounded(command, args.timeout + 900)
         except subprocess.TimeoutExpired:
             print(f"prove: {args.mutant} undecided after {args.timeout + 900} s")
             return 1
@@ -269,7 +285,7 @@ def main():
         command = ["yosys", "-q", "-s", str(script)]
     print("prove: " + " ".join(command))
     try:
-        result = subprocess.run(command, timeout=args.timeout, capture_output=True, text=True)
+        result = run_bounded(command, args.timeout)
     except subprocess.TimeoutExpired:
         print(f"prove: {args.mutant} undecided after {args.timeout} s")
         return 1
