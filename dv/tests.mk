@@ -37,6 +37,11 @@ TOP_FIGURE_TESTS := ipc branch_nfp branch_btb runahead_64 runahead_4k
 TOP_SPIKE_TESTS += held_drain held_drain_backpressure pte_store_walk sfence_walk synonym \
   forward_late writeback_refill trap_retry
 TOP_SPIKE_TESTS += walk_asid_restart walk_handover
+# Walks that end in a page or access fault at each level
+TOP_SPIKE_TESTS += walk_faults
+# Page-table reads that end in a bus error
+TOP_SELF_TESTS += walk_bus_error
+TOP_ARGS_walk_bus_error := +slverr_low=80c00000 +slverr_high=80c00fff
 TOP_SPIKE_TESTS += mshr_full_pair
 TOP_SELF_TESTS += device_runahead store_refill_error tc_range runahead_bundles
 
@@ -243,7 +248,12 @@ $(TOP_RUN)/compare_selftest.result: $(TOP_PROG)/sort.spike $(TOP_SCRIPTS)/compar
 	then echo "TEST PASSED top.compare_selftest" > $@; \
 	else echo "TEST FAILED top.compare_selftest" > $@; fi; cat $@
 
-TOP_RESULTS := $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(TOP_TESTS) mem_selftest compare_selftest))
+# The longest runs, by their time in the coverage model, start first in a
+# parallel run, so that the run does not end on one of them
+TOP_LONG_TESTS := walk_handover sfence_walk synonym pte_store_walk walk_asid_restart runahead_bundles \
+  profile_hot native_commit_regions tc_guest_paths vm asid_walk native_interrupt
+TOP_RESULTS := $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(TOP_LONG_TESTS) \
+  $(filter-out $(TOP_LONG_TESTS),$(TOP_TESTS)) mem_selftest compare_selftest))
 
 test-top: $(TOP_RESULTS)
 	@cat $^ | grep -c '^TEST PASSED' | xargs printf 'top-level tests passed: %s\n'; \

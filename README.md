@@ -65,8 +65,12 @@ execution. It targets 400 MHz on ASAP7.
 
 CI (`bash .ci/run`) installs the cross compiler, Spike and softfloatpy, then
 runs `make lint`, `make elab`, `make formal`, `make test`, `make coverage` and
-`make mutants`, with the equivalence proofs of the mutant rows marked
-equivalent beside the coverage run. Lint includes a check that every RTL file
+`make mutants`. Steps that do not depend on each other overlap. The formal
+proofs, the equivalence proofs of the mutant rows marked equivalent and the
+build of the coverage models start right after the install, and the coverage
+runs go beside the mutants once the tests are done. The mutant proofs run at
+normal priority and everything else at a lower one, because each proof must
+close within its wall-clock budget. Each step prints its time. Lint includes a check that every RTL file
 is in the Verible layout given by `rtl/verible.flags`, and `make format`
 applies it. `make model` runs the Murphi models of the memory ordering
 protocol. The tools and the steps they
@@ -94,9 +98,9 @@ the program.
 | micro-ops per cycle, seven-slot bundle loop, 0 to 7 words of padding ahead of the loop (the loop head starts its fetch block, as the native code contract requires of a branch target) | at least 6.0 | 6.58 in every variant | `make native-figure` (`top.native_loop_a0` to `_a7`) |
 | bubbles on a translation lookup hit | at most 2 | 2.00 | `make lookup-figure` (`top.native_lookup`) |
 | clock at the slow corner of ASAP7 (synthesis estimate, no layout) | 400 MHz | met with 48 ps to spare (netlist without buffering: -454 ps) | `make synth` |
-| line and branch coverage of the RTL (procedural code) | 90 % | 95.7 % and 95.0 % | `make coverage` |
+| line and branch coverage of the RTL (procedural code) over every top-level test that runs the core, guest and native, and the FPU, native-decoder and page walker benches | 90 % | 98.3 % and 97.3 % | `make coverage` |
 
-The test suite (`make test`) holds 130 top-level tests and figures (guest
+The test suite (`make test`) holds 132 top-level tests and figures (guest
 programs against Spike, native programs against Spike at every commit point
 and against the reference model at every bundle, directed and random, and
 self-checking feature tests) and 13 unit testbench runs (FPU against
@@ -114,7 +118,8 @@ level. What still fails or is missing is listed, a line each with its reason,
 in `dv/known_failures.txt`. The main items are:
 
 - two mutants (M09, M15) are waived as equivalent by reading, because no
-  proof closed (`dv/mutants/README.rst`);
+  proof closed, and M31 survives its test without a proof of equivalence, so
+  it counts as a known failure (`dv/mutants/README.rst`);
 - the netlist slack of the whole core is negative without buffering (the
   estimate meets the clock), and no layout has been run;
 - the lookup refill engine serves one refill and one pending miss at a time,
