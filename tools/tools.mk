@@ -2,14 +2,17 @@
 
 # Simulator: compile and run one testbench.
 # $(call sim_run,ARGS,TOP,SEED) with ARGS the file lists (-f LIST), files and plusargs
+# SIM_OPTIONS adds options to every run (the netlist runs set it).
 SIMULATOR ?= poppy
-sim_run = $(SIMULATOR) sim $(1) --top $(2) --seed $(3)
+SIM_OPTIONS ?=
+sim_run = $(SIMULATOR) sim $(SIM_OPTIONS) $(1) --top $(2) --seed $(3)
 
 # Simulator from a random two-state start: $(call sim_run_random,ARGS,TOP,SEED,MODULE)
-sim_run_random = $(SIMULATOR) sim $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(4)
+sim_run_random = $(SIMULATOR) sim $(SIM_OPTIONS) $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(4)
 
 # Synthesis front end as a design check: no latch, loop, undriven or multiply
 # driven net. $(call elab_check,TOP,FILELIST)
 SYNTHESIS_TOOL ?= gatesyn
 elab_check = $(SYNTHESIS_TOOL) lint --top $(1) --rules chip --no-latches -f $(2)
 include tools/synth.mk
+include tools/gate.mk
