@@ -13,6 +13,7 @@ TOP_SCRIPTS := dv/scripts
 # The design with its bound checkers, so that their assertions run too
 TOP_CORE_LIST ?= rtl/lod_core.f
 TOP_CHECKER_LIST ?= $(wildcard rtl/lod_checkers.f formal/lod_formal_checkers.f)
+TOP_TB_LIST ?= dv/tb/tb.f
 PYTHON ?= python3
 
 RISCV_PREFIX ?= riscv64-unknown-elf-
@@ -152,7 +153,7 @@ TOP_ARGS_runahead_4k := $(TOP_ARGS_runahead_64)
 top_program = $(or $(TOP_PROGRAM_$(1)),$(1))
 top_check = $(or $(TOP_CHECK_$(1)),$(if $(filter $(1),$(TOP_SELF_TESTS)),self,spike))
 top_seed = $(or $(TOP_SEED_$(1)),1)
-top_sim_args = -f $(TOP_CORE_LIST) $(addprefix -f ,$(TOP_CHECKER_LIST)) -f dv/tb/tb.f +image=$(TOP_PROG)/$(call top_program,$(1)).hex \
+top_sim_args = -f $(TOP_CORE_LIST) $(addprefix -f ,$(TOP_CHECKER_LIST)) -f $(TOP_TB_LIST) +image=$(TOP_PROG)/$(call top_program,$(1)).hex \
   +commit_log=$(TOP_RUN)/$(1).commit +store_log=$(TOP_RUN)/$(1).stores $(TOP_ARGS_$(1)) $$(cat $(TOP_PROG)/$(call top_program,$(1)).window)
 top_simulate = $(if $(filter random,$(TOP_START_$(1))),\
   $(call sim_run_random,$(call top_sim_args,$(1)),lod_tb_top,$(call top_seed,$(1)),lod_core),\
@@ -497,7 +498,7 @@ NATIVE_EXPECT_return_firmware_abort := --expect "return 0/[1-9][0-9]* mispredict
 
 native_program = $(or $(NATIVE_PROGRAM_$(1)),$(1))
 native_check = $(or $(NATIVE_CHECK_$(1)),$(if $(filter $(1),$(NATIVE_SELF_TESTS)),nself,nspike))
-native_sim_args = -f $(TOP_CORE_LIST) $(addprefix -f ,$(TOP_CHECKER_LIST)) -f dv/tb/tb.f \
+native_sim_args = -f $(TOP_CORE_LIST) $(addprefix -f ,$(TOP_CHECKER_LIST)) -f $(TOP_TB_LIST) \
   +image=$(NATIVE_PROG)/$(call native_program,$(1)).hex +native_image=$(NATIVE_PROG)/$(1).tc.hex \
   +commit_log=$(TOP_RUN)/$(1).commit $(NATIVE_ARGS_$(1)) $$$$(cat $(NATIVE_PROG)/$(1).tc.window)
 

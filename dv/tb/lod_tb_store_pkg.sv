@@ -30,6 +30,11 @@ package lod_tb_store_pkg;
 
   // Set by the store monitor, so the memory model's own self-test runs without it
   bit          enabled = 0;
+
+  // Cleared where the drain and D-cache monitors cannot bind (a netlist keeps
+  // the load/store unit as one module). Committed stores then go to the store
+  // log alone, and bus writes are not checked against them.
+  bit          drain_checked = 1;
   int          store_log = 0;
   bit          trace = 0;
   longint      cycle = 0;
@@ -94,7 +99,7 @@ package lod_tb_store_pkg;
     if (trace) begin
       $display("stores: cycle %0d commit %s", cycle, show(store));
     end
-    if (!store.atomic) begin
+    if (!store.atomic && drain_checked) begin
       drain_queue.push_back(store);
     end
   endfunction
@@ -110,6 +115,9 @@ package lod_tb_store_pkg;
   // directly, and may be written before its result reaches the monitor
   function automatic void atomic_result(logic [39:0] address, int unsigned size,
                                         logic [63:0] value);
+    if (!drain_checked) begin
+      return;
+    end
     for (int unsigned i = 0; i < size; i++) begin
       logic [39:0] byte_address = address + 40'(i);
       add_pending(byte_address, value[i*8+:8]);
@@ -247,7 +255,7 @@ package lod_tb_store_pkg;
   function automatic void bus_write(logic [39:0] address, logic [127:0] data, logic [15:0] strb,
                                     logic [127:0] memory_row, logic [3:0] id);
     int match;
-    if (!enabled) begin
+    if (!enabled || !drain_checked) begin
       return;
     end
     bus_writes++;

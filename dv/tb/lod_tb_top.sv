@@ -91,6 +91,17 @@ module lod_tb_top;
   bit           finished = 0;
   logic         rst_n_previous = 1'b0;
 
+  // Core state that the bench follows, read at the commit unit's ports through
+  // its bound monitor. A netlist keeps the unit with its port names, so the
+  // same references hold there.
+  runahead_ctrl_t core_runahead_ctrl;
+  retire_t        core_retire;
+  csr_cfg_t       core_csr_cfg;
+
+  assign core_runahead_ctrl = u_core.u_commit.u_commit_monitor.runahead_ctrl;
+  assign core_retire = u_core.u_commit.u_commit_monitor.commit_retire;
+  assign core_csr_cfg = u_core.u_commit.u_commit_monitor.csr_cfg;
+
   // Clock and reset
   always #5 clk = ~clk;
 
@@ -235,8 +246,8 @@ module lod_tb_top;
     .clk              (clk),
     .rst_n            (rst_n),
     .time_value       (time_value),
-    .runahead_enter   (rst_n && u_core.runahead_ctrl.enter),
-    .runahead_active  (rst_n && u_core.runahead_ctrl.active),
+    .runahead_enter   (rst_n && core_runahead_ctrl.enter),
+    .runahead_active  (rst_n && core_runahead_ctrl.active),
     .dev_read_valid   (dev_read_valid),
     .dev_read_offset  (dev_read_offset),
     .dev_read_data    (dev_read_data),
@@ -265,19 +276,19 @@ module lod_tb_top;
       post_reset_cycles--;
     end
     rst_n_previous = rst_n;
-    if (!rst_n || u_core.commit_retire.valid) begin
+    if (!rst_n || core_retire.valid) begin
       last_retire_cycle = cycle;
     end
 
     if (rst_n && data_reads_outstanding > overall_max) begin
       overall_max = data_reads_outstanding;
     end
-    if (rst_n && u_core.runahead_ctrl.active) begin
+    if (rst_n && core_runahead_ctrl.active) begin
       if (!runahead_was_active) begin
         episodes++;
         runahead_episode_max = data_reads_outstanding;
         runahead_episode_new = 0;
-        runahead_native = u_core.csr_cfg.native_mode;
+        runahead_native = core_csr_cfg.native_mode;
         if (runahead_native) begin
           native_episodes++;
         end
@@ -300,7 +311,7 @@ module lod_tb_top;
         runahead_episode_new_max = runahead_episode_new;
       end
     end
-    runahead_was_active = rst_n && u_core.runahead_ctrl.active;
+    runahead_was_active = rst_n && core_runahead_ctrl.active;
 
     if (!finished) begin
       if (exit_valid) begin
@@ -312,7 +323,7 @@ module lod_tb_top;
       end else if (cycle - last_retire_cycle >= hang_cycles) begin
         finished = 1;
         finish_test(0, $sformatf("no instruction retired for %0d cycles (last pc 0x%h)",
-                                 hang_cycles, u_core.commit_retire.pc));
+                                 hang_cycles, core_retire.pc));
       end else if (cycle % 1024 == 0) begin
         lod_tb_store_pkg::check_pending(0);
       end
