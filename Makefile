@@ -43,6 +43,7 @@ include dv/unit/unit.mk
 include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
 include formal/formal.mk
+include dv/gate/gate.mk
 
 test: test-top
 

@@ -1,0 +1,11 @@
+dv/tb/lod_tb_pkg.sv
+dv/tb/lod_tb_store_pkg.sv
+dv/model/lod_native_pkg.sv
+dv/model/lod_native_model.sv
+dv/tb/lod_tb_device.sv
+dv/tb/lod_tb_axi_mem.sv
+dv/tb/lod_tb_commit_monitor.sv
+dv/tb/lod_tb_store_monitor.sv
+dv/tb/lod_tb_branch_monitor.sv
+dv/tb/lod_tb_top.sv
+dv/gate/lod_gate_monitor.sv
