@@ -193,8 +193,12 @@ module lod_biu
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (ar_load && (fetch_ar_valid || lsu_ar_valid)) begin
+  // Reset for the same reason as the skid payload: AR's ID, length, size,
+  // cache and protection outputs come from this register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_q <= '0;
+    end else if (ar_load && (fetch_ar_valid || lsu_ar_valid)) begin
       ar_q.request <= ar_pick_lsu ? lsu_ar_out : fetch_ar_out;
       ar_q.cacheable <= is_cacheable(ar_pick_lsu ? lsu_ar_out.addr : fetch_ar_out.addr);
       ar_q.instruction <= !ar_pick_lsu

@@ -40,15 +40,22 @@ module lod_biu_skid #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (main_load && skid_valid_q) begin
-      main_data_q <= skid_data_q;
-    end else if (main_load && push) begin
-      main_data_q <= in_data;
-    end
+  // The payload is reset too. Its ID, length, size, strobe and last fields
+  // drive the core's AXI outputs before the first request and must be known.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      main_data_q <= '0;
+      skid_data_q <= '0;
+    end else begin
+      if (main_load && skid_valid_q) begin
+        main_data_q <= skid_data_q;
+      end else if (main_load && push) begin
+        main_data_q <= in_data;
+      end
 
-    if (!main_load && push) begin
-      skid_data_q <= in_data;
+      if (!main_load && push) begin
+        skid_data_q <= in_data;
+      end
     end
   end
 
