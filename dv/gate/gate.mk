@@ -6,6 +6,9 @@ GATE_NETLIST ?= $(SYN_BUILD)/core/lod_core.v
 GATE_CORE_LIST := $(GATE_BUILD)/core.f
 GATE_TESTS := hello native_basic
 
+# Checkers that bind to a kept unit and read only its ports
+GATE_CHECKER_LIST ?= dv/gate/checkers.f
+
 # Platform cell models without timing, our macro models and the shared package
 GATE_CELL_DIR = $(PLATFORM_DIR)/verilog/stdcell
 GATE_CORE_FILES = rtl/lod_pkg.sv $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(GATE_CELL_DIR)/empty.v \
@@ -20,11 +23,11 @@ $(GATE_CORE_LIST): FORCE
 	@printf '%s\n' $(GATE_CORE_FILES) > $@
 
 # Each test goes through its RTL rule and check with the netlist in place of the
-# RTL. The bound checkers read RTL internals and are left out.
+# RTL. The other bound checkers read RTL internals and are left out.
 $(addprefix gate-,$(GATE_TESTS)): gate-%: $(GATE_CORE_LIST)
 	@rm -f $(GATE_RUN)/$*.result
 	@/usr/bin/time -v -o $(GATE_RUN)/$*.time $(MAKE) --no-print-directory TOP_RUN=$(GATE_RUN) \
-	  TOP_CORE_LIST=$(GATE_CORE_LIST) TOP_CHECKER_LIST= TOP_TB_LIST=dv/gate/gate.f \
+	  TOP_CORE_LIST=$(GATE_CORE_LIST) TOP_CHECKER_LIST=$(GATE_CHECKER_LIST) TOP_TB_LIST=dv/gate/gate.f \
 	  SIM_OPTIONS="$(GATE_SIM_OPTIONS)" $(GATE_RUN)/$*.result; status=$$?; \
 	grep -h -E 'Elapsed|Maximum resident' $(GATE_RUN)/$*.time; exit $$status
 
