@@ -981,7 +981,9 @@ keeps a request on the port until the skid buffer takes it. Beats with ID 12
 return on the fetch R port, where only the refill engine takes them. R and B are
 registered once and routed by ID. A request reaches the bus two cycles after
 the unit's handshake at the earliest, and a response reaches the unit one
-cycle after the bus handshake.
+cycle after the bus handshake. The skid buffers and the AR register are reset
+with their payload, so every AXI output of the core is known from reset on,
+also before the first request of its channel.
 
 Commit
 ------

@@ -19,8 +19,12 @@ is bound into ``lod_commit`` and writes a commit log without adding a port to
 the design. Further monitors are bound into units in the same way and read
 only their ports: the store monitor into ``lod_lsu``, the drain monitor into
 ``lod_lsu_sb``, the D-cache monitor into ``lod_lsu_arrays`` and the branch
-monitor into ``lod_bpu``. Nothing else in the bench reads the inside of a unit
-except the runahead state (``runahead_ctrl``) that the figure counts.
+monitor into ``lod_bpu``. The bench itself follows the runahead state
+(``runahead_ctrl``), the retire report (``commit_retire``) and the
+configuration (``csr_cfg``) at the ports of ``lod_commit``, read through the
+commit monitor, and reads nothing else inside the core. The same references
+therefore hold in the synthesized netlist, which keeps each unit with its port
+names (section "Netlist simulation").
 
 .. list-table::
    :header-rows: 1
@@ -47,6 +51,8 @@ except the runahead state (``runahead_ctrl``) that the figure counts.
      - bound into ``lod_bpu``; resolved transfers and mispredicts by kind inside the window
    * - ``lod_tb_mem_selftest``
      - drives the memory model and device from a small master BFM and checks them on their own
+   * - ``lod_gate_monitor``
+     - netlist runs only, bound into ``lod_tb_top``; unknown values on the AXI control outputs after reset
 
 Store scoreboard
 ^^^^^^^^^^^^^^^^
@@ -1110,6 +1116,148 @@ Reset in mid-traffic is run once, at one cycle. Random hold injection inside the
 (review row 1) is not in the suite, because the top level can only hold the
 pipeline through memory backpressure and the issue unit has no testbench of its
 own.
+
+Netlist simulation
+------------------
+
+The full-core netlist that ``make synth`` writes runs two top-level tests in
+the simulator: ``hello`` in guest mode and ``native_basic`` in native mode.
+Each uses the same program, the same comparison with Spike and the same pass
+line as its RTL run, because the gate targets call the RTL rule with another
+design list. Synthesis keeps every unit as a module under its RTL instance
+name, and its ports become flat vectors with the same names and widths. The
+commit, store and branch monitors therefore bind to the netlist as they bind to
+the RTL, and the native reference model runs beside the commit log as usual.
+
+The cells are the platform's RVT Verilog models, with its empty modules for
+the physical-only cells, run without their specify blocks. The macros are our
+models in ``syn/models/`` (Synthesis and timing, section "Simulation models").
+Nothing is filled at the start. Every flop and every macro word begins
+unknown, so the netlist reaches a known state only through its reset.
+
+Unknown-value check
+^^^^^^^^^^^^^^^^^^^
+
+``lod_gate_monitor`` is bound into the bench for the netlist runs. It samples
+the core's AXI outputs on every falling clock edge, from the first cycle after
+the release of reset to the end of the run, when the zero-delay netlist has
+settled. An unknown bit on a checked output raises ``$error``, so the
+simulator exits with status 1 and the test fails, and the run still goes on to
+its end. The monitor then prints, for every output that was ever unknown, the
+first cycle and the number of cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outputs
+     - Checked
+   * - ``axi_awvalid``, ``axi_wvalid``, ``axi_arvalid``, ``axi_bready``, ``axi_rready``
+     - every cycle
+   * - ``axi_awid``, ``axi_awlen``, ``axi_awsize``, ``axi_awburst``, ``axi_awlock``, ``axi_awcache``, ``axi_awprot`` and the same signals of AR
+     - every cycle
+   * - ``axi_wstrb``, ``axi_wlast``
+     - every cycle
+   * - ``axi_awaddr``, ``axi_araddr``
+     - while the channel's valid is high
+
+Write data is not checked, because it is data and not control.
+
+What runs at gate level
+^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part of the bench
+     - In the netlist run
+   * - commit monitor, native reference model
+     - runs: commit log against Spike, native commits and bundles as in the RTL run
+   * - store monitor
+     - runs: the store log against Spike's stores in commit order
+   * - branch monitor
+     - runs (it only reports)
+   * - drain monitor, D-cache monitor
+     - left out: ``lod_lsu_sb`` and ``lod_lsu_arrays`` are merged into ``lod_lsu`` and have no module to bind to
+   * - store scoreboard
+     - drain, D-cache row and bus write checks off (``drain_checked`` cleared by ``lod_gate_monitor``), because they are fed by the two monitors above
+   * - memory model protocol assertions, lock assertion, hang and time-out checks
+     - run, since they read only the AXI ports
+   * - bound checkers ``lod_axi_checker`` (in ``lod_core``), ``lod_biu_checker``, ``lod_gdec_checker``, ``lod_int_checker``, ``lod_ndec_checker``, ``lod_runahead_checker``
+     - run: each reads only the ports of its unit (list ``dv/gate/checkers.f``)
+   * - the other bound checkers (bpu, commit, fetch, fetch queue, FPU, issue, LSU, MMU) and the formal checkers
+     - left out: they read signals inside the units, which the netlist does not keep
+   * - unknown-value check
+     - runs, in the netlist runs only
+
+Running
+^^^^^^^
+
+The targets run outside CI and need the netlist of ``make synth`` in
+``build/syn/core``. Results go to ``build/gate/run``: per test the log, the
+commit and store logs, the verdict (``NAME.result``) and ``NAME.time`` with
+the wall time and peak memory of the whole run, compilation included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Runs
+   * - ``gate-hello``
+     - ``hello``
+   * - ``gate-native``
+     - ``native_basic``
+   * - ``gate``
+     - both, then one verdict line each
+
+Results
+^^^^^^^
+
+The figures come from one run of each target on the netlist of this tree
+(833,841 cells, 126,006 flops, 128 macros), with the six checkers above and one
+simulator thread. The host was shared with other heavy jobs during the runs,
+which got 16 % and 21 % of a core, so the wall times are long. CPU time is the
+better guide to what a run costs. Peak memory is that of the whole run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles
+     - Result
+     - Unknown control outputs
+     - Wall time
+     - CPU time
+     - Peak memory
+   * - ``hello``
+     - 9,366
+     - pass: 2,395 instructions and 555 stores match Spike
+     - none in 9,356 cycles
+     - 18 min 46 s
+     - 3 min 6 s
+     - 2.6 GB
+   * - ``native_basic``
+     - 41,325
+     - pass: 7,152 guest records and 1,674 native commits match Spike, 10,613 bundles match the reference model
+     - none in 41,315 cycles
+     - 37 min 14 s
+     - 8 min 4 s
+     - 2.3 GB
+
+The commit logs of both runs are equal, line for line, to those of the RTL
+runs. Both tests also passed in earlier runs without the checkers and with
+three simulator threads, with the same logs.
+
+The first runs, on the netlist of the previous tree, ran both programs
+correctly but failed the unknown-value check. From the release of reset until
+the first request on each channel, AR's ID, length, size, cache and protection
+outputs and AW's ID, length, size and cache outputs were unknown, and so were
+``axi_wstrb`` and ``axi_wlast`` (1,030 cycles on AR and 8,760 on AW and W in
+``hello``). The RTL showed the same cycles. The cause was in the bus
+interface. The payload registers of ``lod_biu_skid`` (``main_data_q`` and
+``skid_data_q``), which drive AW and W, and the AR register ``ar_q`` of
+``lod_biu`` had no reset, and the outputs named above come straight from them.
+Both are now reset to zero, and the runs in the table come from the netlist of
+that RTL.
 
 Coverage
 --------

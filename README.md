@@ -69,8 +69,10 @@ runs `make lint`, `make elab`, `make formal`, `make test`, `make coverage` and
 equivalent beside the coverage run. Lint includes a check that every RTL file
 is in the Verible layout given by `rtl/verible.flags`, and `make format`
 applies it. `make model` runs the Murphi models of the memory ordering
-protocol. The tools and the steps they
-run are listed in `tools/README.rst`.
+protocol. Outside CI, `make gate` runs `hello` and `native_basic` on the
+netlist that `make synth` writes, started from unknown values, and fails on
+any unknown AXI control output after reset. The tools and the steps they run
+are listed in `tools/README.rst`.
 
 The specification is in `doc/`: `interface.rst` (ports, bus, CSRs, ordering),
 `native_contract.rst` (the native bundle encoding for translation firmware),
@@ -95,6 +97,7 @@ the program.
 | bubbles on a translation lookup hit | at most 2 | 2.00 | `make lookup-figure` (`top.native_lookup`) |
 | clock at the slow corner of ASAP7 (synthesis estimate, no layout) | 400 MHz | met with 48 ps to spare (netlist without buffering: -454 ps) | `make synth` |
 | line and branch coverage of the RTL (procedural code) | 90 % | 95.7 % and 95.0 % | `make coverage` |
+| synthesized netlist of the whole core from unknown values: top-level tests against Spike, AXI control outputs after reset | one test passes, every control output known | `hello` and `native_basic` pass, with commit logs equal to the RTL runs; no unknown control output in 9,356 and 41,315 cycles after reset | `make gate` (outside CI) |
 
 The test suite (`make test`) holds 130 top-level tests and figures (guest
 programs against Spike, native programs against Spike at every commit point
@@ -117,6 +120,10 @@ in `dv/known_failures.txt`. The main items are:
   proof closed (`dv/mutants/README.rst`);
 - the netlist slack of the whole core is negative without buffering (the
   estimate meets the clock), and no layout has been run;
+- the netlist runs leave out eight of the fourteen bound checkers, the formal
+  checkers and the store scoreboard's drain, D-cache and bus checks, which read
+  signals inside the units (Lodi-DBT verification, section "Netlist
+  simulation");
 - the lookup refill engine serves one refill and one pending miss at a time,
   so a translated routine that is called late in a loop of several
   untranslated call sites can take several visits before its entry arrives;
