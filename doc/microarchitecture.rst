@@ -344,7 +344,8 @@ point. The 1,024 valid bits are flops.
 Every guest-mode block that F1 fetches at a redirect target reads the four
 ways in F1: a redirect from issue or a decoder that is not a rollback and does
 not carry ``no_lookup``, a taken next-fetch guess, and a taken block prediction
-that corrects F1 in F2. A replayed block keeps its lookup. F2 compares the four
+that corrects F1 in F2. The guest target of a predicted EXIT is one of them. A
+replayed block keeps its lookup. F2 compares the four
 tags and the held refill result (below) with the target and ``csr_cfg.priv``.
 A positive hit is used only when the guest fetch of the target translates
 without a fault and its physical page equals the entry's page (with
@@ -416,12 +417,11 @@ raises an instruction access fault on a native block outside the translation
 cache range, outside main memory or above 40 bits, and marks every block it
 writes into the queue with the mode of its address. The next-fetch predictor,
 BTB, TAGE and return stack keep native and guest blocks apart by the
-``native`` bit of their keys. An EXIT is never predicted, so fetch continues
-after a native EXIT until the exit resolves in E4 and redirects in guest mode
-with a lookup. Its only effect on the predictor is the return stack pop given
-in section "Return stack" below. A native JAL or JALR follows its prediction like a
-guest jump, and a direct native jump that was not predicted is redirected by
-the native decoder from D2.
+``native`` bit of their keys. A native JAL or JALR follows its prediction
+like a guest jump, and a direct native jump that was not predicted is
+redirected by the native decoder from D2. An EXIT is predicted as well, and
+fetch leaves native mode at its predicted guest target without waiting for
+the exit to resolve (section "Exit prediction" below).
 
 Branch prediction
 ^^^^^^^^^^^^^^^^^
@@ -439,9 +439,10 @@ every array is one RAM on a macro. F2 picks the bimodal set with the two low
 index bits.
 In F2 the first predicted-taken transfer at or after the fetch offset is
 chosen. Its target comes from the 32-entry return stack for returns, from the
-indirect table for other register jumps, and from the BTB otherwise. When it
-differs from the next-fetch guess, F1 is redirected, so a BTB-only hit costs
-one bubble.
+indirect table for other register jumps, and from the BTB otherwise, and an
+EXIT is predicted by the same rules (section "Exit prediction"). When the
+choice differs from the next-fetch guess in its end, its target or the mode of
+its target, F1 is redirected, so a BTB-only hit costs one bubble.
 
 Each block shifts two bits into the global history (taken, and where it was
 taken). Each accepted block keeps one of 32 prediction records, which
@@ -516,12 +517,14 @@ depth, so the ring frees those entries. The pipeline never holds 32 unresolved
 calls, but if it did, the ring would give up its oldest entry and a return to
 it would read the resolved stack.
 
-A mispredict, or a native EXIT outside runahead, empties the ring and sets the
-speculative depth to the resolved depth after the transfer's own call or
-return. An EXIT whose target equals the return address on top of the resolved
-stack counts as a return and pops it, in E5 and again at W. That is how a
-translated function entered by a guest call ends (``EXIT x1``), while an EXIT
-that no call led to leaves the stack alone. Transfers resolve in program order and no wrong-path bundle reaches
+A mispredict empties the ring and sets the speculative depth to the resolved
+depth after the transfer's own call or return. An EXIT whose target equals the
+return address on top of the resolved stack counts as a return and pops it, in
+E5 and again at W. That is how a translated function entered by a guest call
+ends (``EXIT x1``), while an EXIT that no call led to leaves the stack alone.
+In F2 an EXIT through ``x1`` or ``x5`` pops the ring like a return, and its
+predicted target is the return address it pops, so fetch and resolution move
+the stack alike whenever the prediction was right. Transfers resolve in program order and no wrong-path bundle reaches
 E5, so the resolved stack is then exactly the stack that the branch saw plus
 its own call or return, whatever the wrong path pushed or popped. For example,
 with calls nested 24 deep, say the branch at the bottom is predicted not taken
@@ -591,6 +594,103 @@ request that finds the register full is dropped, while its counter is reset
 all the same, and nothing is counted while ``csr_cfg.firmware`` or runahead is
 active or ``csr_cfg.profile_enable`` is clear. The exact counting rules are in
 the interface specification, section "Micro-interrupts".
+
+Exit prediction
+^^^^^^^^^^^^^^^
+
+We predict an EXIT like the guest transfer it stands for. A translated
+function that ends with ``EXIT x1`` then costs what a guest return costs, and
+an exit from one translation into another costs what a lookup hit behind a
+guest jump costs. The predictor tells two kinds of exit apart by the source
+register, which ``lod_int`` reads when the EXIT resolves.
+
+==================  ======================  ==========================================
+Kind                EXIT source register    Target predicted from
+==================  ======================  ==========================================
+``CT_EXIT_RETURN``  ``x1`` or ``x5``        the return stack, which F2 pops
+``CT_EXIT``         any other               the BTB entry, or the indirect table once
+                                            the entry is marked indirect
+==================  ======================  ==========================================
+
+The kind travels to the predictor in ``int_bpu_update.kind`` and is kept in
+the BTB entry. The decoded bundle carries ``CT_EXIT`` for both kinds, and that
+is what commit reads.
+
+Every EXIT that resolves outside runahead trains the predictor as a taken jump
+does, one cycle after E5. An EXIT missing from the BTB gets a way by the
+victim rule for jumps, with its kind, its guest target and the indirect flag
+clear, so a new conditional branch never takes its way. When a ``CT_EXIT``
+entry predicted the exit and the target was wrong, the entry is marked
+indirect and the target is written into the indirect table, as for a call
+through JALR. An exit that always goes to one guest address, such as the AUIPC
+and EXIT that end a region, is therefore predicted from the BTB, and one whose
+target changes, such as a translated guest JALR, from the indirect table after
+its first miss. A ``CT_EXIT_RETURN`` entry takes no target from training, like
+a return. A resolved kind that differs from the entry's rewrites the entry.
+TAGE is not trained, because an exit is always taken. The next-fetch predictor
+learns the block of the exit one cycle after F2, as it learns any taken block,
+and its entry keeps an ``exit`` bit that marks the target as a guest address.
+
+In F2 an exit entry of a native block is taken, and the block prediction
+gives the guest target with ``pred.exit`` set. A next-fetch hit on an entry
+with the ``exit`` bit does the same in F1. F1 then fetches the target in guest
+mode and reads the TLC for it, as for any taken guest target. A hit in F2
+sends F1 to the native routine, and a miss or a negative entry continues in
+guest mode. F2 corrects F1 when the block prediction and the next-fetch guess
+differ in end, target or mode, and F1 then takes the mode of the block
+prediction. A replayed block goes back to F1 in its own mode. A
+``CT_EXIT_RETURN`` pops the speculative ring in F2 as a return does. An exit
+entry that a guest block hits through a partial tag match is taken like any
+other entry, without ``pred.exit``, and fetch stays in guest mode. A predicted
+EXIT flushes nothing, so its bundle and the bundles at its target follow each
+other down the pipeline. The native decoder copies ``pred.exit`` to the bundle
+that ends at the taken mark, and clears it on a JAL that it redirects itself.
+
+``lod_int`` checks the mode of the next bundle as well as its address, when
+the bundle with the control transfer leaves E4. Fetch went to guest mode after
+the bundle when ``pred.taken`` and ``pred.exit`` are both set, and the program
+does so when the transfer is an EXIT. A difference in address or mode is a
+mispredict, and the bundle redirects fetch from E5 as for any mispredict: to
+the EXIT's target in guest mode with a lookup (cause ``RD_EXIT``), or to the
+native address otherwise. An EXIT that was not predicted, or was predicted
+with the wrong target, costs a full mispredict as before, and so does a native
+jump that a stale entry predicted as an exit. A correctly predicted EXIT
+redirects nothing, trains, and moves the resolved stack by the rule of section
+"Return stack".
+
+An EXIT fetched on a wrong path shifts its history bits, pops the ring when it
+is a ``CT_EXIT_RETURN``, and may start a TLC refill for its target. The
+mispredict of the older transfer repairs history and the return stack from its
+own record, exactly as after a wrong-path return, and the refill runs to its
+end and installs its entry as any refill does.
+
+In runahead an EXIT whose source register is invalid keeps its prediction, as
+every transfer does. Predicted taken, it continues at the predicted guest
+target without a redirect, and otherwise it falls through in native mode.
+Nothing trains during runahead. The resolved stack still pops on an EXIT to
+the return address on top, as it pushes and pops for calls and returns on the
+runahead path, and the runahead exit restarts it from the checkpoint stack.
+A guest-mode episode takes no lookup hit for a predicted target either.
+
+The table gives the bubbles of a predicted EXIT, counted as the cycles
+between the EXIT's bundle and the first bundle of its target at W, less one,
+with the code in the I-cache and the target's TLC entry installed.
+
+=============================================================  ============
+Predicted EXIT                                                 Bubbles
+=============================================================  ============
+next-fetch hit, lookup hit on the target                       2
+BTB hit without a next-fetch hit, lookup hit on the target     3
+target runs in guest mode (lookup miss or negative entry)      2
+=============================================================  ============
+
+Note that an exit to guest code costs two bubbles where a predicted guest
+return costs none. The native decoder keeps the EXIT's block at the head of
+the queue until its own D1 and D2 are empty (section "Decoders"), and the
+guest decoder needs two more cycles to bring the target to IS. The bubble of
+a BTB-only hit is hidden behind that wait. Starting the guest decoder earlier
+would need a way to empty it when the native decoder redirects the bundle
+ahead of it, which the decoders do not have.
 
 Decoders
 --------

@@ -174,7 +174,10 @@ EXIT leaves native mode. Its target is a guest virtual address, which is
 looked up in the translation lookup cache like any guest redirect, so an exit
 to a translated address can land in another native routine directly. A bundle
 with an EXIT must carry the commit attribute, and its ``GPC`` register must
-hold the exit target.
+hold the exit target. The core predicts an EXIT through ``x1`` or ``x5`` from
+its return stack, so a translated function that a guest call enters should
+end with ``EXIT x1`` (or ``x5``, as the guest's return does), and other exits
+should use other registers.
 
 Multiply and divide
 ^^^^^^^^^^^^^^^^^^^
