@@ -672,9 +672,11 @@ the return address on top, as it pushes and pops for calls and returns on the
 runahead path, and the runahead exit restarts it from the checkpoint stack.
 A guest-mode episode takes no lookup hit for a predicted target either.
 
-The table gives the bubbles of a predicted EXIT, counted as the cycles
-between the EXIT's bundle and the first bundle of its target at W, less one,
-with the code in the I-cache and the target's TLC entry installed.
+The table gives the most bubbles that a predicted EXIT costs, counted as the
+cycles between the EXIT's bundle and the first bundle of its target at W, less
+one, with the code in the I-cache and the target's TLC entry installed. Fewer
+show when the fetch queue holds enough blocks to cover the fetch bubbles, as
+it often does in a loop that also runs guest code.
 
 =============================================================  ============
 Predicted EXIT                                                 Bubbles
