@@ -148,6 +148,7 @@ module lod_bpu
   logic                        nfp_native_f3_q;
   nfp_pred_t                   nfp_guess_f3_q;
   logic                        nfp_taken_f3_q;
+  logic                        nfp_exit_f3_q;
   logic [FETCH_OFFSET_W-1:0]   nfp_last_f3_q;
   logic [XLEN-1:0]             nfp_target_f3_q;
   logic                        taken_f2;
@@ -170,6 +171,7 @@ module lod_bpu
     .train_native_f3  (nfp_native_f3_q),
     .train_nfp_f3     (nfp_guess_f3_q),
     .train_taken_f3   (nfp_taken_f3_q),
+    .train_exit_f3    (nfp_exit_f3_q),
     .train_last_f3    (nfp_last_f3_q),
     .train_target_f3  (nfp_target_f3_q),
     .clear_valid      (fetch_bpu.dec_correct_valid),
@@ -303,7 +305,8 @@ module lod_bpu
 
       case (btb_f2[way].kind)
         CT_BRANCH: way_taken_f2[way] = in_range_f2[way] && provider_taken;
-        CT_JAL, CT_JALR, CT_CALL, CT_RETURN: way_taken_f2[way] = in_range_f2[way];
+        CT_JAL, CT_JALR, CT_CALL, CT_RETURN, CT_EXIT, CT_EXIT_RETURN:
+        way_taken_f2[way] = in_range_f2[way];
         default: way_taken_f2[way] = 1'b0;
       endcase
 
@@ -337,6 +340,8 @@ module lod_bpu
 
   logic [WAY_W-1:0]   taken_way_f2;
   ctrl_kind_e         taken_kind_f2;
+  logic               taken_exit_f2;
+  logic               taken_return_f2;
   logic               shift_f2;
   logic [XLEN-1:0]    block_base_f2;
   logic [XLEN-1:0]    return_address_f2;
@@ -355,7 +360,7 @@ module lod_bpu
         taken_way_f2 = WAY_W'(way);
         taken_last_f2 = btb_f2[way].last;
         taken_kind_f2 = btb_f2[way].kind;
-        if (btb_f2[way].kind == CT_RETURN) begin
+        if (btb_f2[way].kind == CT_RETURN || btb_f2[way].kind == CT_EXIT_RETURN) begin
           taken_target_f2 = target_expand(ras_top);
         end else if ((btb_f2[way].indirect || btb_f2[way].kind == CT_JALR) && ind_hit_f2) begin
           taken_target_f2 = target_expand(ind_f2.target);
@@ -378,6 +383,13 @@ module lod_bpu
 
   assign return_address_f2 = block_base_f2 + XLEN'({1'b0, taken_last_f2} + 1'b1);
 
+  // An exit leaves native mode at its target. A guest block that hits an exit
+  // entry through a partial tag match keeps guest mode.
+  assign taken_exit_f2 = taken_f2 && native_f2_q
+                         && (taken_kind_f2 == CT_EXIT || taken_kind_f2 == CT_EXIT_RETURN);
+  assign taken_return_f2 = taken_f2
+                           && (taken_kind_f2 == CT_RETURN || taken_kind_f2 == CT_EXIT_RETURN);
+
   // Block prediction to fetch. Valid clear asks F1 to leave the arrays alone
   // for this cycle: during the reset sweep, when the write queue is full, so
   // training cannot starve behind a fetch stream that never pauses, and from
@@ -390,6 +402,7 @@ module lod_bpu
     bpu_fetch_pred.finish = taken_f2 ? {1'b0, taken_last_f2} + 1'b1
                                      : (FETCH_OFFSET_W + 1)'(FETCH_BYTES);
     bpu_fetch_pred.pred.taken = taken_f2;
+    bpu_fetch_pred.pred.exit = taken_exit_f2;
     bpu_fetch_pred.pred.target = taken_f2 ? taken_target_f2 : block_base_f2 + XLEN'(FETCH_BYTES);
     bpu_fetch_pred.pred.kind = taken_f2 ? taken_kind_f2 : CT_NONE;
     bpu_fetch_pred.pred.meta = bpu_meta_t'(meta_f2);
@@ -418,6 +431,7 @@ module lod_bpu
       nfp_native_f3_q <= native_f2_q;
       nfp_guess_f3_q <= nfp_f2_q;
       nfp_taken_f3_q <= taken_f2;
+      nfp_exit_f3_q <= taken_exit_f2;
       nfp_last_f3_q <= taken_last_f2;
       nfp_target_f3_q <= taken_target_f2;
     end
@@ -462,9 +476,9 @@ module lod_bpu
     end
   end
 
-  // Any redirect from E5 drops the speculative pushes. An EXIT that follows
-  // its prediction in runahead redirects nothing.
+  // Any redirect from E5 drops the speculative pushes
   logic  resolve_redirect;
+  logic  resolve_exit;
   logic  retire_ctrl;
   logic  ras_flush;
   logic  ras_rollback;
@@ -489,8 +503,9 @@ module lod_bpu
   assign decode_ras_valid = decode_redirect.valid && decode_bundle.valid && decode_record_ok;
   assign decode_ras_push = !decode_redirect.no_lookup && decode_bundle.pred.kind == CT_CALL;
 
-  assign resolve_redirect = update_live.mispredict
-                            || (update_live.kind == CT_EXIT && !runahead_ctrl.active);
+  assign resolve_redirect = update_live.mispredict;
+  assign resolve_exit = update_live.taken
+                        && (update_live.kind == CT_EXIT || update_live.kind == CT_EXIT_RETURN);
 
   // A guest bundle stopped by a code-modification micro-interrupt reports
   // without a trap, so in guest mode we go by the retired count. Native
@@ -507,12 +522,12 @@ module lod_bpu
     .clk                 (clk),
     .rst_n               (rst_n),
     .push_f2             (accept_f2 && taken_f2 && taken_kind_f2 == CT_CALL),
-    .pop_f2              (accept_f2 && taken_f2 && taken_kind_f2 == CT_RETURN),
+    .pop_f2              (accept_f2 && taken_return_f2),
     .push_address_f2     (target_pack(return_address_f2)),
     .resolve_valid       (update_live.valid),
     .resolve_push        (update_live.taken && update_live.kind == CT_CALL),
     .resolve_pop         (update_live.taken && update_live.kind == CT_RETURN),
-    .resolve_exit        (update_live.kind == CT_EXIT && !runahead_ctrl.active),
+    .resolve_exit        (resolve_exit),
     .resolve_target      (target_pack(update_live.target)),
     .resolve_address     (target_pack(update_live.pc_next)),
     .resolve_redirect    (resolve_redirect),

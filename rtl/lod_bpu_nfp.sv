@@ -1,9 +1,10 @@
 // Next-fetch predictor: 16 fully associative flop entries looked up in F1
 //
 // Each entry names a 32-byte block, the offset of the last byte of its first
-// taken control transfer and the target. An entry hits when the fetch offset
-// is at or before that byte, which lets F1 choose the next fetch address in the
-// same cycle. Entries are trained one cycle after F2 accepts a block, from
+// taken control transfer, the target, and whether that target is a guest
+// address reached by an EXIT. An entry hits when the fetch offset is at or
+// before that byte, which lets F1 choose the next fetch address in the same
+// cycle. Entries are trained one cycle after F2 accepts a block, from
 // its block prediction, so the table mirrors the BTB for the hottest taken
 // branches.
 module lod_bpu_nfp
@@ -28,6 +29,7 @@ module lod_bpu_nfp
   input  nfp_pred_t                   train_nfp_f3,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic                        train_taken_f3,
+  input  logic                        train_exit_f3,
   input  logic [FETCH_OFFSET_W-1:0]   train_last_f3,
   input  logic [XLEN-1:0]             train_target_f3,
 
@@ -43,6 +45,7 @@ module lod_bpu_nfp
     logic                       valid;
     logic [NFP_TAG_W-1:0]       tag;
     logic [FETCH_OFFSET_W-1:0]  last;
+    logic                       exit;
     logic [TARGET_W-1:0]        target;
   } nfp_entry_t;
 
@@ -83,6 +86,7 @@ module lod_bpu_nfp
       if (lookup_hit_f1[i]) begin
         lookup_pred_f1.hit = 1'b1;
         lookup_pred_f1.taken = 1'b1;
+        lookup_pred_f1.exit = entry_q[i].exit;
         lookup_pred_f1.finish = {1'b0, entry_q[i].last} + 1'b1;
         lookup_pred_f1.target = target_expand(entry_q[i].target);
       end
@@ -101,6 +105,7 @@ module lod_bpu_nfp
   assign train_write = train_valid_f3 && train_taken_f3
                        && !(train_nfp_f3.hit
                             && train_nfp_f3.finish == {1'b0, train_last_f3} + 1'b1
+                            && train_nfp_f3.exit == train_exit_f3
                             && train_nfp_f3.target == train_target_f3);
   assign train_clear = train_valid_f3 && !train_taken_f3 && train_nfp_f3.hit;
 
@@ -134,6 +139,7 @@ module lod_bpu_nfp
       valid: 1'b1,
       tag: train_tag,
       last: train_last_f3,
+      exit: train_exit_f3,
       target: target_pack(train_target_f3)
     };
 

@@ -116,7 +116,7 @@ module lod_bpu_update
       train_valid_q <= 1'b0;
     end else begin
       train_valid_q <= int_bpu_update.valid && update_record_ok && !runahead_active
-                       && int_bpu_update.kind != CT_NONE && int_bpu_update.kind != CT_EXIT;
+                       && int_bpu_update.kind != CT_NONE;
     end
   end
 
@@ -143,6 +143,7 @@ module lod_bpu_update
   logic                       train_target_ok;
   logic                       train_new_indirect;
   logic                       train_is_branch;
+  logic                       train_is_return;
   logic                       train_provider_taken;
   logic [PROVIDER_W-1:0]      train_provider;
   logic [1:0]                 provider_table;
@@ -172,6 +173,8 @@ module lod_bpu_update
   assign train_block_ok = train_record_q.block_check
                           == block_address(train_end_q, train_update_q.native)[REC_CHECK_W-1:0];
   assign train_is_branch = train_update_q.kind == CT_BRANCH;
+  assign train_is_return = train_update_q.kind == CT_RETURN
+                           || train_update_q.kind == CT_EXIT_RETURN;
 
   always_comb begin
     train_found = 1'b0;
@@ -254,6 +257,8 @@ module lod_bpu_update
                            && train_record_q.taken_target == target_pack(train_update_q.target);
   assign train_new_indirect = train_way_record.indirect || train_update_q.kind == CT_JALR
                               || (train_update_q.kind == CT_CALL && train_predicted_here
+                                  && !train_target_ok)
+                              || (train_update_q.kind == CT_EXIT && train_predicted_here
                                   && !train_target_ok);
   assign train_provider = train_way_record.provider;
   assign provider_table = 2'(train_provider - 1'b1);
@@ -324,7 +329,7 @@ module lod_bpu_update
     if (train_valid_q && train_block_ok && train_found) begin
       if (train_way_record.kind != train_update_q.kind
           || train_new_indirect != train_way_record.indirect
-          || (train_update_q.taken && train_update_q.kind != CT_RETURN && !train_new_indirect
+          || (train_update_q.taken && !train_is_return && !train_new_indirect
               && !train_target_ok)) begin
         train_write.btb_valid = 1'b1;
         train_write.btb_way = train_way;
@@ -338,8 +343,7 @@ module lod_bpu_update
             target: target_pack(train_update_q.target)
         };
       end
-      if (train_new_indirect && train_update_q.taken && train_update_q.kind != CT_RETURN
-          && !train_target_ok) begin
+      if (train_new_indirect && train_update_q.taken && !train_is_return && !train_target_ok) begin
         train_write.ind_valid = 1'b1;
         train_write.ind_index = train_hash.ind_index;
         train_write.ind_entry = '{

@@ -119,6 +119,14 @@ module lod_fetch
   assign next_f1 = (bpu_fetch_nfp.hit && bpu_fetch_nfp.taken) ? bpu_fetch_nfp.target
                                                               : sequential_f1;
 
+  // A predicted EXIT goes on at its guest target, which is looked up like any
+  // other predicted guest target
+  logic nfp_exit_f1;
+  logic correct_exit_f2;
+
+  assign nfp_exit_f1 = bpu_fetch_nfp.hit && bpu_fetch_nfp.taken && bpu_fetch_nfp.exit;
+  assign correct_exit_f2 = bpu_fetch_pred.taken && bpu_fetch_pred.pred.exit;
+
   // Lookup of guest redirect targets. After a rollback the checkpoint PC is
   // not looked up until an instruction there retires in guest mode, so a
   // region that keeps rolling back still makes progress.
@@ -491,6 +499,7 @@ module lod_fetch
   assign mismatch_f2 = bpu_fetch_pred.taken != nfp_f2_q.taken
                        || (bpu_fetch_pred.taken
                            && (bpu_fetch_pred.finish != nfp_f2_q.finish
+                               || bpu_fetch_pred.pred.exit != nfp_f2_q.exit
                                || bpu_fetch_pred.pred.target != nfp_f2_q.target));
   assign correct_f2 = accept_f2 && mismatch_f2;
   assign correct_target_f2 = bpu_fetch_pred.taken ? bpu_fetch_pred.pred.target
@@ -545,6 +554,7 @@ module lod_fetch
     end else if (replay_f2) begin
       state_f1_q <= replay_state_f2;
       pc_f1_q <= pc_f2_q;
+      native_f1_q <= native_f2_q;
       lookup_f1_q <= lookup_f2_q;
       wait_id_f1_q <= allocate_f2 ? buffer_allocate_id : buffer_id_f2;
       wait_half_f1_q <= pc_f2_q[FETCH_OFFSET_W];
@@ -552,10 +562,12 @@ module lod_fetch
       state_f1_q <= F1_STOP;
     end else if (correct_f2) begin
       pc_f1_q <= correct_target_f2;
-      lookup_f1_q <= bpu_fetch_pred.taken && !native_f2_q;
+      native_f1_q <= native_f2_q && !correct_exit_f2;
+      lookup_f1_q <= bpu_fetch_pred.taken && (!native_f2_q || correct_exit_f2);
     end else if (fire_f1) begin
       pc_f1_q <= next_f1;
-      lookup_f1_q <= bpu_fetch_nfp.hit && bpu_fetch_nfp.taken && !native_f1_q;
+      native_f1_q <= native_f1_q && !nfp_exit_f1;
+      lookup_f1_q <= bpu_fetch_nfp.hit && bpu_fetch_nfp.taken && (!native_f1_q || nfp_exit_f1);
     end else if (wake_f1) begin
       state_f1_q <= F1_RUN;
     end

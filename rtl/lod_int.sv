@@ -103,6 +103,7 @@ module lod_int
     logic [XLEN-1:0] jump_base;
     logic            condition;
     logic [XLEN-1:0] predicted_next;
+    logic            predicted_exit;
     logic            follow_prediction;
 
     // At most one control transfer per bundle
@@ -149,7 +150,8 @@ module lod_int
         resolve_e4.target = jump_base & ~XLEN'(1);
       end
       ALU_EXIT: begin
-        resolve_e4.kind = CT_EXIT;
+        resolve_e4.kind = is_link(req.uop.rs1) && req.uop.rs1_type == RT_INT ? CT_EXIT_RETURN
+                                                                             : CT_EXIT;
         resolve_e4.target = jump_base & ~XLEN'(1);
       end
       default: begin
@@ -167,11 +169,16 @@ module lod_int
       end
     end
 
+    // Fetch left native mode after the bundle when it predicted an exit, and
+    // the program does when the transfer is one
     predicted_next = req.pred.taken ? req.pred.target : req.pc_next;
+    predicted_exit = req.pred.taken && req.pred.exit;
     resolve_e4.actual_next = resolve_e4.taken ? resolve_e4.target : req.pc_next;
-    resolve_e4.mispredict = resolve_e4.actual_next != predicted_next;
+    resolve_e4.mispredict = resolve_e4.actual_next != predicted_next
+                            || (resolve_e4.exit && resolve_e4.taken) != predicted_exit;
     if (follow_prediction) begin
       resolve_e4.exit = 1'b0;
+      resolve_e4.mispredict = 1'b0;
     end
   end
 
@@ -183,17 +190,17 @@ module lod_int
     end
   end
 
-  // Exits always redirect, because they change mode. A commit flush in the
-  // same cycle (a rollback or runahead exit) kills the branch bundle in E5, and
-  // its redirect and predictor update are dropped, so the predictor restores
-  // from its checkpoint instead of being repaired from a dead branch.
+  // A commit flush in the same cycle (a rollback or runahead exit) kills the
+  // branch bundle in E5, and its redirect and predictor update are dropped, so
+  // the predictor restores from its checkpoint instead of being repaired from a
+  // dead branch.
   logic resolve_live_e5;
 
   assign resolve_live_e5 = resolve_e5_q.valid & ~issue_pipe.kill[ST_E5];
 
   always_comb begin
     int_issue_redirect = '0;
-    int_issue_redirect.valid = resolve_live_e5 & (resolve_e5_q.mispredict | resolve_e5_q.exit);
+    int_issue_redirect.valid = resolve_live_e5 & resolve_e5_q.mispredict;
     int_issue_redirect.cause = resolve_e5_q.exit ? RD_EXIT : RD_MISPREDICT;
     int_issue_redirect.native = resolve_e5_q.exit ? 1'b0 : resolve_e5_q.native;
     int_issue_redirect.no_lookup = 1'b0;

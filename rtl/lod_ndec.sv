@@ -580,9 +580,11 @@ module lod_ndec
       bundle_d2.serialize = slots_d2[SLOT_ALU0] && system_d2[SLOT_ALU0];
       bundle_d2.has_ctrl = has_ctrl_d2;
       bundle_d2.pred.taken = has_ctrl_d2 && bundle_d1_q.marked;
+      bundle_d2.pred.exit = has_ctrl_d2 && bundle_d1_q.marked && bundle_d1_q.pred.exit;
       // A jump we redirected counts as predicted, so E4 does not redirect again
       if (jal_fix_d2) begin
         bundle_d2.pred.taken = 1'b1;
+        bundle_d2.pred.exit = 1'b0;
         bundle_d2.pred.target = jal_target_d2;
       end
       bundle_d2.pred.kind = !has_ctrl_d2 ? CT_NONE :

@@ -331,11 +331,16 @@ package lod_pkg;
     CT_JALR   = 3'd3,
     CT_CALL   = 3'd4,
     CT_RETURN = 3'd5,
-    CT_EXIT   = 3'd6
+    CT_EXIT   = 3'd6,
+    // An EXIT through x1 or x5, predicted from the return stack. Only the
+    // predictor and its resolution see it, and decoded bundles carry CT_EXIT.
+    CT_EXIT_RETURN = 3'd7
   } ctrl_kind_e;
 
+  // exit: the predicted target is a guest address reached by a native EXIT
   typedef struct packed {
     logic             taken;
+    logic             exit;
     logic [XLEN-1:0]  target;
     ctrl_kind_e       kind;
     bpu_meta_t        meta;
@@ -426,6 +431,7 @@ package lod_pkg;
   typedef struct packed {
     logic                       hit;
     logic                       taken;
+    logic                       exit;
     logic [FETCH_OFFSET_W:0]    finish;
     logic [XLEN-1:0]            target;
   } nfp_pred_t;
