@@ -478,7 +478,6 @@ module lod_bpu
 
   // Any redirect from E5 drops the speculative pushes
   logic  resolve_redirect;
-  logic  resolve_exit;
   logic  retire_ctrl;
   logic  ras_flush;
   logic  ras_rollback;
@@ -504,8 +503,6 @@ module lod_bpu
   assign decode_ras_push = !decode_redirect.no_lookup && decode_bundle.pred.kind == CT_CALL;
 
   assign resolve_redirect = update_live.mispredict;
-  assign resolve_exit = update_live.taken
-                        && (update_live.kind == CT_EXIT || update_live.kind == CT_EXIT_RETURN);
 
   // A guest bundle stopped by a code-modification micro-interrupt reports
   // without a trap, so in guest mode we go by the retired count. Native
@@ -526,9 +523,8 @@ module lod_bpu
     .push_address_f2     (target_pack(return_address_f2)),
     .resolve_valid       (update_live.valid),
     .resolve_push        (update_live.taken && update_live.kind == CT_CALL),
-    .resolve_pop         (update_live.taken && update_live.kind == CT_RETURN),
-    .resolve_exit        (resolve_exit),
-    .resolve_target      (target_pack(update_live.target)),
+    .resolve_pop         (update_live.taken && (update_live.kind == CT_RETURN
+                                                || update_live.kind == CT_EXIT_RETURN)),
     .resolve_address     (target_pack(update_live.pc_next)),
     .resolve_redirect    (resolve_redirect),
     .resolve_ring_valid  (resolve_ras_valid),

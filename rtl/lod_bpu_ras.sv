@@ -22,8 +22,6 @@ module lod_bpu_ras
   input  logic                        resolve_valid,
   input  logic                        resolve_push,
   input  logic                        resolve_pop,
-  input  logic                        resolve_exit,
-  input  logic [TARGET_W-1:0]         resolve_target,
   input  logic [TARGET_W-1:0]         resolve_address,
   input  logic                        resolve_redirect,
   input  logic                        resolve_ring_valid,
@@ -83,7 +81,6 @@ module lod_bpu_ras
   logic                   restart_rollback_q;
   logic                   restart_firmware_q;
   logic                   restart_checkpoint;
-  logic                   resolve_pops;
   stack_t                 restart;
   logic [RAS_PTR_W-1:0]   restart_depth;
 
@@ -139,17 +136,12 @@ module lod_bpu_ras
                                  < RAS_RING_PTR_W'(decode_checkpoint.alloc - oldest_q);
   assign ras_top = top_in_ring ? top_entry.address : resolved_q[depth_q];
 
-  // An EXIT to the return address on top pops it, as the end of a translated
-  // function that a guest call entered
-  assign resolve_pops = resolve_pop
-                        || (resolve_exit && resolve_target == resolved_q[resolved_depth_q]);
-
   // Resolved depth
   always_comb begin
     resolved_depth_d = resolved_depth_q;
     if (resolve_valid && resolve_push) begin
       resolved_depth_d = resolved_depth_q + 1'b1;
-    end else if (resolve_valid && resolve_pops) begin
+    end else if (resolve_valid && resolve_pop) begin
       resolved_depth_d = resolved_depth_q - 1'b1;
     end
   end
@@ -189,7 +181,7 @@ module lod_bpu_ras
     if (pending_push) begin
       pending_q[pending_tail_q] <= '{
         push: resolve_push,
-        pop: resolve_pops,
+        pop: resolve_pop,
         address: resolve_address
       };
     end

@@ -529,7 +529,10 @@ module lod_ndec
   end
 
   assign jal_target_d2 = ctrl_in_alu1_d2 ? alu_target_d2[1] : alu_target_d2[0];
-  assign jal_hit_d2 = bundle_d1_q.marked && (ctrl_in_alu1_d2 ? alu_hit_d2[1] : alu_hit_d2[0]);
+  // A JAL under an exit mark missed even when the guest target has its value,
+  // because fetch went on in guest mode
+  assign jal_hit_d2 = bundle_d1_q.marked && !bundle_d1_q.pred.exit
+                      && (ctrl_in_alu1_d2 ? alu_hit_d2[1] : alu_hit_d2[0]);
 
   // A stale taken mark is corrected without a lookup, so fetch has the
   // predictor entry removed

@@ -59,11 +59,11 @@ module lod_ndec_checker
     !(ndec_fetch_redirect.valid && ndec_fetch_consume.valid))
   else $error("native decoder consumed in its redirect cycle");
 
-  // A jump redirected at decode goes to issue as predicted to its target, and
-  // a correction of a stale mark never carries a taken prediction
+  // A jump redirected at decode goes to issue as predicted to its native
+  // target, and a correction of a stale mark never carries a taken prediction
   assert property (@(posedge clk) disable iff (!rst_n)
     ndec_fetch_redirect.valid && !ndec_fetch_redirect.no_lookup |->
-      ndec_issue_bundle.valid && ndec_issue_bundle.pred.taken &&
+      ndec_issue_bundle.valid && ndec_issue_bundle.pred.taken && !ndec_issue_bundle.pred.exit &&
       (ndec_issue_bundle.pred.target == ndec_fetch_redirect.pc))
   else $error("native jump redirect without a matching prediction");
 

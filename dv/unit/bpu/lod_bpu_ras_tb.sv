@@ -49,8 +49,6 @@ module lod_bpu_ras_tb;
   logic                        resolve_pop;
   logic [TARGET_W-1:0]         resolve_address;
   logic                        resolve_redirect;
-  logic                        resolve_exit;
-  logic [TARGET_W-1:0]         resolve_target;
   logic                        resolve_ring_valid;
   logic [RAS_RING_PTR_W-1:0]   resolve_ring_alloc;
   logic                        runahead_active;
@@ -80,8 +78,6 @@ module lod_bpu_ras_tb;
     .resolve_valid       (resolve_valid),
     .resolve_push        (resolve_push),
     .resolve_pop         (resolve_pop),
-    .resolve_exit        (resolve_exit),
-    .resolve_target      (resolve_target),
     .resolve_address     (resolve_address),
     .resolve_redirect    (resolve_redirect),
     .resolve_ring_valid  (resolve_ring_valid),
@@ -167,8 +163,6 @@ module lod_bpu_ras_tb;
     resolve_pop = 1'b0;
     resolve_address = '0;
     resolve_redirect = 1'b0;
-    resolve_exit = 1'b0;
-    resolve_target = '0;
     resolve_ring_valid = 1'b0;
     resolve_ring_alloc = '0;
     retire_ctrl = 1'b0;
