@@ -5,10 +5,11 @@ The architecture was reviewed before design work by readers who had no part in
 it and got only the requirements and the plan. They worked concrete cases
 through it and reported only faults they could show. A second reading of the
 plan added the cases from B1 on, and a review of the later changes to the
-return stack, store forwarding and runahead exit added those from C1 on. Every
-row below is fixed in the current design, and the last column names the test
-or run that would fail on the old plan. A row whose test is not yet in the
-suite says so.
+return stack, store forwarding and runahead exit added those from C1 on. The
+rows from D1 on come from a review of EXIT prediction. Every row below is fixed
+in the current design unless its fix column gives the reason why not, and the
+last column names the test or run that would fail on the old plan. A row whose
+test is not yet in the suite says so.
 
 .. list-table::
    :header-rows: 1
@@ -192,10 +193,9 @@ suite says so.
        nor a return, so no part of the return stack pops, and every later
        guest return reads the entry one level above its own.
      - performance
-     - An EXIT whose target equals the return address on top of the
-       resolved stack pops it like a return, in E5 and at W, before its
-       redirect repairs the speculative depth. Comparing the target keeps an
-       exit that was reached without a call balanced.
+     - An EXIT through ``x1`` or ``x5`` pops the resolved stack like a
+       return, in E5 and at W. The first fix compared the EXIT's target with
+       the top of the resolved stack instead, which row D3 replaced.
      - ``top.return_native_exit``: a translation entered by a guest call and left by an exit to ``ra``, as translated functions end, with no return mispredicted in the window
    * - C3
      - The firmware calls a helper with a native JAL, the helper's load
@@ -209,3 +209,69 @@ suite says so.
        and a commit flush that ends firmware context restarts the return
        stack from it.
      - ``top.return_firmware_abort``: a micro-interrupt raised through ``dbtswuint`` at the bottom of six guest levels, whose firmware calls a helper that faults, eight rounds in the window, with no return mispredicted
+   * - D1
+     - A translated function called from two guest call sites ends with
+       ``EXIT x1``, and both return sites are translated. The next-fetch
+       entry of the exit's block holds the last return address, so the BTB
+       and return stack correct it in F2, and the target reaches its lookup
+       one cycle later. The exit into the translation costs three bubbles.
+     - missed target
+     - Not fixed. The lookup hit itself still costs two bubbles, and the third
+       is the cost of a taken transfer that only the BTB predicts, which guest
+       jumps pay as well. Keeping the native address of the last hit in the
+       predictor would skip the lookup's F2 check on the way into F1 and needs
+       a new array path there. The case is listed in the known issues.
+     - the exit figure test for a predicted EXIT into another translation, with a next-fetch hit (not yet in the suite); no test covers the BTB-only case
+   * - D2
+     - A translated function returns with ``EXIT x1`` to an untranslated
+       return site and the next-fetch predictor hits. The native decoder
+       keeps the EXIT's block until its D1 and D2 are empty, and the guest
+       decoder brings the return site to IS two cycles later than a guest
+       return would.
+     - missed target
+     - Not fixed. Starting the guest decoder while the native decoder still
+       holds the EXIT needs the guest decoder emptied on a native decode
+       redirect, a change to the guest decoder and issue that this change does
+       not make. The case is listed in the known issues with its figure of two
+       bubbles.
+     - the exit figure test for a predicted ``EXIT x1`` back to guest code (not yet in the suite)
+   * - D3
+     - Guest code returns through ``mv t1, ra`` and ``jr t1``, translated as an
+       EXIT through ``x6``. F2 pops nothing for it, but the resolved stack
+       popped on any EXIT to the address on top, so the speculative depth
+       stayed one above the resolved depth and the caller's return
+       mispredicted. In runahead an ``EXIT x1`` with ``x1`` invalid had no
+       target to compare.
+     - performance
+     - Resolution pops on an EXIT by its source register, ``x1`` or ``x5``,
+       the rule that F2 uses and the rule of a guest return. The target
+       compare is gone.
+     - ``top.return_native_exit`` (an ``EXIT x1`` pops, no return mispredicted) and ``top.return_native`` (an exit through ``t4`` moves nothing); ``unit-bpu-ras``
+   * - D4
+     - A translated region reaches a guest call and ends with an EXIT to the
+       callee. Nothing pushes the return address, so the ``EXIT x1`` at the
+       end of the callee's translation pops its caller's entry and
+       mispredicts.
+     - performance
+     - The native code contract asks firmware to end a region that reaches a
+       guest call with an EXIT to the call instruction, which then runs in
+       guest mode and pushes. No EXIT kind pushes.
+     - not yet in the suite; the translator of the test programs ends such a region with an exit to the callee
+   * - D5
+     - The mode check could be read as a compare with the bundle that follows
+       the EXIT, which is native after a lookup hit, so every exit into a
+       translation would redirect.
+     - performance
+     - The description states that E4 compares with the predicted target and
+       mode carried by the bundle and never with the bundle that follows.
+     - the exit figure test for a predicted EXIT into another translation (not yet in the suite)
+   * - D6
+     - A reused translation cache slot holds a direct JAL at the place of an
+       old exit entry whose guest target has the same value as the JAL's
+       native target. The native decoder does not redirect, and the guest
+       decoder takes over at that address until E5 finds the mode wrong.
+     - performance
+     - The native decoder redirects a JAL under an exit mark from D2, and the
+       redirected bundle carries no ``pred.exit``. The native decoder's
+       checker asserts the latter.
+     - no directed test; the native decoder's checker runs in every native top-level test

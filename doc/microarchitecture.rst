@@ -518,13 +518,13 @@ calls, but if it did, the ring would give up its oldest entry and a return to
 it would read the resolved stack.
 
 A mispredict empties the ring and sets the speculative depth to the resolved
-depth after the transfer's own call or return. An EXIT whose target equals the
-return address on top of the resolved stack counts as a return and pops it, in
-E5 and again at W. That is how a translated function entered by a guest call
-ends (``EXIT x1``), while an EXIT that no call led to leaves the stack alone.
-In F2 an EXIT through ``x1`` or ``x5`` pops the ring like a return, and its
-predicted target is the return address it pops, so fetch and resolution move
-the stack alike whenever the prediction was right. Transfers resolve in program order and no wrong-path bundle reaches
+depth after the transfer's own call or return. An EXIT through ``x1`` or
+``x5`` counts as a return everywhere: F2 pops the ring for it, and its
+resolution pops the resolved stack in E5 and the retired stack at W. That is
+how a translated function entered by a guest call ends (``EXIT x1``). An EXIT
+through any other register moves no part of the stack, as the guest jump
+through that register would not, so fetch and resolution always agree on
+which transfers pop. Transfers resolve in program order and no wrong-path bundle reaches
 E5, so the resolved stack is then exactly the stack that the branch saw plus
 its own call or return, whatever the wrong path pushed or popped. For example,
 with calls nested 24 deep, say the branch at the bottom is predicted not taken
@@ -598,8 +598,9 @@ the interface specification, section "Micro-interrupts".
 Exit prediction
 ^^^^^^^^^^^^^^^
 
-We predict an EXIT like the guest transfer it stands for. A translated
-function that ends with ``EXIT x1`` then costs what a guest return costs, and
+We predict an EXIT like the guest transfer it stands for. A correctly
+predicted exit needs no redirect, so a translated function that ends with
+``EXIT x1`` returns without the mispredict that every exit used to cost, and
 an exit from one translation into another costs what a lookup hit behind a
 guest jump costs. The predictor tells two kinds of exit apart by the source
 register, which ``lod_int`` reads when the EXIT resolves.
@@ -644,13 +645,18 @@ entry that a guest block hits through a partial tag match is taken like any
 other entry, without ``pred.exit``, and fetch stays in guest mode. A predicted
 EXIT flushes nothing, so its bundle and the bundles at its target follow each
 other down the pipeline. The native decoder copies ``pred.exit`` to the bundle
-that ends at the taken mark, and clears it on a JAL that it redirects itself.
+that ends at the taken mark. A JAL under an exit mark is redirected from D2
+like a JAL with a wrong target, even when its native target has the value of
+the guest one, and the redirected bundle carries no ``pred.exit``.
 
-``lod_int`` checks the mode of the next bundle as well as its address, when
-the bundle with the control transfer leaves E4. Fetch went to guest mode after
-the bundle when ``pred.taken`` and ``pred.exit`` are both set, and the program
-does so when the transfer is an EXIT. A difference in address or mode is a
-mispredict, and the bundle redirects fetch from E5 as for any mispredict: to
+When the bundle with the control transfer leaves E4, ``lod_int`` compares the
+resolved target and mode with the predicted target and mode that the bundle
+carries. The predicted target is ``pred.target`` when ``pred.taken`` is set,
+and the predicted mode is guest when ``pred.taken`` and ``pred.exit`` are both
+set. The resolved mode is guest when the transfer is an EXIT. The address and
+mode of the bundle that follows are never looked at, because after a lookup
+hit that bundle is native although the prediction was a guest target. A
+difference in address or mode is a mispredict, and the bundle redirects fetch from E5 as for any mispredict: to
 the EXIT's target in guest mode with a lookup (cause ``RD_EXIT``), or to the
 native address otherwise. An EXIT that was not predicted, or was predicted
 with the wrong target, costs a full mispredict as before, and so does a native
@@ -667,9 +673,9 @@ end and installs its entry as any refill does.
 In runahead an EXIT whose source register is invalid keeps its prediction, as
 every transfer does. Predicted taken, it continues at the predicted guest
 target without a redirect, and otherwise it falls through in native mode.
-Nothing trains during runahead. The resolved stack still pops on an EXIT to
-the return address on top, as it pushes and pops for calls and returns on the
-runahead path, and the runahead exit restarts it from the checkpoint stack.
+Nothing trains during runahead. A ``CT_EXIT_RETURN`` that keeps its taken
+prediction pops the resolved stack as a return does, even with ``x1``
+invalid, and the runahead exit restarts the stack from the checkpoint stack.
 A guest-mode episode takes no lookup hit for a predicted target either.
 
 The table gives the most bubbles that a predicted EXIT costs, counted as the

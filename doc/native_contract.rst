@@ -177,7 +177,11 @@ with an EXIT must carry the commit attribute, and its ``GPC`` register must
 hold the exit target. The core predicts an EXIT through ``x1`` or ``x5`` from
 its return stack, so a translated function that a guest call enters should
 end with ``EXIT x1`` (or ``x5``, as the guest's return does), and other exits
-should use other registers.
+should use other registers. An EXIT pushes nothing, so a region that reaches a
+guest call (JAL or JALR that writes ``x1`` or ``x5``) should end with an EXIT to
+the call instruction itself. The call then runs in guest mode and pushes its
+return address, and the EXIT at the end of the callee's translation is
+predicted from it.
 
 Multiply and divide
 ^^^^^^^^^^^^^^^^^^^
