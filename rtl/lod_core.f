@@ -7,6 +7,9 @@ rtl/lod_fetch_icache.sv
 rtl/lod_fetch_queue.sv
 rtl/lod_fetch_tlc.sv
 rtl/lod_fetch_refill.sv
+rtl/lod_fetch_check.sv
+rtl/lod_fetch_lookup.sv
+rtl/lod_fetch_correct.sv
 rtl/lod_fetch.sv
 rtl/lod_bpu_pkg.sv
 rtl/lod_bpu_ras.sv

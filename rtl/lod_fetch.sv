@@ -28,14 +28,8 @@ module lod_fetch
   input  redirect_t issue_fetch_redirect,
   input  commit_fetch_t commit_fetch_ctrl,
   output logic fetch_commit_done,
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the enter and exit pulses are needed
   input  runahead_ctrl_t runahead_ctrl,
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only guest retirements at the held rollback PC are of interest
   input  retire_t commit_retire,
-  /* verilator lint_on UNUSEDSIGNAL */
   output tlb_req_t fetch_mmu_itlb_req,
   input  logic mmu_fetch_itlb_ready,
   input  tlb_fill_t mmu_fetch_itlb_fill,
@@ -127,44 +121,19 @@ module lod_fetch
   assign nfp_exit_f1 = bpu_fetch_nfp.hit && bpu_fetch_nfp.taken && bpu_fetch_nfp.exit;
   assign correct_exit_f2 = bpu_fetch_pred.taken && bpu_fetch_pred.pred.exit;
 
-  // Lookup of guest redirect targets. After a rollback the checkpoint PC is
-  // not looked up until an instruction there retires in guest mode, so a
-  // region that keeps rolling back still makes progress.
-  logic                       lookup_enabled;
+  // Lookup of guest redirect targets
   logic                       redirect_lookup;
-  logic                       rollback_redirect;
-  logic                       blocked_release;
-  logic                       blocked_valid_q;
-  logic [XLEN-1:0]            blocked_pc_q;
-  logic                       blocked_f1;
   logic                       tlc_read_f1;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Watched by the bound checker
+  logic                       blocked_f1;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign lookup_enabled = csr_cfg.lookup_enable && csr_cfg.native_enable;
-  assign redirect_lookup = !redirect.native && !redirect.no_lookup
-                           && redirect.cause != RD_ROLLBACK;
-  assign rollback_redirect = redirect_valid && redirect.cause == RD_ROLLBACK && !redirect.native;
-  assign blocked_release = commit_retire.valid && !commit_retire.native && !commit_retire.rollback
-                           && commit_retire.guest_count != 2'd0
-                           && commit_retire.pc == blocked_pc_q;
-  assign blocked_f1 = blocked_valid_q && pc_f1_q == blocked_pc_q;
-  assign tlc_read_f1 = fire_f1 && lookup_f1_q && !native_f1_q && lookup_enabled && !blocked_f1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      blocked_valid_q <= 1'b0;
-      blocked_pc_q <= '0;
-    end else if (rollback_redirect) begin
-      blocked_valid_q <= 1'b1;
-      blocked_pc_q <= redirect.pc;
-    end else if (blocked_release) begin
-      blocked_valid_q <= 1'b0;
-    end
-  end
+  assign redirect_lookup = !redirect.native && !redirect.no_lookup && redirect.cause != RD_ROLLBACK;
 
   // Translation and address checks in F2
   logic                       live_f2;
   logic                       translate_f2;
-  logic                       canonical_f2;
   logic                       tlb_hit_f2;
   logic [PPN_W-1:0]           tlb_ppn_f2;
   logic                       tlb_user_f2;
@@ -176,67 +145,32 @@ module lod_fetch
   logic [ITLB_WAYS-1:0][PPN_W-1:0] tlb_way_ppn_f2;
   logic                       tlb_busy;
   logic                       tlb_fill_event;
-  logic                       permission_fault_f2;
   logic [PADDR_W-1:0]         paddr_f2;
-  logic                       device_f2;
-  logic                       code_range_f2;
   logic                       need_tlb_f2;
   logic                       fault_f2;
   cause_e                     fault_cause_f2;
 
-  assign translate_f2 = csr_cfg.translate_fetch && !native_f2_q;
-  assign canonical_f2 = &pc_f2_q[XLEN-1:VADDR_W-1] || !(|pc_f2_q[XLEN-1:VADDR_W-1]);
-  assign permission_fault_f2 = !tlb_executable_f2 || !tlb_accessed_f2
-                               || ((csr_cfg.priv == PRIV_U) ? !tlb_user_f2 : tlb_user_f2);
-  assign paddr_f2 = translate_f2 ? {tlb_ppn_f2, pc_f2_q[PAGE_OFFSET_W-1:0]}
-                                 : pc_f2_q[PADDR_W-1:0];
-
-  // Device and range checks are made for the page of every ITLB way and
-  // picked by the way select, so the page mux stays off the fault path. The
-  // range rule is the same as in the load/store unit and the walker.
-  logic [ITLB_WAYS-1:0]       way_device_f2;
-  logic [ITLB_WAYS-1:0]       way_code_range_f2;
-
-  always_comb begin
-    for (int way = 0; way < ITLB_WAYS; way++) begin
-      logic [PADDR_W-1:0] way_paddr;
-      way_paddr = {tlb_way_ppn_f2[way], pc_f2_q[PAGE_OFFSET_W-1:0]};
-      way_device_f2[way] = way_paddr < MEMORY_BASE;
-      way_code_range_f2[way] = tc_overlaps(way_paddr, way_paddr, csr_cfg.tc_base,
-                                           csr_cfg.tc_mask);
-    end
-  end
-
-  assign device_f2 = translate_f2 ? |(tlb_way_select_f2 & way_device_f2)
-                                  : pc_f2_q[PADDR_W-1:0] < MEMORY_BASE;
-  assign code_range_f2 = translate_f2 ? |(tlb_way_select_f2 & way_code_range_f2)
-                                      : tc_overlaps(pc_f2_q[PADDR_W-1:0], pc_f2_q[PADDR_W-1:0],
-                                                    csr_cfg.tc_base, csr_cfg.tc_mask);
-
-  always_comb begin
-    need_tlb_f2 = 1'b0;
-    fault_f2 = 1'b0;
-    fault_cause_f2 = EXC_INST_ACCESS;
-    if (translate_f2) begin
-      if (!canonical_f2) begin
-        fault_f2 = 1'b1;
-        fault_cause_f2 = EXC_INST_PAGE_FAULT;
-      end else if (tlb_fault_f2) begin
-        fault_f2 = 1'b1;
-        fault_cause_f2 = tlb_access_fault_f2 ? EXC_INST_ACCESS : EXC_INST_PAGE_FAULT;
-      end else if (!tlb_hit_f2) begin
-        need_tlb_f2 = 1'b1;
-      end else if (permission_fault_f2) begin
-        fault_f2 = 1'b1;
-        fault_cause_f2 = EXC_INST_PAGE_FAULT;
-      end else if (device_f2 || code_range_f2) begin
-        fault_f2 = 1'b1;
-      end
-    end else if (pc_f2_q[XLEN-1:PADDR_W] != '0 || device_f2
-                 || (native_f2_q ? !code_range_f2 : code_range_f2)) begin
-      fault_f2 = 1'b1;
-    end
-  end
+  lod_fetch_check #(
+    .ITLB_WAYS(ITLB_WAYS)
+  ) u_check (
+    .csr_cfg             (csr_cfg),
+    .pc_f2               (pc_f2_q),
+    .native_f2           (native_f2_q),
+    .tlb_hit_f2          (tlb_hit_f2),
+    .tlb_ppn_f2          (tlb_ppn_f2),
+    .tlb_user_f2         (tlb_user_f2),
+    .tlb_executable_f2   (tlb_executable_f2),
+    .tlb_accessed_f2     (tlb_accessed_f2),
+    .tlb_fault_f2        (tlb_fault_f2),
+    .tlb_access_fault_f2 (tlb_access_fault_f2),
+    .tlb_way_select_f2   (tlb_way_select_f2),
+    .tlb_way_ppn_f2      (tlb_way_ppn_f2),
+    .translate_f2        (translate_f2),
+    .paddr_f2            (paddr_f2),
+    .need_tlb_f2         (need_tlb_f2),
+    .fault_f2            (fault_f2),
+    .fault_cause_f2      (fault_cause_f2)
+  );
 
   lod_fetch_itlb #(
     .ITLB_WAYS(ITLB_WAYS)
@@ -298,131 +232,53 @@ module lod_fetch
 
   assign live_f2 = valid_f2_q && !redirect_valid;
 
-  // Lookup hit: an entry for the target and privilege whose guest page is the
-  // one the target translates to now, so a remapped page never hits
-  logic                       tlc_match_f2;
-  logic                       tlc_page_hit_f2;
+  // Lookup hit, refill and pending miss
   logic [PADDR_W-1:0]         tlc_native_f2;
   logic                       tlc_hit_f2;
   logic                       tlc_redirect_f2;
-  logic                       tlc_invalidate;
   logic                       tlc_invalidate_all;
   logic                       tlc_invalidate_line;
-  logic                       refill_idle;
-  logic                       refill_start;
-  logic                       install_request;
-  logic [TLC_GUEST_W-1:0]     install_guest;
-  tlc_entry_t                 install_entry;
-  logic                       install_done;
   axi_ar_t                    line_ar;
   logic                       line_ar_ready;
   /* verilator lint_off UNUSEDSIGNAL */
   // Refill state, watched by the bound checker
+  logic                       tlc_invalidate;
+  logic                       refill_start;
+  logic                       install_done;
   logic                       refill_stale;
   logic                       refill_in_flight;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // A guest-mode runahead episode stays in guest code, because its checkpoint
-  // is a guest PC and a native commit point inside it would mean nothing. The
-  // flag is taken from the enter pulse into a flop so that the entry logic
-  // stays off the F2 hit path, and a hit in the enter cycle itself still goes
-  // native.
-  logic                       runahead_guest_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      runahead_guest_q <= 1'b0;
-    end else if (runahead_ctrl.enter) begin
-      runahead_guest_q <= !csr_cfg.native_mode;
-    end else if (runahead_ctrl.exit) begin
-      runahead_guest_q <= 1'b0;
-    end
-  end
-
-  assign tlc_hit_f2 = lookup_f2_q && tlc_page_hit_f2 && !fault_f2 && !need_tlb_f2
-                      && !runahead_guest_q;
-  assign tlc_redirect_f2 = live_f2 && tlc_hit_f2;
-  assign tlc_invalidate = tlc_invalidate_all || tlc_invalidate_line;
-  // A miss that finds the refill engine busy waits in one pending slot and
-  // starts when the engine is free, so the call right behind a refill still
-  // gets its entry. A lookup of a faulting block refills nothing.
-  logic                       miss_f2;
-  logic                       miss_in_flight_f2;
-  logic                       pending_valid_q;
-  logic [TLC_GUEST_W-1:0]     pending_guest_q;
-  priv_e                      pending_priv_q;
-  logic [GENERATION_W-1:0]    pending_generation_q;
-  logic                       pending_drop;
-  logic                       pending_start;
-  logic [TLC_GUEST_W-1:0]     refill_guest;
-  priv_e                      refill_priv;
-
-  assign miss_f2 = live_f2 && lookup_f2_q && !tlc_match_f2 && !fault_f2 && !need_tlb_f2
-                   && !tlc_invalidate;
-  assign miss_in_flight_f2 = !refill_idle && install_guest == pc_f2_q[TLC_GUEST_W:1]
-                             && install_entry.priv == csr_cfg.priv;
-  assign pending_drop = pending_valid_q
-                        && (tlc_invalidate || csr_cfg.generation != pending_generation_q
-                            || (install_done && install_guest == pending_guest_q
-                                && install_entry.priv == pending_priv_q));
-  assign pending_start = pending_valid_q && !pending_drop && refill_idle && !miss_f2;
-  assign refill_start = (miss_f2 || pending_start) && refill_idle;
-  assign refill_guest = pending_start ? pending_guest_q : pc_f2_q[TLC_GUEST_W:1];
-  assign refill_priv = pending_start ? pending_priv_q : csr_cfg.priv;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending_valid_q <= 1'b0;
-      pending_guest_q <= '0;
-      pending_priv_q <= PRIV_M;
-      pending_generation_q <= '0;
-    end else if (pending_start || pending_drop) begin
-      pending_valid_q <= 1'b0;
-    end else if (miss_f2 && !refill_idle && !miss_in_flight_f2 && !pending_valid_q) begin
-      pending_valid_q <= 1'b1;
-      pending_guest_q <= pc_f2_q[TLC_GUEST_W:1];
-      pending_priv_q <= csr_cfg.priv;
-      pending_generation_q <= csr_cfg.generation;
-    end
-  end
-
-  lod_fetch_tlc #(
-    .TLB_WAYS(ITLB_WAYS)
-  ) u_tlc (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .read_valid_f1      (tlc_read_f1),
-    .read_guest_f1      (pc_f1_q[TLC_GUEST_W:1]),
-    .lookup_guest_f2    (pc_f2_q[TLC_GUEST_W:1]),
-    .lookup_priv_f2     (csr_cfg.priv),
-    .lookup_page_f2     (pc_f2_q[PADDR_W-1:PAGE_OFFSET_W]),
-    .lookup_translate_f2 (translate_f2),
-    .lookup_way_select_f2 (tlb_way_select_f2),
-    .lookup_way_ppn_f2  (tlb_way_ppn_f2),
-    .lookup_match_f2    (tlc_match_f2),
-    .lookup_page_hit_f2 (tlc_page_hit_f2),
-    .lookup_native_f2   (tlc_native_f2),
-    .install_request    (install_request),
-    .install_guest      (install_guest),
-    .install_entry      (install_entry),
-    .install_done       (install_done),
-    .invalidate_all     (tlc_invalidate_all),
-    .invalidate_line    (tlc_invalidate_line),
-    .invalidate_guest   (commit_fetch_ctrl.address[TLC_GUEST_W:1])
-  );
-
-  lod_fetch_refill u_refill (
+  lod_fetch_lookup #(
+    .ITLB_WAYS(ITLB_WAYS)
+  ) u_lookup (
     .clk                (clk),
     .rst_n              (rst_n),
     .csr_cfg            (csr_cfg),
-    .start_valid        (refill_start),
-    .start_guest        (refill_guest),
-    .start_priv         (refill_priv),
-    .idle               (refill_idle),
-    .install_request    (install_request),
-    .install_guest      (install_guest),
-    .install_entry      (install_entry),
-    .install_done       (install_done),
+    .runahead_ctrl      (runahead_ctrl),
+    .commit_retire      (commit_retire),
+    .redirect_valid     (redirect_valid),
+    .redirect           (redirect),
+    .read_valid_f1      (fire_f1),
+    .read_lookup_f1     (lookup_f1_q),
+    .read_native_f1     (native_f1_q),
+    .read_pc_f1         (pc_f1_q),
+    .read_tlc_f1        (tlc_read_f1),
+    .blocked_f1         (blocked_f1),
+    .live_f2            (live_f2),
+    .lookup_f2          (lookup_f2_q),
+    .lookup_pc_f2       (pc_f2_q),
+    .translate_f2       (translate_f2),
+    .fault_f2           (fault_f2),
+    .need_tlb_f2        (need_tlb_f2),
+    .tlb_way_select_f2  (tlb_way_select_f2),
+    .tlb_way_ppn_f2     (tlb_way_ppn_f2),
+    .hit_f2             (tlc_hit_f2),
+    .redirect_f2        (tlc_redirect_f2),
+    .native_f2          (tlc_native_f2),
+    .invalidate_all     (tlc_invalidate_all),
+    .invalidate_line    (tlc_invalidate_line),
+    .invalidate_guest   (commit_fetch_ctrl.address[TLC_GUEST_W:1]),
     .invalidate         (tlc_invalidate),
     .line_ar            (line_ar),
     .line_ar_ready      (line_ar_ready),
@@ -430,9 +286,12 @@ module lod_fetch
     .biu_fetch_ar_ready (biu_fetch_ar_ready),
     .biu_fetch_r        (biu_fetch_r),
     .lookup_error       (fetch_commit_lookup_error),
-    .stale              (refill_stale),
-    .in_flight          (refill_in_flight)
+    .refill_start       (refill_start),
+    .refill_stale       (refill_stale),
+    .refill_in_flight   (refill_in_flight),
+    .install_done       (install_done)
   );
+
   assign lookup_f2 = !fault_f2 && !need_tlb_f2;
   assign data_ready_f2 = lookup_f2 && (cache_hit_f2 || (buffer_match_f2 && buffer_ready_f2
                                                         && !buffer_error_f2));
@@ -645,90 +504,22 @@ module lod_fetch
     .count      (queue_count)
   );
 
-  // Decode corrections. A decoder redirect without a lookup names a stale
-  // taken mark, and the predictor gets the address of its last byte two cycles
-  // later. When the redirect goes to the start of the head block, the mark
-  // split the instruction there, and the marked block is still at the head of
-  // the queue or just behind it. Otherwise the mark sat on the instruction
-  // that ends just before the redirect address. We register the redirect
-  // before the decrement, which would not fit behind the redirect mux.
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the address, finish and mark of the block are needed
-  fetch_block_t               split_block;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                       correct_valid;
-  logic                       split_head;
-  logic                       split_found;
-  logic                       correct_native_q;
-  logic                       correct_split_q;
-  logic [XLEN-1:0]            correct_redirect_pc_q;
-  logic [XLEN-1:0]            correct_split_pc_q;
-  logic                       dec_correct_valid_q;
-  logic                       dec_correct_native_q;
+  // Decode corrections
+  logic                       dec_correct_valid;
+  logic                       dec_correct_native;
+  logic [XLEN-1:0]            dec_correct_pc;
 
-  assign correct_valid = redirect.valid && !issue_fetch_redirect.valid
-                         && redirect.cause == RD_DECODE && redirect.no_lookup;
-  assign split_block = fetch_dec_window[0].pred.taken ? fetch_dec_window[0] : fetch_dec_window[1];
-  assign split_head = fetch_dec_window[0].valid
-                      && fetch_dec_window[0].native == redirect.native
-                      && fetch_dec_window[0].pc[XLEN-1:FETCH_OFFSET_W]
-                         == redirect.pc[XLEN-1:FETCH_OFFSET_W]
-                      && fetch_dec_window[0].start == redirect.pc[FETCH_OFFSET_W-1:0];
-  assign split_found = split_head && split_block.valid && split_block.pred.taken;
-
-  // The decrement is done in 16-bit chunks, each with its own borrow-free
-  // result, and the chunks are picked from flops, so no carry chain runs
-  // through all 64 bits in one cycle
-  localparam int unsigned CHUNK_W = 16;
-  localparam int unsigned CHUNKS = XLEN / CHUNK_W;
-
-  logic [XLEN-1:0]                       correct_source;
-  logic                                  dec_correct_decrement_q;
-  logic [CHUNKS-1:0][CHUNK_W-1:0]        dec_correct_less_q;
-  logic [CHUNKS-1:0][CHUNK_W-1:0]        dec_correct_same_q;
-  logic [CHUNKS-1:0]                     dec_correct_zero_q;
-  logic [XLEN-1:0]                       dec_correct_pc;
-
-  assign correct_source = correct_split_q ? correct_split_pc_q : correct_redirect_pc_q;
-
-  always_comb begin
-    logic borrow;
-    borrow = dec_correct_decrement_q;
-    for (int chunk = 0; chunk < CHUNKS; chunk++) begin
-      dec_correct_pc[chunk*CHUNK_W+:CHUNK_W] = borrow ? dec_correct_less_q[chunk]
-                                                      : dec_correct_same_q[chunk];
-      borrow = borrow && dec_correct_zero_q[chunk];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      correct_valid_q <= 1'b0;
-      dec_correct_valid_q <= 1'b0;
-    end else begin
-      correct_valid_q <= correct_valid;
-      dec_correct_valid_q <= correct_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (correct_valid) begin
-      correct_native_q <= redirect.native;
-      correct_split_q <= split_found;
-      correct_redirect_pc_q <= redirect.pc;
-      correct_split_pc_q <= {split_block.pc[XLEN-1:FETCH_OFFSET_W],
-                             split_block.finish[FETCH_OFFSET_W-1:0] - 1'b1};
-    end
-    if (correct_valid_q) begin
-      dec_correct_native_q <= correct_native_q;
-      dec_correct_decrement_q <= !correct_split_q;
-      for (int chunk = 0; chunk < CHUNKS; chunk++) begin
-        dec_correct_less_q[chunk] <= correct_source[chunk*CHUNK_W+:CHUNK_W] - 1'b1;
-        dec_correct_same_q[chunk] <= correct_source[chunk*CHUNK_W+:CHUNK_W];
-        dec_correct_zero_q[chunk] <= correct_source[chunk*CHUNK_W+:CHUNK_W] == '0;
-      end
-    end
-  end
+  lod_fetch_correct u_correct (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .redirect             (redirect),
+    .issue_redirect_valid (issue_fetch_redirect.valid),
+    .window               (fetch_dec_window),
+    .pending              (correct_valid_q),
+    .bpu_valid            (dec_correct_valid),
+    .bpu_native           (dec_correct_native),
+    .bpu_pc               (dec_correct_pc)
+  );
 
   // Predictor handshake
   assign fetch_bpu = '{
@@ -738,8 +529,8 @@ module lod_fetch
       f1_stall: state_f1_q == F1_RUN && !credit_f1,
       f2_accept: accept_f2,
       f2_kill: valid_f2_q && !accept_f2,
-      dec_correct_valid: dec_correct_valid_q,
-      dec_correct_native: dec_correct_native_q,
+      dec_correct_valid: dec_correct_valid,
+      dec_correct_native: dec_correct_native,
       dec_correct_pc: dec_correct_pc
     };
 
