@@ -120,5 +120,7 @@ in `dv/known_failures.txt`. The main items are:
 - the lookup refill engine serves one refill and one pending miss at a time,
   so a translated routine that is called late in a loop of several
   untranslated call sites can take several visits before its entry arrives;
-- a native EXIT is never predicted, so each exit costs a redirect from the
-  execute stage.
+- a predicted native EXIT back to guest code costs two bubbles while the
+  native decoder hands the fetch queue to the guest decoder, where a predicted
+  guest return costs none, and an EXIT into another translation that only the
+  BTB predicts costs three bubbles (two with a next-fetch hit).
