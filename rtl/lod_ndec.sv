@@ -529,7 +529,10 @@ module lod_ndec
   end
 
   assign jal_target_d2 = ctrl_in_alu1_d2 ? alu_target_d2[1] : alu_target_d2[0];
-  assign jal_hit_d2 = bundle_d1_q.marked && (ctrl_in_alu1_d2 ? alu_hit_d2[1] : alu_hit_d2[0]);
+  // A JAL under an exit mark missed even when the guest target has its value,
+  // because fetch went on in guest mode
+  assign jal_hit_d2 = bundle_d1_q.marked && !bundle_d1_q.pred.exit
+                      && (ctrl_in_alu1_d2 ? alu_hit_d2[1] : alu_hit_d2[0]);
 
   // A stale taken mark is corrected without a lookup, so fetch has the
   // predictor entry removed
@@ -580,9 +583,11 @@ module lod_ndec
       bundle_d2.serialize = slots_d2[SLOT_ALU0] && system_d2[SLOT_ALU0];
       bundle_d2.has_ctrl = has_ctrl_d2;
       bundle_d2.pred.taken = has_ctrl_d2 && bundle_d1_q.marked;
+      bundle_d2.pred.exit = has_ctrl_d2 && bundle_d1_q.marked && bundle_d1_q.pred.exit;
       // A jump we redirected counts as predicted, so E4 does not redirect again
       if (jal_fix_d2) begin
         bundle_d2.pred.taken = 1'b1;
+        bundle_d2.pred.exit = 1'b0;
         bundle_d2.pred.target = jal_target_d2;
       end
       bundle_d2.pred.kind = !has_ctrl_d2 ? CT_NONE :
