@@ -375,8 +375,13 @@ module lod_gdec
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (go_d2) begin
+  // The payload is reset although valid guards it. Synthesis ties the bits
+  // that decode never sets to their constant, and without a reset the port
+  // would show the power-up value there until the first bundle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bundle_q <= '0;
+    end else if (go_d2) begin
       bundle_q <= bundle_d2;
     end
   end
