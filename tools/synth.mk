@@ -3,6 +3,8 @@
 SYNTHESIS_TOOL ?= gatesyn
 SYN_THREADS ?= $(shell nproc)
 SYN_BUILD ?= $(BUILD)/syn
+# 1 also writes the inner stages that guide the equivalence checker
+SYN_STAGES ?=
 
 # Platform
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
@@ -38,8 +40,8 @@ syn_unit_sources = rtl/lod_pkg.sv \
   rtl/lod_$(1).sv
 
 # $(call syn_run,TOP,OUTDIR,SDC,SOURCES[,KEEP])
-syn_run = mkdir -p $(2) && rm -f $(2)/summary.txt && $(SYNTHESIS_TOOL) $(ROOT)/tools/synth.tcl \
-  top $(1) out $(2) sdc $(3) threads $(SYN_THREADS) keep "$(5)" \
+syn_run = mkdir -p $(2) && rm -rf $(2)/summary.txt $(2)/stages && $(SYNTHESIS_TOOL) $(ROOT)/tools/synth.tcl \
+  top $(1) out $(2) sdc $(3) threads $(SYN_THREADS) keep "$(5)" $(if $(filter 1,$(SYN_STAGES)),stages $(2)/stages) \
   libs "$(SYN_STD_LIBS) $(SYN_MACRO_LIBS)" dont_use "$(SYN_DONT_USE)" \
   defines "$(SYN_DEFINES)" files "$(4)" > $(2)/synth.log 2>&1 \
   || { echo "synthesis of $(1) failed, see $(2)/synth.log"; false; }

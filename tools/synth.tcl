@@ -1,7 +1,7 @@
 # Synthesis and timing of one top level at the slow corner
 
 # Arguments as name-value pairs
-array set option {threads 1 dont_use {} defines {} reset rst_n keep {} paths 3}
+array set option {threads 1 dont_use {} defines {} reset rst_n keep {} paths 3 stages {}}
 array set option $argv
 set top $option(top)
 set out $option(out)
@@ -25,7 +25,12 @@ set_design_rules -same_polarity
 link_design
 read_sdc $option(sdc)
 
-synthesize
+# Inner stages guide the equivalence checker and leave the netlist as it is
+if {$option(stages) ne {}} {
+  synthesize -stages $option(stages)
+} else {
+  synthesize
+}
 
 # Reports
 write_netlist $out/$top.v
