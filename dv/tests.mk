@@ -314,7 +314,10 @@ NATIVE_SELF_TESTS += native_interrupt native_commit_regions native_bus_error nat
 NATIVE_XLATE_native_page_fault := --default-priv S
 NATIVE_EXPECT_native_page_fault := --expect-rollback xlate_fault_mid:13 --expect-rollback xlate_fault_last:15
 NATIVE_XLATE_native_store_load := --mode single
-NATIVE_EXPECT_native_store_load := --expect-rollback xlate_sl_partial_0:35 --expect-rollback xlate_sl_partial_3:35
+# The checked rounds must run natively: each full-overlap routine ends in one
+# commit point and each partial one rolls back once, four of each a round
+NATIVE_EXPECT_native_store_load := --expect-rollback xlate_sl_partial_0:35 --expect-rollback xlate_sl_partial_3:35 \
+  --checked checked_begin:checked_end --checked-commits 24 --checked-rollbacks 24
 NATIVE_XLATE_native_same_bundle := --same-bundle
 NATIVE_EXPECT_native_same_bundle := --expect-rollback xlate_pair_full:33 --expect-rollback xlate_pair_partial:33
 NATIVE_XLATE_native_remap := --default-priv S --va xlate_remap_a=c0000ff0 --va xlate_remap_b1=c0001000

@@ -16,6 +16,7 @@ RECORD = re.compile(r"core\s+\d+:\s+(\d)\s+0x([0-9a-fA-F]+)(?:\s+\((0x[0-9a-fA-F
 EXCEPTION = re.compile(r"core\s+\d+:\s+exception\s+(\S+), epc 0x([0-9a-fA-F]+)")
 COMMIT = re.compile(r"# native commit 0x([0-9a-f]+) guest count (\d+)")
 STATE = re.compile(r"# state pc 0x([0-9a-f]+)(.*)$")
+ROLLBACK = re.compile(r"# rollback to 0x([0-9a-f]+) cause (\d+)")
 
 
 def writes_of(text):
@@ -98,6 +99,27 @@ def core_events(path, entry, skip):
     return events
 
 
+def checked_counts(path, begin, end):
+    """Native commits and rollbacks from the first guest record at begin to the next at end."""
+    commits = rollbacks = 0
+    state = "before"
+    with open(path, errors="replace") as log:
+        for line in log:
+            line = line.strip()
+            match = RECORD.match(line)
+            if match:
+                pc = int(match.group(2), 16)
+                if state == "before" and pc == begin:
+                    state = "inside"
+                elif state == "inside" and pc == end:
+                    return commits, rollbacks
+                continue
+            if state == "inside":
+                commits += bool(COMMIT.match(line))
+                rollbacks += bool(ROLLBACK.match(line))
+    return None
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("core_log")
@@ -113,6 +135,11 @@ def main():
     parser.add_argument("--symbols", help="the program's symbol table (nm output)")
     parser.add_argument("--expect-rollback", action="append", default=[],
                         help="SYMBOL:CAUSE, a rollback to the guest address of SYMBOL with that cause")
+    parser.add_argument("--checked", help="BEGIN:END, symbols around the checked part of the program")
+    parser.add_argument("--checked-commits", type=int, default=0,
+                        help="native commits the checked part must hold at least")
+    parser.add_argument("--checked-rollbacks", type=int, default=0,
+                        help="rollbacks the checked part must hold at least")
     parser.add_argument("--self-checked", action="store_true",
                         help="the program judges itself; count native commits only")
     parser.add_argument("--name", default="")
@@ -143,8 +170,8 @@ def main():
             problems.append(f"cannot read the simulation log: {error}")
         if "TEST PASSED" not in sim_text:
             problems.append("the simulation did not end with TEST PASSED")
-    if args.expect_rollback:
-        symbols = {}
+    symbols = {}
+    if args.expect_rollback or args.checked:
         try:
             with open(args.symbols or "", errors="replace") as table:
                 for line in table:
@@ -153,6 +180,7 @@ def main():
                         symbols[parts[-1]] = int(parts[0], 16)
         except OSError as error:
             problems.append(f"cannot read the symbol table: {error}")
+    if args.expect_rollback:
         for item in args.expect_rollback:
             symbol, cause = item.rsplit(":", 1)
             if symbol not in symbols:
@@ -168,6 +196,28 @@ def main():
         for pattern in args.expect:
             if not re.search(pattern, core_text, re.MULTILINE) and not re.search(pattern, sim_text, re.MULTILINE):
                 problems.append(f"no line matches '{pattern}'")
+
+    if args.checked:
+        names = args.checked.split(":")
+        missing = [name for name in names if name not in symbols]
+        counts = None
+        if len(names) != 2:
+            problems.append(f"--checked {args.checked} is not BEGIN:END")
+        elif missing:
+            problems.append(f"no symbol {' '.join(missing)}")
+        else:
+            try:
+                counts = checked_counts(args.core_log, symbols[names[0]], symbols[names[1]])
+            except OSError as error:
+                problems.append(f"cannot read a log: {error}")
+            if counts is None:
+                problems.append(f"the core did not run from {names[0]} to {names[1]}")
+        if counts is not None:
+            print(f"compare: {counts[0]} native commits and {counts[1]} rollbacks from {names[0]} to {names[1]}")
+            if counts[0] < args.checked_commits:
+                problems.append(f"{counts[0]} native commits in the checked part, fewer than {args.checked_commits}")
+            if counts[1] < args.checked_rollbacks:
+                problems.append(f"{counts[1]} rollbacks in the checked part, fewer than {args.checked_rollbacks}")
 
     index = 0
     commits = 0

@@ -111,6 +111,7 @@ int main(void)
   }
 
   // Checked rounds
+  asm volatile (".globl checked_begin\nchecked_begin:\nnop" ::: "memory");
   for (int i = 0; i < 6; i++) {
     value = xlate_sl_full_0(value, buffer + 0);
     value = xlate_sl_partial_0(value, buffer + 1);
@@ -121,6 +122,7 @@ int main(void)
     value = xlate_sl_full_3(value, buffer + 2);
     value = xlate_sl_partial_3(value, buffer + 3);
   }
+  asm volatile (".globl checked_end\nchecked_end:\nnop" ::: "memory");
   native_off();
   printf_lite("native_store_load %lx\n", value);
   return 0;
