@@ -621,7 +621,15 @@ package lod_native_model_pkg;
       commit_point = bundle.commit.valid || firmware || !native_mode;
       if (commit_point) begin
         logic [XLEN-1:0] next_guest;
-        next_guest = bundle.commit.valid ? x[bundle.commit.guest_pc_reg] : guest_pc;
+        // Firmware bundles leave the guest checkpoint PC alone, so a return to
+        // native mode still rolls back to the interrupted commit point's PC
+        if (bundle.commit.valid) begin
+          next_guest = x[bundle.commit.guest_pc_reg];
+        end else if (firmware) begin
+          next_guest = checkpoint_guest_pc;
+        end else begin
+          next_guest = guest_pc;
+        end
         commit_region(next_guest, next_pc, bundle.commit.valid ? bundle.commit.guest_count : 8'd0);
         result.kind = MODEL_COMMIT;
         result.address = next_guest;
