@@ -509,6 +509,34 @@ NATIVE_ARGS_return_firmware_abort = $$$$(cat $(NATIVE_PROG)/return_firmware_abor
 NATIVE_MIN_COMMITS_return_firmware_abort := 0
 NATIVE_EXPECT_return_firmware_abort := --expect "return 0/[1-9][0-9]* mispredicted/resolved"
 
+# Micro-interrupts taken at native commit points: at an EXIT, resuming in
+# guest mode at the exit target, and inside a region, resuming native code at
+# a privilege the firmware writes
+UINT_RESUME_TESTS := uint_exit_commit uint_native_privilege
+NATIVE_SELF_TESTS += $(UINT_RESUME_TESTS)
+$(foreach t,$(UINT_RESUME_TESTS),$(eval NATIVE_XLATE_$(t) := --native $(TOP_CASES)/uint_resume.nat \
+  --native $(TOP_CASES)/$(t).nat))
+$(foreach t,$(UINT_RESUME_TESTS),$(eval $(NATIVE_PROG)/$(t).tc.hex: $(TOP_CASES)/uint_resume.nat))
+$(foreach t,$(UINT_RESUME_TESTS),$(eval $(NATIVE_PROG)/$(t).elf: $(TOP_CASES)/uint_resume.h \
+  $(TOP_CASES)/firmware_privilege.h))
+NATIVE_MIN_COMMITS_uint_exit_commit := 4
+NATIVE_EXPECT_uint_exit_commit = --expect "^\# micro-interrupt return at cycle [0-9]+\n(\# firmware commit [^\n]*\n)?core +0: 3 0x$(call native_symbol,uint_exit_commit,exit_return) "
+NATIVE_MIN_COMMITS_uint_native_privilege := 4
+NATIVE_EXPECT_uint_native_privilege := --expect-rollback privilege_rollback_next:33
+
+# fwckptnative read by the first instructions after a rollback to guest mode,
+# and by the trap vector when the cause traps: alias fault, exception, illegal
+# bundle, device access, interrupt and a native runahead exit on an interrupt
+NATIVE_SELF_TESTS += fwckpt_rollback
+NATIVE_XLATE_fwckpt_rollback := --native $(TOP_CASES)/fwckpt_rollback.nat
+NATIVE_ARGS_fwckpt_rollback := $(TOP_ARGS_runahead_64)
+NATIVE_EXPECT_fwckpt_rollback = --expect-rollback ckpt_alias_resume:32 --expect-rollback ckpt_fault_resume:5 \
+  --expect-rollback ckpt_illegal_resume:33 --expect-rollback ckpt_device_resume:36 \
+  --expect-rollback ckpt_interrupt_resume:3 \
+  --expect "rollback to 0x$(call native_symbol,fwckpt_rollback,ckpt_runahead_resume) cause" \
+  --expect "runahead: native episodes [1-9]" --expect "monitor: [1-9][0-9]* interrupts taken that ended runahead"
+$(NATIVE_PROG)/fwckpt_rollback.tc.hex: $(TOP_CASES)/fwckpt_rollback.nat
+
 native_program = $(or $(NATIVE_PROGRAM_$(1)),$(1))
 native_check = $(or $(NATIVE_CHECK_$(1)),$(if $(filter $(1),$(NATIVE_SELF_TESTS)),nself,nspike))
 native_sim_args = -f $(TOP_CORE_LIST) $(addprefix -f ,$(TOP_CHECKER_LIST)) -f $(TOP_TB_LIST) \
