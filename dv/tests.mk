@@ -355,10 +355,28 @@ $(foreach a,$(NATIVE_LOOP_ALIGNMENTS),$(eval NATIVE_ARGS_native_loop_a$(a) := +r
 NATIVE_CHECK_native_lookup := lookup-bubbles
 NATIVE_ARGS_native_lookup := +ready_percent=100 +valid_percent=100
 
+# Figures: bubbles on a predicted EXIT into another translation and on a
+# predicted EXIT x1 back to guest code, over the exits of the measured rounds
+EXIT_FIGURE_TESTS := exit_to_native exit_to_guest
+NATIVE_FIGURE_TESTS += $(EXIT_FIGURE_TESTS)
+$(foreach t,$(EXIT_FIGURE_TESTS),$(eval NATIVE_PROGRAM_$(t) := exit_figure))
+$(foreach t,$(EXIT_FIGURE_TESTS),$(eval NATIVE_XLATE_$(t) := --native $(TOP_CASES)/exit_figure.nat))
+$(foreach t,$(EXIT_FIGURE_TESTS),$(eval NATIVE_ARGS_$(t) = +ready_percent=100 +valid_percent=100 \
+  +window_begin=$$(call native_symbol,exit_figure,window_begin) +window_end=$$(call native_symbol,exit_figure,window_end)))
+$(foreach t,$(EXIT_FIGURE_TESTS),$(eval $(NATIVE_PROG)/$(t).tc.hex: $(TOP_CASES)/exit_figure.nat))
+NATIVE_CHECK_exit_to_native := exit-native
+NATIVE_CHECK_exit_to_guest := exit-guest
+
 native-figure: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(addprefix native_loop_a,$(NATIVE_LOOP_ALIGNMENTS))))
 	@grep -h '^figure: micro' $^
 
 lookup-figure: $(TOP_RUN)/native_lookup.result
+	@grep -h '^figure' $^
+
+exit-native-figure: $(TOP_RUN)/exit_to_native.result
+	@grep -h '^figure' $^
+
+exit-guest-figure: $(TOP_RUN)/exit_to_guest.result
 	@grep -h '^figure' $^
 
 $(NATIVE_PROG)/native_random_irq_%.c: $(TOP_CASES)/native_random.py | $(NATIVE_PROG)
@@ -594,7 +612,7 @@ $(foreach test,$(NATIVE_TESTS),$(eval $(call native_test_rule,$(test))))
 .PRECIOUS: $(NATIVE_PROG)/%.c $(NATIVE_PROG)/%.elf $(NATIVE_PROG)/%.hex $(NATIVE_PROG)/%.spike $(NATIVE_PROG)/%.skip $(NATIVE_PROG)/%.syms \
   $(NATIVE_PROG)/%.tc.hex
 
-.PHONY: test-native native-figure lookup-figure
+.PHONY: test-native native-figure lookup-figure exit-native-figure exit-guest-figure
 test-top: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(NATIVE_TESTS)))
 
 test-native: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(NATIVE_TESTS)))

@@ -15,6 +15,8 @@ TARGETS = {
     "returns": ("return mispredicts in the window, nesting within the return stack", "<=", 0),
     "pairs": ("share of instructions retired in pairs, independent code", ">=", 0.9),
     "runahead-native": ("most data refills outstanding in one native runahead episode", ">=", 4),
+    "exit-native": ("bubbles on a predicted EXIT into another translation", "<=", 2),
+    "exit-guest": ("bubbles on a predicted EXIT x1 back to guest code", "<=", 0.1),
 }
 
 
@@ -75,6 +77,15 @@ def main():
         if match:
             value = int(match.group(2))
             print(f"figure: {match.group(1)} native runahead episodes")
+    elif args.kind in ("exit-native", "exit-guest"):
+        match = re.search(r"exits: (\d+) to native code with (\d+) bubbles, (\d+) to guest code with (\d+) bubbles",
+                          text)
+        if match:
+            counts = [int(group) for group in match.groups()]
+            exits, bubbles = counts[0:2] if args.kind == "exit-native" else counts[2:4]
+            if exits > 0:
+                value = bubbles / exits
+            print(f"figure: {exits} exits in the window, {bubbles} bubbles")
     elif args.kind == "runahead":
         match = re.search(r"runahead: episodes (\d+), most refills outstanding in one episode (\d+)", text)
         if match:

@@ -36,6 +36,7 @@ module lod_tb_commit_monitor
     logic [CAUSE_W-1:0] cause;
     logic [XLEN-1:0]  next_pc;
     logic             taken;
+    logic             exit;
     bit               applied;
     reg_write_t [NUM_SLOTS-1:0] writes;
   } written_t;
@@ -104,6 +105,15 @@ module lod_tb_commit_monitor
   longint      lookup_warmup = 0;
   longint      lookup_longest = 0;
   longint      last_guest_w_cycle = -1;
+
+  // Figures: W gap from a native EXIT in the measurement window to the first
+  // bundle of its target, apart for native and guest targets
+  longint      exit_w_cycle = -1;
+  logic [63:0] exit_w_pc = '0;
+  longint      exits_to_native = 0;
+  longint      exits_to_native_bubbles = 0;
+  longint      exits_to_guest = 0;
+  longint      exits_to_guest_bubbles = 0;
 
   initial begin
     if ($value$plusargs("commit_log=%s", log_name)) begin
@@ -453,6 +463,7 @@ module lod_tb_commit_monitor
     result.fault = issue_commit_w.fault.valid;
     result.cause = issue_commit_w.fault.cause;
     result.taken = issue_commit_w.has_ctrl && issue_commit_w.ctrl_taken;
+    result.exit = issue_commit_w.native && issue_commit_w.ctrl_exit;
     result.next_pc = result.taken ? issue_commit_w.ctrl_target : issue_commit_w.pc_next;
     result.applied = 0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -522,6 +533,25 @@ module lod_tb_commit_monitor
           model.native_mode = 1'b0;
           guest_next_known = current.taken;
           guest_next_pc = current.next_pc;
+        end
+      end
+
+      // Exit bubbles
+      if (w_writes && !runahead_ctrl.active && !runahead_ctrl.enter
+          && !(current.native && current.pc == exit_w_pc && exit_w_cycle >= 0)) begin
+        if (exit_w_cycle >= 0) begin
+          if (current.native) begin
+            exits_to_native++;
+            exits_to_native_bubbles += cycle - exit_w_cycle - 1;
+          end else begin
+            exits_to_guest++;
+            exits_to_guest_bubbles += cycle - exit_w_cycle - 1;
+          end
+          exit_w_cycle = -1;
+        end
+        if (current.exit && window_open) begin
+          exit_w_cycle = cycle;
+          exit_w_pc = current.pc;
         end
       end
 
@@ -734,6 +764,10 @@ module lod_tb_commit_monitor
       $display("model: %0d bundles, %0d micro-ops, %0d rollbacks, %0d loads learned, %0d results taken, %0d errors",
                model_bundles, model_slots, model_rollbacks, model.learned_loads, model.given_results,
                model_errors);
+    end
+    if (window_begin_pc != '1) begin
+      $display("exits: %0d to native code with %0d bubbles, %0d to guest code with %0d bubbles", exits_to_native,
+               exits_to_native_bubbles, exits_to_guest, exits_to_guest_bubbles);
     end
     if (window_done) begin
       $display("window: instructions %0d cycles %0d taken %0d pairs %0d", window_instructions,
