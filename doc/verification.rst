@@ -706,7 +706,7 @@ Tests
      - a page fault inside a translated region in S-mode, the handler maps the page, the region is re-entered
    * - ``native_store_load``
      - Spike
-     - row 4 in native mode. Each routine is first called 32 times on its own so that its lookup entry is installed before the six checked rounds, because a miss that finds the refill engine and its pending slot busy starts nothing and the routine runs in guest mode until a later visit
+     - row 4 in native mode. Each routine is first called 32 times on its own so that its lookup entry is installed before the six checked rounds, because a miss that finds the refill engine and its pending slot busy starts nothing and the routine runs in guest mode until a later visit. The checked rounds, between the symbols ``checked_begin`` and ``checked_end``, must hold at least 24 native commits and 24 rollbacks. Each of the four full-overlap routines ends in one commit point and each of the four partial ones rolls back once a round, so a round that ran any routine in guest mode falls short, although Spike would still agree
    * - ``native_same_bundle``
      - Spike
      - case B6
@@ -737,6 +737,12 @@ Tests
    * - ``native_lookup``
      - figure
      - bubbles on a lookup hit
+   * - ``exit_to_native``
+     - figure
+     - bubbles on a predicted EXIT into another translation, at most 2 (the lookup-hit target)
+   * - ``exit_to_guest``
+     - figure
+     - bubbles on a predicted ``EXIT x1`` back to guest code, at most 0.1, the target of a taken guest transfer on a next-fetch hit (``top.branch_nfp``), which is what a predicted guest return in the same loop costs
    * - ``native_fetch_invalidate``
      - self
      - lookup hits, then a bucket entry changed by the firmware and a TLC invalidate of that address, then of everything. The probe returns 1 in guest mode and 2 or 3 from its first and second translation, so the value shows which code ran. The probe is called until the expected translation answers, because a lookup misses while its refill is in flight
@@ -753,6 +759,17 @@ translator) to the last, over the cycles between. The lookup figure takes the
 cycles from a guest bundle at W to the native bundle after it, minus one,
 averaged over the entries after the first four, which fetch the routine into
 the I-cache.
+
+Both exit figures come from ``exit_figure.c``. A guest loop calls
+``exit_first``, whose translation exits through ``t2`` to ``exit_second``,
+which has a translation of its own that ends with ``EXIT x1`` back to the loop.
+Sixteen rounds warm the lookup cache, the I-cache and the predictor, and the
+32 rounds between ``window_begin`` and ``window_end`` are measured. For every
+EXIT that passes W in that window, the monitor counts the cycles from its
+bundle at W to the next bundle at W, less one, and adds them up apart for a
+native next bundle (``exit_to_native``) and a guest one (``exit_to_guest``).
+Runahead cycles are left out. The figure is the sum divided by the number of
+exits, as in the microarchitecture description, section "Exit prediction".
 
 Feature tests
 ^^^^^^^^^^^^^
@@ -825,6 +842,15 @@ L1 TLBs and the lookup cache.
    * - ``firmware_tvm``
      - self
      - with ``mstatus.TVM`` set and every counter disabled, S- and U-mode code traps on ``satp``, SFENCE.VMA, ``cycle``, ``time``, ``instret`` and ``stimecmp``, while firmware entered from that code reads and writes ``satp``, flushes the L1 TLBs and reads the counters and ``stimecmp`` without an exception (below)
+   * - ``uint_exit_commit``
+     - self
+     - a hot-target request raised by the guest call into a translated function and taken at the function's ``EXIT x1`` commit point, the first commit point after the call (below)
+   * - ``uint_native_privilege``
+     - self
+     - a hot-target request taken at a commit point inside a region, resumed in native mode at M, S and U as the firmware writes ``fwresumemode``; the region then exits to the probe, or rolls back on an illegal bundle to the interrupted commit point's guest PC at the written privilege (below)
+   * - ``fwckpt_rollback``
+     - self
+     - ``fwckptnative`` read after rollbacks on an alias fault, an access fault, an illegal bundle, a device access, a device interrupt in mid-region and an interrupt that ends a native runahead episode (below)
    * - ``return_native``
      - self
      - guest call chains 13 deep that jump into a translation making one or two native calls behind a random native branch, where no return of either mode may mispredict (below)
@@ -870,6 +896,53 @@ up that has the U bit, because S-mode may not execute U pages. The firmware
 has no SFENCE.VMA, SRET or WFI (none has a native encoding), so of the
 TVM, TSR and TW checks only the ``satp`` accesses can be reached from it.
 The control case with TVM clear runs first.
+
+Resume points
+^^^^^^^^^^^^^
+
+``uint_exit_commit`` and ``uint_native_privilege`` enter ``uint_resume.nat``.
+It sets ``dbthot`` to 0, so no request follows, records the micro-interrupt
+CSRs, ``fwckptpc``, ``fwckptnative`` and the guest ``a0``, ``a3`` and ``ra``
+in the mailbox at ``0x8050_0000``, and writes ``fwresumemode`` when the
+mailbox asks for it. The program writes ``dbthot = 1`` right before a jump into
+a warmed-up translation, so the jump is the first counted transfer and its
+request is pending when the region's first commit point retires. The guest
+versions add 1 to ``a3`` and the translations add 2, so the firmware can tell
+which one ran.
+
+In ``uint_exit_commit`` that commit point is the EXIT bundle, which also writes
+the result. The firmware must find cause 1, the function's address,
+``fwresumepc`` and ``fwckptpc`` at the return address, ``fwresumemode`` 6
+(guest mode, M), bit 0 of ``fwckptnative`` set, and the EXIT bundle's writes in
+place. The instruction at the return address adds 16 to ``a3``, so a
+micro-interrupt taken one instruction late shows, and the commit log must
+show that instruction in guest mode right after the return.
+
+In ``uint_native_privilege`` the commit point is inside the region, so
+``fwresumemode`` must read 7 and ``fwresumepc`` and ``fwckptnative`` must both
+hold the native address of the next bundle. The firmware writes 7, 3 or 1.
+The region either exits to the probe of ``firmware_privilege.h`` or rolls back
+on an illegal bundle and replays the probe's jump in guest mode from the
+interrupted commit point. The probe's traps must show the written privilege
+in both cases, because the return is a commit point that checkpoints it.
+
+Checkpoint CSRs after a rollback
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``fwckpt_rollback`` checks the rollback table of the interface
+specification, section "Firmware CSRs". Each case is a translation that
+commits once, so ``fwckptnative`` holds a native address, and then rolls back
+to the guest PC of that commit point. The guest code there reads
+``fwckptnative`` three times as its first instructions, and every read must
+be 1. When the cause traps again in guest mode (the access fault) or is an
+interrupt, the trap vector reads it twice before any other instruction, and
+those reads must be 1 too. The interrupt case raises the software interrupt
+line from the device after 300 cycles while the region spins in a loop
+without commit points, and the runahead case raises the external line two
+cycles into a native episode on a miss to a fresh line. Every case runs eight
+times, and the commit log must show at least one rollback of each. A runahead
+exit that resumes in native mode leaves ``fwckptnative`` unchanged, which no
+guest read can see, so it is not checked.
 
 Return stack tests
 ^^^^^^^^^^^^^^^^^^
@@ -1112,13 +1185,6 @@ translation lookup and firmware context. Not covered at the top level yet by
 them: a page fault in firmware context (row 8 is tested with an illegal bundle
 and an access fault). The alias, code-modification, profiling and
 runahead feature tests use the same bench.
-
-The privilege tests take every micro-interrupt from guest code, so a return
-to native code (``fwresumemode`` bit 0 set) at another privilege, and the
-rollback to the privilege that such a return checkpoints, are not tested.
-Every test that writes ``dbtswuint`` does so from guest code, so no test takes
-a micro-interrupt at a native commit point that exits (the EXIT row of the
-resume-point table in the interface specification, section "Firmware CSRs").
 
 Reset in mid-traffic is run once, at one cycle. Random hold injection inside the pipeline
 (review row 1) is not in the suite, because the top level can only hold the

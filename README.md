@@ -103,7 +103,7 @@ the program.
 | line and branch coverage of the RTL (procedural code) over every top-level test that runs the core, guest and native, and the FPU, native-decoder and page walker benches | 90 % | 98.3 % and 97.3 % | `make coverage` |
 | synthesized netlist of the whole core from unknown values: top-level tests against Spike, AXI control outputs after reset | one test passes, every control output known | `hello` and `native_basic` pass, with commit logs equal to the RTL runs; no unknown control output in 9,356 and 41,315 cycles after reset | `make gate` (outside CI) |
 
-The test suite (`make test`) holds 132 top-level tests and figures (guest
+The test suite (`make test`) holds 137 top-level tests and figures (guest
 programs against Spike, native programs against Spike at every commit point
 and against the reference model at every bundle, directed and random, and
 self-checking feature tests) and 13 unit testbench runs (FPU against
