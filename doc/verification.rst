@@ -763,13 +763,20 @@ the I-cache.
 Both exit figures come from ``exit_figure.c``. A guest loop calls
 ``exit_first``, whose translation exits through ``t2`` to ``exit_second``,
 which has a translation of its own that ends with ``EXIT x1`` back to the loop.
-Sixteen rounds warm the lookup cache, the I-cache and the predictor, and the
-32 rounds between ``window_begin`` and ``window_end`` are measured. For every
+One loop runs 96 rounds. The bench opens its window at the 65th visit of the
+loop head (``+window_skip=64``), so the first 64 rounds warm the lookup cache,
+the I-cache and the predictor, and the last 32 are measured. The warm-up is
+long because the entry of ``exit_second`` is installed only after some 25
+rounds, while the refill engine is busy with the return site and the loop
+head, and no new call or branch target may lie between warm-up and
+measurement. For every
 EXIT that passes W in that window, the monitor counts the cycles from its
 bundle at W to the next bundle at W, less one, and adds them up apart for a
 native next bundle (``exit_to_native``) and a guest one (``exit_to_guest``).
 Runahead cycles are left out. The figure is the sum divided by the number of
 exits, as in the microarchitecture description, section "Exit prediction".
+Both figures fail when the window holds a different number of exits of the
+two kinds, which shows that a round ran ``exit_second`` in guest mode.
 
 Feature tests
 ^^^^^^^^^^^^^

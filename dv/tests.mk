@@ -361,7 +361,7 @@ EXIT_FIGURE_TESTS := exit_to_native exit_to_guest
 NATIVE_FIGURE_TESTS += $(EXIT_FIGURE_TESTS)
 $(foreach t,$(EXIT_FIGURE_TESTS),$(eval NATIVE_PROGRAM_$(t) := exit_figure))
 $(foreach t,$(EXIT_FIGURE_TESTS),$(eval NATIVE_XLATE_$(t) := --native $(TOP_CASES)/exit_figure.nat))
-$(foreach t,$(EXIT_FIGURE_TESTS),$(eval NATIVE_ARGS_$(t) = +ready_percent=100 +valid_percent=100 \
+$(foreach t,$(EXIT_FIGURE_TESTS),$(eval NATIVE_ARGS_$(t) = +ready_percent=100 +valid_percent=100 +window_skip=64 \
   +window_begin=$$(call native_symbol,exit_figure,window_begin) +window_end=$$(call native_symbol,exit_figure,window_end)))
 $(foreach t,$(EXIT_FIGURE_TESTS),$(eval $(NATIVE_PROG)/$(t).tc.hex: $(TOP_CASES)/exit_figure.nat))
 NATIVE_CHECK_exit_to_native := exit-native

@@ -86,6 +86,9 @@ def main():
             if exits > 0:
                 value = bubbles / exits
             print(f"figure: {exits} exits in the window, {bubbles} bubbles")
+            # Each measured round exits once into a translation and once to guest code
+            if counts[0] != counts[2]:
+                problems.append(f"{counts[0]} exits to native code and {counts[2]} to guest code in the window")
     elif args.kind == "runahead":
         match = re.search(r"runahead: episodes (\d+), most refills outstanding in one episode (\d+)", text)
         if match:

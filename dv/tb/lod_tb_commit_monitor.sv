@@ -46,6 +46,7 @@ module lod_tb_commit_monitor
   logic [63:0] window_begin_pc = '1;
   logic [63:0] window_end_pc = '1;
   bit          window_open = 0;
+  longint      window_skip = 0;
   bit          window_done = 0;
   longint      cycle = 0;
   longint      window_cycle = 0;
@@ -121,6 +122,7 @@ module lod_tb_commit_monitor
     end
     void'($value$plusargs("window_begin=%h", window_begin_pc));
     void'($value$plusargs("window_end=%h", window_end_pc));
+    void'($value$plusargs("window_skip=%d", window_skip));
     void'($value$plusargs("native_trace=%d", native_trace));
     void'($value$plusargs("native_window=%h", native_window_pc));
     load_native_image();
@@ -666,8 +668,13 @@ module lod_tb_commit_monitor
               end
             end
 
-            // Measurement window
-            if (!window_open && !window_done
+            // Measurement window, opened at the visit of its first PC after
+            // +window_skip earlier ones
+            if (!window_open && !window_done && window_skip > 0
+                && (bundle.pc == window_begin_pc
+                    || (commit_retire.guest_count == 2'd2 && bundle.pc_second == window_begin_pc))) begin
+              window_skip--;
+            end else if (!window_open && !window_done
                 && (bundle.pc == window_begin_pc
                     || (commit_retire.guest_count == 2'd2 && bundle.pc_second == window_begin_pc))) begin
               window_open = 1;
