@@ -742,7 +742,7 @@ Tests
      - bubbles on a predicted EXIT into another translation, at most 2 (the lookup-hit target)
    * - ``exit_to_guest``
      - figure
-     - bubbles on a predicted ``EXIT x1`` back to guest code, at most 0.1, the target of a taken guest transfer on a next-fetch hit (``top.branch_nfp``), which is what a predicted guest return in the same loop costs
+     - bubbles on a predicted ``EXIT x1`` back to guest code, at most 0.1, the target that ``top.branch_nfp`` sets for a taken guest transfer on a next-fetch hit, as a guest return from the same call site would be
    * - ``native_fetch_invalidate``
      - self
      - lookup hits, then a bucket entry changed by the firmware and a TLC invalidate of that address, then of everything. The probe returns 1 in guest mode and 2 or 3 from its first and second translation, so the value shows which code ran. The probe is called until the expected translation answers, because a lookup misses while its refill is in flight
@@ -769,10 +769,10 @@ the I-cache and the predictor, and the last 32 are measured. The warm-up is
 long because the entry of ``exit_second`` is installed only after some 25
 rounds, while the refill engine is busy with the return site and the loop
 head, and no new call or branch target may lie between warm-up and
-measurement. For every
-EXIT that passes W in that window, the monitor counts the cycles from its
-bundle at W to the next bundle at W, less one, and adds them up apart for a
-native next bundle (``exit_to_native``) and a guest one (``exit_to_guest``).
+measurement. For every EXIT that passes W in that window, the monitor counts
+the cycles from its bundle at W to the next bundle at W, less one, and adds
+them up apart for a native next bundle (``exit_to_native``) and a guest one
+(``exit_to_guest``).
 Runahead cycles are left out. The figure is the sum divided by the number of
 exits, as in the microarchitecture description, section "Exit prediction".
 Both figures fail when the window holds a different number of exits of the
@@ -927,7 +927,8 @@ show that instruction in guest mode right after the return.
 
 In ``uint_native_privilege`` the commit point is inside the region, so
 ``fwresumemode`` must read 7 and ``fwresumepc`` and ``fwckptnative`` must both
-hold the native address of the next bundle. The firmware writes 7, 3 or 1.
+hold the native address of the next bundle. The firmware leaves 7 in one case
+and writes 3 or 1 in the others.
 The region either exits to the probe of ``firmware_privilege.h`` or rolls back
 on an illegal bundle and replays the probe's jump in guest mode from the
 interrupted commit point. The probe's traps must show the written privilege
@@ -949,7 +950,8 @@ without commit points, and the runahead case raises the external line two
 cycles into a native episode on a miss to a fresh line. Every case runs eight
 times, and the commit log must show at least one rollback of each. A runahead
 exit that resumes in native mode leaves ``fwckptnative`` unchanged, which no
-guest read can see, so it is not checked.
+guest read can see, and an episode that started in guest mode finds it at 1
+already, so neither is checked.
 
 Return stack tests
 ^^^^^^^^^^^^^^^^^^
