@@ -1,6 +1,4 @@
-// Bubbles on predicted native EXITs: a guest call enters the translation of
-// exit_first, whose EXIT through t2 lands in the translation of exit_second,
-// whose EXIT x1 returns to the guest loop
+// Bubbles on predicted native EXITs into a translation and back to guest code
 #include "lib.h"
 #include "native.h"
 

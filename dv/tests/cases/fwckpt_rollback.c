@@ -1,12 +1,11 @@
-// fwckptnative read in the first cycles after a rollback to guest mode, for
-// each rollback cause. Every translation commits once, so fwckptnative holds
-// a native address, and then rolls back to its resume label. The guest code
-// there reads fwckptnative three times in its first instructions, and the
-// trap vector reads it twice before anything else when the cause traps.
+// fwckptnative read right after a rollback to guest mode, for each rollback cause
 #include "lib.h"
 #include "native.h"
 #include "lod_csr.h"
 
+// Each translation commits once and then rolls back to its resume label. The
+// guest code there reads fwckptnative before anything else, and so does the
+// trap vector when the cause traps.
 #define CASE_CODE(name, first) \
   "  .balign 64\n" \
   "  .globl " #name "\n" \

@@ -1,6 +1,4 @@
-// A hot-target micro-interrupt taken at the EXIT commit point of a translated
-// function: the EXIT bundle retires, and the firmware returns in guest mode to
-// the exit target
+// Hot-target micro-interrupt taken at the EXIT commit point of a translated function
 #include "uint_resume.h"
 
 // The guest version adds 1 to a3 and the translation adds 2, so a3 shows

@@ -1,7 +1,4 @@
-// Micro-interrupts taken at a commit point inside a translated region and
-// resumed in native mode at the privilege the firmware writes. The region then
-// exits to the probe, or rolls back on an illegal bundle and replays the jump
-// to the probe in guest mode, and the probe must run at that privilege.
+// Micro-interrupt inside a region, resumed in native mode at the privilege the firmware writes
 #include "uint_resume.h"
 
 // Guest versions; a3 counts 1 here and 2 in the translations
