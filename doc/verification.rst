@@ -920,7 +920,7 @@ which one ran.
 In ``uint_exit_commit`` that commit point is the EXIT bundle, which also writes
 the result. The firmware must find cause 1, the function's address,
 ``fwresumepc`` and ``fwckptpc`` at the return address, ``fwresumemode`` 6
-(guest mode, M), bit 0 of ``fwckptnative`` set, and the EXIT bundle's writes in
+(guest mode, M), ``fwckptnative`` at 1, and the EXIT bundle's writes in
 place. The instruction at the return address adds 16 to ``a3``, so a
 micro-interrupt taken one instruction late shows, and the commit log must
 show that instruction in guest mode right after the return.

@@ -70,7 +70,7 @@ int main(void)
                 && record[RECORD_MODE] == ((uint64_t)PRIV_M << LOD_FWRESUMEMODE_PRIV_SHIFT)
                 && record[RECORD_MODE_AFTER] == record[RECORD_MODE];
   int checkpoint = record[RECORD_CHECKPOINT_PC] == (uint64_t)exit_return
-                   && (record[RECORD_CHECKPOINT_NATIVE] & 1) == 1;
+                   && record[RECORD_CHECKPOINT_NATIVE] == 1;
   int retired = record[RECORD_A3] == 2 && record[RECORD_A0] == expected
                 && record[RECORD_RA] == (uint64_t)exit_return;
   int resumed = result == expected && marker == 18 && trap_count == 0;
