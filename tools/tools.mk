@@ -13,3 +13,4 @@ sim_run_random = $(SIMULATOR) sim $(1) --top $(2) --seed $(3) --two-state=random
 SYNTHESIS_TOOL ?= gatesyn
 elab_check = $(SYNTHESIS_TOOL) lint --top $(1) --rules chip --no-latches -f $(2)
 include tools/synth.mk
+include tools/pnr.mk
