@@ -69,7 +69,10 @@ runs `make lint`, `make elab`, `make formal`, `make test`, `make coverage` and
 equivalent beside the coverage run. Lint includes a check that every RTL file
 is in the Verible layout given by `rtl/verible.flags`, and `make format`
 applies it. `make model` runs the Murphi models of the memory ordering
-protocol. The tools and the steps they
+protocol. `make pnr` lays out every unit on its own (synthesis, then the
+router under the OpenROAD flow scripts) and `make pnr-report` prints one line
+per unit. Layout takes far longer than CI may, so CI does not run it
+(`syn/README.rst`, section "Layout"). The tools and the steps they
 run are listed in `tools/README.rst`.
 
 The specification is in `doc/`: `interface.rst` (ports, bus, CSRs, ordering),
@@ -94,6 +97,7 @@ the program.
 | micro-ops per cycle, seven-slot bundle loop, 0 to 7 words of padding ahead of the loop (the loop head starts its fetch block, as the native code contract requires of a branch target) | at least 6.0 | 6.58 in every variant | `make native-figure` (`top.native_loop_a0` to `_a7`) |
 | bubbles on a translation lookup hit | at most 2 | 2.00 | `make lookup-figure` (`top.native_lookup`) |
 | clock at the slow corner of ASAP7 (synthesis estimate, no layout) | 400 MHz | met with 48 ps to spare (netlist without buffering: -454 ps) | `make synth` |
+| layout of each unit at 400 MHz, full size with its SRAM macros (the core, at about 835,000 cells, is too large for one layout run) | every net routed, no router DRC violation, no negative setup slack at the slow corner or hold slack at the fast one | met by 10 of the 12 units; the issue and load/store units were not laid out (`syn/README.rst`, section "Layout") | `make pnr`, `make pnr-report` |
 | line and branch coverage of the RTL (procedural code) | 90 % | 95.7 % and 95.0 % | `make coverage` |
 
 The test suite (`make test`) holds 130 top-level tests and figures (guest
@@ -116,7 +120,9 @@ in `dv/known_failures.txt`. The main items are:
 - two mutants (M09, M15) are waived as equivalent by reading, because no
   proof closed (`dv/mutants/README.rst`);
 - the netlist slack of the whole core is negative without buffering (the
-  estimate meets the clock), and no layout has been run;
+  estimate meets the clock); ten units are laid out and meet the clock at
+  both corners, but the issue and load/store units, which that path
+  crosses, have not been laid out, and neither has the full core;
 - the lookup refill engine serves one refill and one pending miss at a time,
   so a translated routine that is called late in a loop of several
   untranslated call sites can take several visits before its entry arrives;
