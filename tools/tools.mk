@@ -17,3 +17,4 @@ elab_check = $(SYNTHESIS_TOOL) lint --top $(1) --rules chip --no-latches -f $(2)
 include tools/synth.mk
 include tools/gate.mk
 include tools/equiv.mk
+include tools/pnr.mk

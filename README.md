@@ -77,6 +77,11 @@ protocol. Outside CI, `make gate` runs `hello` and `native_basic` on the
 netlist that `make synth` writes, started from unknown values, and fails on
 any unknown AXI control output after reset. The tools and the steps they run
 are listed in `tools/README.rst`.
+protocol. `make pnr` lays out every unit on its own (synthesis, then the
+router under the OpenROAD flow scripts) and `make pnr-report` prints one line
+per unit. Layout takes far longer than CI may, so CI does not run it
+(`syn/README.rst`, section "Layout"). The tools and the steps they
+run are listed in `tools/README.rst`.
 
 The specification is in `doc/`: `interface.rst` (ports, bus, CSRs, ordering),
 `native_contract.rst` (the native bundle encoding for translation firmware),
@@ -102,6 +107,8 @@ the program.
 | clock at the slow corner of ASAP7 (synthesis estimate, no layout) | 400 MHz | met with 48 ps to spare (netlist without buffering: -454 ps) | `make synth` |
 | line and branch coverage of the RTL (procedural code) over every top-level test that runs the core, guest and native, and the FPU, native-decoder and page walker benches | 90 % | 98.3 % and 97.3 % | `make coverage` |
 | synthesized netlist of the whole core from unknown values: top-level tests against Spike, AXI control outputs after reset | one test passes, every control output known | `hello` and `native_basic` pass, with commit logs equal to the RTL runs; no unknown control output in 9,356 and 41,315 cycles after reset | `make gate` (outside CI) |
+| layout of each unit at 400 MHz, full size with its SRAM macros (the core, at about 835,000 cells, is too large for one layout run) | every net routed, no router DRC violation, no negative setup slack at the slow corner or hold slack at the fast one | met by 10 of the 12 units; the issue and load/store units were not laid out (`syn/README.rst`, section "Layout") | `make pnr`, `make pnr-report` |
+| line and branch coverage of the RTL (procedural code) | 90 % | 95.7 % and 95.0 % | `make coverage` |
 
 The test suite (`make test`) holds 137 top-level tests and figures (guest
 programs against Spike, native programs against Spike at every commit point
@@ -129,6 +136,9 @@ in `dv/known_failures.txt`. The main items are:
   checkers and the store scoreboard's drain, D-cache and bus checks, which read
   signals inside the units (Lodi-DBT verification, section "Netlist
   simulation");
+  estimate meets the clock); ten units are laid out and meet the clock at
+  both corners, but the issue and load/store units, which that path
+  crosses, have not been laid out, and neither has the full core;
 - the lookup refill engine serves one refill and one pending miss at a time,
   so a translated routine that is called late in a loop of several
   untranslated call sites can take several visits before its entry arrives;
