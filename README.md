@@ -69,7 +69,9 @@ runs `make lint`, `make elab`, `make formal`, `make test`, `make coverage` and
 equivalent beside the coverage run. Lint includes a check that every RTL file
 is in the Verible layout given by `rtl/verible.flags`, and `make format`
 applies it. `make model` runs the Murphi models of the memory ordering
-protocol. The tools and the steps they
+protocol. `make synth` synthesizes the core, and `make equiv` proves the
+netlist of each unit, synthesized or routed, equal to its RTL (results in
+`syn/README.rst`). The tools and the steps they
 run are listed in `tools/README.rst`.
 
 The specification is in `doc/`: `interface.rst` (ports, bus, CSRs, ordering),
@@ -113,8 +115,6 @@ modification, profiling and native runahead are built and run at the top
 level. What still fails or is missing is listed, a line each with its reason,
 in `dv/known_failures.txt`. The main items are:
 
-- two mutants (M09, M15) are waived as equivalent by reading, because no
-  proof closed (`dv/mutants/README.rst`);
 - the netlist slack of the whole core is negative without buffering (the
   estimate meets the clock), and no layout has been run;
 - the lookup refill engine serves one refill and one pending miss at a time,
