@@ -12,24 +12,27 @@ set unit_budget [expr {0.2 * $clock_period}]
 set core_budget [expr {0.4 * $clock_period}]
 set core_port_patterns {axi_* boot_address* hart_id* time_value* m_external_irq s_external_irq m_software_irq}
 
-# For hold, a neighbour's flop may launch or capture at the clock edge with
-# no wire delay between, so the minimum delays are 0. Its clock comes from
-# the same tree as ours, so they are taken from the clock at one of our own
-# flops rather than the ideal edge, and the clock uncertainty covers the skew
-# between the two. Before the clock tree is built the two are the same.
+# Port delays are taken from the clock at one of our own flops rather than
+# the ideal edge, because the neighbour's flop hangs on the same balanced
+# tree, and the clock uncertainty covers the skew between the two trees.
+# From the ideal edge a unit with a deep tree (the load/store unit's reaches
+# its flops over 600 ps late at WC) would lose its whole latency on every
+# output. For hold the neighbour may launch or capture at the edge with no
+# wire between, so the minimum delays are 0. Before the clock tree is built
+# the reference and the ideal edge are the same.
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
-set_input_delay -clock clk -max $unit_budget $data_inputs
 set clock_reference [lindex [all_registers -clock_pins] 0]
+set_input_delay -clock clk -max $unit_budget -reference_pin $clock_reference $data_inputs
 set_input_delay -clock clk -min 0 -reference_pin $clock_reference $data_inputs
-set_output_delay -clock clk -max $unit_budget [all_outputs]
+set_output_delay -clock clk -max $unit_budget -reference_pin $clock_reference [all_outputs]
 set_output_delay -clock clk -min 0 -reference_pin $clock_reference [all_outputs]
 
 foreach pattern $core_port_patterns {
   foreach port [get_ports -quiet $pattern] {
     if {[get_property $port direction] eq "input"} {
-      set_input_delay -clock clk -max $core_budget $port
+      set_input_delay -clock clk -max $core_budget -reference_pin $clock_reference $port
     } else {
-      set_output_delay -clock clk -max $core_budget $port
+      set_output_delay -clock clk -max $core_budget -reference_pin $clock_reference $port
     }
   }
 }

@@ -40,9 +40,9 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# Hold is repaired to 10 ps, so that routing and extraction, which move it
-# by a few picoseconds, leave it positive
-export HOLD_SLACK_MARGIN ?= 10
+# Hold is repaired to 25 ps, so that routing and extraction, which moved it
+# by up to 20 ps in the load/store unit, leave it positive
+export HOLD_SLACK_MARGIN ?= 25
 export SETUP_SLACK_MARGIN ?= 0
 
 # Reset recovery is left out until the reset net is buffered
