@@ -367,6 +367,16 @@ $(foreach t,$(EXIT_FIGURE_TESTS),$(eval $(NATIVE_PROG)/$(t).tc.hex: $(TOP_CASES)
 NATIVE_CHECK_exit_to_native := exit-native
 NATIVE_CHECK_exit_to_guest := exit-guest
 
+# Figure: bubbles on an EXIT x1 into a translated return site when the exit's
+# next-fetch entry holds the other call site's return address
+NATIVE_FIGURE_TESTS += exit_to_native_btb
+NATIVE_PROGRAM_exit_to_native_btb := exit_btb
+NATIVE_XLATE_exit_to_native_btb := --native $(TOP_CASES)/exit_btb.nat
+NATIVE_ARGS_exit_to_native_btb = +ready_percent=100 +valid_percent=100 +window_skip=64 \
+  +window_begin=$(call native_symbol,exit_btb,window_begin) +window_end=$(call native_symbol,exit_btb,window_end)
+NATIVE_CHECK_exit_to_native_btb := exit-native-btb
+$(NATIVE_PROG)/exit_to_native_btb.tc.hex: $(TOP_CASES)/exit_btb.nat
+
 native-figure: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(addprefix native_loop_a,$(NATIVE_LOOP_ALIGNMENTS))))
 	@grep -h '^figure: micro' $^
 
@@ -377,6 +387,9 @@ exit-native-figure: $(TOP_RUN)/exit_to_native.result
 	@grep -h '^figure' $^
 
 exit-guest-figure: $(TOP_RUN)/exit_to_guest.result
+	@grep -h '^figure' $^
+
+exit-btb-figure: $(TOP_RUN)/exit_to_native_btb.result
 	@grep -h '^figure' $^
 
 $(NATIVE_PROG)/native_random_irq_%.c: $(TOP_CASES)/native_random.py | $(NATIVE_PROG)
@@ -612,7 +625,7 @@ $(foreach test,$(NATIVE_TESTS),$(eval $(call native_test_rule,$(test))))
 .PRECIOUS: $(NATIVE_PROG)/%.c $(NATIVE_PROG)/%.elf $(NATIVE_PROG)/%.hex $(NATIVE_PROG)/%.spike $(NATIVE_PROG)/%.skip $(NATIVE_PROG)/%.syms \
   $(NATIVE_PROG)/%.tc.hex
 
-.PHONY: test-native native-figure lookup-figure exit-native-figure exit-guest-figure
+.PHONY: test-native native-figure lookup-figure exit-native-figure exit-guest-figure exit-btb-figure
 test-top: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(NATIVE_TESTS)))
 
 test-native: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(NATIVE_TESTS)))

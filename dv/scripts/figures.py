@@ -17,6 +17,7 @@ TARGETS = {
     "runahead-native": ("most data refills outstanding in one native runahead episode", ">=", 4),
     "exit-native": ("bubbles on a predicted EXIT into another translation", "<=", 2),
     "exit-guest": ("bubbles on a predicted EXIT x1 back to guest code", "<=", 0.1),
+    "exit-native-btb": ("bubbles on a predicted EXIT into another translation, BTB hit only", "<=", 2),
 }
 
 
@@ -77,16 +78,16 @@ def main():
         if match:
             value = int(match.group(2))
             print(f"figure: {match.group(1)} native runahead episodes")
-    elif args.kind in ("exit-native", "exit-guest"):
+    elif args.kind in ("exit-native", "exit-guest", "exit-native-btb"):
         match = re.search(r"exits: (\d+) to native code with (\d+) bubbles, (\d+) to guest code with (\d+) bubbles",
                           text)
         if match:
             counts = [int(group) for group in match.groups()]
-            exits, bubbles = counts[0:2] if args.kind == "exit-native" else counts[2:4]
+            exits, bubbles = counts[0:2] if args.kind != "exit-guest" else counts[2:4]
             if exits > 0:
                 value = bubbles / exits
             print(f"figure: {exits} exits in the window, {bubbles} bubbles")
-            # Each measured round exits once into a translation and once to guest code
+            # Every exit into a translation is followed by one to guest code
             if counts[0] != counts[2]:
                 problems.append(f"{counts[0]} exits to native code and {counts[2]} to guest code in the window")
     elif args.kind == "runahead":
