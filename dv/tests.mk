@@ -433,6 +433,17 @@ $(foreach t,$(RETURN_NATIVE_TESTS),$(eval NATIVE_EXPECT_$(t) := \
 $(foreach t,$(RETURN_NATIVE_TESTS),$(eval $(NATIVE_PROG)/$(t).tc.hex: $(TOP_CASES)/$(t).nat))
 $(NATIVE_PROG)/return_native_exit.elf: $(TOP_CASES)/return_native.c
 
+# A region that reaches a guest call exits to the call instruction, which
+# pushes in guest mode; the callee's translation returns with EXIT x1
+NATIVE_SPIKE_TESTS += exit_call_site
+NATIVE_XLATE_exit_call_site := --native $(TOP_CASES)/exit_call_site.nat
+NATIVE_ARGS_exit_call_site = +window_begin=$(call native_symbol,exit_call_site,window_begin) \
+  +window_end=$(call native_symbol,exit_call_site,window_end)
+NATIVE_EXPECT_exit_call_site := --expect "^branches: branch .* return 0/[1-9][0-9]* mispredicted/resolved" \
+  --expect "^branches: exit 0/48 exit return 0/48 mispredicted/resolved" \
+  --expect "^exits: 0 to native code with 0 bubbles, 96 to guest code"
+$(NATIVE_PROG)/exit_call_site.tc.hex: $(TOP_CASES)/exit_call_site.nat
+
 # Alias-table corner cases. A store in LS0 over a protected load in LS1 of
 # its bundle is both an alias fault and an illegal bundle, so either cause is
 # accepted there.
