@@ -62,6 +62,8 @@ module lod_tb_branch_monitor
              mispredicted[CT_RETURN], resolved[CT_RETURN]);
     $display("branches: native return %0d/%0d mispredicted/resolved in the window", native_returns_mispredicted,
              native_returns);
+    $display("branches: exit %0d/%0d exit return %0d/%0d mispredicted/resolved in the window",
+             mispredicted[CT_EXIT], resolved[CT_EXIT], mispredicted[CT_EXIT_RETURN], resolved[CT_EXIT_RETURN]);
     if (returns_range) begin
       $display("branches: %0d return mispredicts outside %h to %h", returns_outside, returns_low, returns_high);
     end
