@@ -221,7 +221,7 @@ test is not yet in the suite says so.
        jumps pay as well. Keeping the native address of the last hit in the
        predictor would skip the lookup's F2 check on the way into F1 and needs
        a new array path there. The case is listed in the known issues.
-     - the exit figure test for a predicted EXIT into another translation, with a next-fetch hit (not yet in the suite); no test covers the BTB-only case
+     - ``top.exit_to_native_btb``: an ``EXIT x1`` from a function called from two translated return sites, so only the BTB and return stack predict it
    * - D2
      - A translated function returns with ``EXIT x1`` to an untranslated
        return site and the next-fetch predictor hits. The native decoder
@@ -234,7 +234,7 @@ test is not yet in the suite says so.
        redirect, a change to the guest decoder and issue that this change does
        not make. The case is listed in the known issues with its figure of two
        bubbles.
-     - the exit figure test for a predicted ``EXIT x1`` back to guest code (not yet in the suite)
+     - ``top.exit_to_guest``: bubbles on a predicted ``EXIT x1`` back to guest code
    * - D3
      - Guest code returns through ``mv t1, ra`` and ``jr t1``, translated as an
        EXIT through ``x6``. F2 pops nothing for it, but the resolved stack
@@ -256,7 +256,7 @@ test is not yet in the suite says so.
      - The native code contract asks firmware to end a region that reaches a
        guest call with an EXIT to the call instruction, which then runs in
        guest mode and pushes. No EXIT kind pushes.
-     - not yet in the suite; the translator of the test programs ends such a region with an exit to the callee
+     - ``top.exit_call_site``: a region exits to the guest call, and the callee's ``EXIT x1`` and every return in the window are predicted
    * - D5
      - The mode check could be read as a compare with the bundle that follows
        the EXIT, which is native after a lookup hit, so every exit into a
@@ -264,7 +264,7 @@ test is not yet in the suite says so.
      - performance
      - The description states that E4 compares with the predicted target and
        mode carried by the bundle and never with the bundle that follows.
-     - the exit figure test for a predicted EXIT into another translation (not yet in the suite)
+     - ``top.exit_to_native``: bubbles on a predicted EXIT into another translation
    * - D6
      - A reused translation cache slot holds a direct JAL at the place of an
        old exit entry whose guest target has the same value as the JAL's

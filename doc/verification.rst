@@ -743,6 +743,12 @@ Tests
    * - ``exit_to_guest``
      - figure
      - bubbles on a predicted ``EXIT x1`` back to guest code, at most 0.1, the target that ``top.branch_nfp`` sets for a taken guest transfer on a next-fetch hit, as a guest return from the same call site would be
+   * - ``exit_to_native_btb``
+     - figure
+     - bubbles on a predicted ``EXIT x1`` into a translated return site when the next-fetch entry of the exit's block holds the other call site's return address, so only the BTB and return stack predict the exit, at most 2 (the lookup-hit target)
+   * - ``exit_call_site``
+     - Spike
+     - a translated region that reaches a guest call exits to the call instruction, which pushes in guest mode, and the callee's translation returns with ``EXIT x1`` (below)
    * - ``native_fetch_invalidate``
      - self
      - lookup hits, then a bucket entry changed by the firmware and a TLC invalidate of that address, then of everything. The probe returns 1 in guest mode and 2 or 3 from its first and second translation, so the value shows which code ran. The probe is called until the expected translation answers, because a lookup misses while its refill is in flight
@@ -777,6 +783,31 @@ Runahead cycles are left out. The figure is the sum divided by the number of
 exits, as in the microarchitecture description, section "Exit prediction".
 Both figures fail when the window holds a different number of exits of the
 two kinds, which shows that a round ran ``exit_second`` in guest mode.
+
+``exit_to_native_btb`` comes from ``exit_btb.c`` and is measured in the same
+way. The loop calls ``btb_callee`` from two call sites, and each return site
+has a translation that exits through ``t2`` to the guest code after it. The
+callee's translation ends with ``EXIT x1``, so its block alternates between
+two targets and the next-fetch entry always holds the wrong one. That is the
+case of row D1 in the design review, which the microarchitecture description
+puts at three bubbles. Both ``exit_to_native`` and ``exit_to_native_btb``
+measure 0. The table there allows fewer bubbles when the fetch queue covers
+them, and in these loops, where each exit follows the lookup hit that entered
+its routine, it does. Neither figure therefore tells the two rows of the
+table apart.
+
+``exit_call_site`` checks the native code contract for a region that reaches
+a guest call (row D4). The region at ``call_region`` ends with an EXIT through
+a scratch register to ``call_site``, the guest ``JAL`` then pushes, the
+callee's translation returns with ``EXIT x1``, and ``call_outer`` returns
+through the entry its own caller pushed. Two rounds and a pause install the
+lookup entries, 40 more rounds warm up (the callee's entry takes after some
+25), and 48 rounds are measured. In the window the branch monitor must show
+no mispredicted return and 48 ``EXIT x1`` resolved without a mispredict, and
+every exit must go to guest code, 96 of them, which shows that every round ran
+both translations. Every commit point is checked against Spike. With a
+region that exits straight to the callee, as the old plan did, all 48 exits
+mispredict.
 
 Feature tests
 ^^^^^^^^^^^^^
