@@ -279,6 +279,16 @@ module lod_tb_commit_monitor
     end
     result = model.execute_words(words, bundle.pc);
 
+    // Firmware may rewrite a routine in place, so later bundles decode the new words
+    foreach (model.memory[address]) begin
+      if ((address & model.tc_mask[PADDR_W-1:0]) == (model.tc_base[PADDR_W-1:0] & model.tc_mask[PADDR_W-1:0])) begin
+        logic [31:0] word;
+        word = native_word(address);
+        word[8*address[1:0] +: 8] = model.memory[address];
+        native_words[address >> 2] = word;
+      end
+    end
+
     if (result.kind == MODEL_ROLLBACK || result.kind == MODEL_FIRMWARE_EXCEPTION) begin
       model_rollbacks++;
       if (!bundle.fault) begin
