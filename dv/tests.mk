@@ -444,6 +444,21 @@ NATIVE_EXPECT_exit_call_site := --expect "^branches: branch .* return 0/[1-9][0-
   --expect "^exits: 0 to native code with 0 bubbles, 96 to guest code"
 $(NATIVE_PROG)/exit_call_site.tc.hex: $(TOP_CASES)/exit_call_site.nat
 
+# A reused translation cache slot puts a direct JAL where the old routine's
+# EXIT was predicted, with the JAL's native target equal to the exit's guest
+# target. The new routine must run, no native JAL may mispredict at
+# resolution, and the line of the old exit target must be read a second time
+# after the I-cache invalidate, which only a fetch down the stale exit does.
+NATIVE_SPIKE_TESTS += exit_stale_jal
+NATIVE_XLATE_exit_stale_jal := --native $(TOP_CASES)/exit_stale_jal.nat
+NATIVE_ARGS_exit_stale_jal = +read_trace +window_begin=$(call native_symbol,exit_stale_jal,window_begin) \
+  +window_end=$(call native_symbol,exit_stale_jal,window_end)
+NATIVE_EXPECT_exit_stale_jal = --expect "^branches: branch .* jal 0/[1-9][0-9]* jalr" \
+  --expect "^\# native commit 0x0000000080380020 " \
+  --expect "(?s)address $(stale_line) .*address $(stale_line) "
+stale_line = $(shell grep -w stale_page $(NATIVE_PROG)/exit_stale_jal.syms | cut -c7-16)
+$(NATIVE_PROG)/exit_stale_jal.tc.hex: $(TOP_CASES)/exit_stale_jal.nat
+
 # Alias-table corner cases. A store in LS0 over a protected load in LS1 of
 # its bundle is both an alias fault and an illegal bundle, so either cause is
 # accepted there.
