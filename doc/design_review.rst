@@ -274,4 +274,4 @@ test is not yet in the suite says so.
      - The native decoder redirects a JAL under an exit mark from D2, and the
        redirected bundle carries no ``pred.exit``. The native decoder's
        checker asserts the latter.
-     - no directed test; the native decoder's checker runs in every native top-level test
+     - ``top.exit_stale_jal``: a reused slot with a JAL under the old exit's entry, no native JAL mispredicted at resolution; the native decoder's checker runs in every native top-level test

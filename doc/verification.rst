@@ -749,6 +749,9 @@ Tests
    * - ``exit_call_site``
      - Spike
      - a translated region that reaches a guest call exits to the call instruction, which pushes in guest mode, and the callee's translation returns with ``EXIT x1`` (below)
+   * - ``exit_stale_jal``
+     - Spike
+     - row D6: a translation cache slot reused for a routine with a direct JAL where the old routine's EXIT was predicted, the JAL's native target equal in value to the old exit's guest target (below)
    * - ``native_fetch_invalidate``
      - self
      - lookup hits, then a bucket entry changed by the firmware and a TLC invalidate of that address, then of everything. The probe returns 1 in guest mode and 2 or 3 from its first and second translation, so the value shows which code ran. The probe is called until the expected translation answers, because a lookup misses while its refill is in flight
@@ -808,6 +811,26 @@ every exit must go to guest code, 96 of them, which shows that every round ran
 both translations. Every commit point is checked against Spike. With a
 region that exits straight to the callee, as the old plan did, all 48 exits
 mispredict.
+
+``exit_stale_jal`` runs in S-mode with paging. Its guest function
+``stale_entry`` jumps through ``s2``, and the old translation in the slot at
+``0x8038_0000`` exits through ``x18`` from its second bundle. In the first
+40 rounds ``s2`` holds ``0x8038_0020``, a guest page mapped to ``stale_page``
+outside the translation cache, so the predictor learns an exit to that
+address. The firmware, raised through ``dbtswuint``, then copies the new
+routine over the slot, cleans the D-cache, invalidates the I-cache and the
+lookup entry. The new routine has a direct JAL in the place of the old exit,
+to its bundle at ``0x8038_0020``, which exits to ``stale_near``. The request
+sits in a function that the comparison leaves out, because Spike has no DBT
+CSRs. In the 40 rounds after the reuse the run must commit the new routine's
+exit bundle, resolve every native JAL without a mispredict, and read the line
+of ``stale_page`` again after the I-cache invalidate. Nothing in the program
+fetches that line after the reuse, so the read shows that fetch followed the
+stale exit entry down to the guest address. Every commit point is checked
+against Spike, and the native decoder's checker asserts that the redirected
+bundle carries no ``pred.exit``. The bench's native model takes the words
+that firmware stores write into the translation cache, so it decodes the new
+routine.
 
 Feature tests
 ^^^^^^^^^^^^^
