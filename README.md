@@ -110,7 +110,7 @@ the program.
 | layout of each unit at 400 MHz, full size with its SRAM macros (the core, at about 835,000 cells, is too large for one layout run) | every net routed, no router DRC violation, no negative setup slack at the slow corner or hold slack at the fast one | met by 10 of the 12 units; the issue and load/store units were not laid out (`syn/README.rst`, section "Layout") | `make pnr`, `make pnr-report` |
 | line and branch coverage of the RTL (procedural code) | 90 % | 95.7 % and 95.0 % | `make coverage` |
 
-The test suite (`make test`) holds 137 top-level tests and figures (guest
+The test suite (`make test`) holds 140 top-level tests and figures (guest
 programs against Spike, native programs against Spike at every commit point
 and against the reference model at every bundle, directed and random, and
 self-checking feature tests) and 13 unit testbench runs (FPU against
