@@ -367,6 +367,16 @@ $(foreach t,$(EXIT_FIGURE_TESTS),$(eval $(NATIVE_PROG)/$(t).tc.hex: $(TOP_CASES)
 NATIVE_CHECK_exit_to_native := exit-native
 NATIVE_CHECK_exit_to_guest := exit-guest
 
+# Figure: bubbles on an EXIT x1 into a translated return site when the exit's
+# next-fetch entry holds the other call site's return address
+NATIVE_FIGURE_TESTS += exit_to_native_btb
+NATIVE_PROGRAM_exit_to_native_btb := exit_btb
+NATIVE_XLATE_exit_to_native_btb := --native $(TOP_CASES)/exit_btb.nat
+NATIVE_ARGS_exit_to_native_btb = +ready_percent=100 +valid_percent=100 +window_skip=64 \
+  +window_begin=$(call native_symbol,exit_btb,window_begin) +window_end=$(call native_symbol,exit_btb,window_end)
+NATIVE_CHECK_exit_to_native_btb := exit-native-btb
+$(NATIVE_PROG)/exit_to_native_btb.tc.hex: $(TOP_CASES)/exit_btb.nat
+
 native-figure: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(addprefix native_loop_a,$(NATIVE_LOOP_ALIGNMENTS))))
 	@grep -h '^figure: micro' $^
 
@@ -377,6 +387,9 @@ exit-native-figure: $(TOP_RUN)/exit_to_native.result
 	@grep -h '^figure' $^
 
 exit-guest-figure: $(TOP_RUN)/exit_to_guest.result
+	@grep -h '^figure' $^
+
+exit-btb-figure: $(TOP_RUN)/exit_to_native_btb.result
 	@grep -h '^figure' $^
 
 $(NATIVE_PROG)/native_random_irq_%.c: $(TOP_CASES)/native_random.py | $(NATIVE_PROG)
@@ -419,6 +432,32 @@ $(foreach t,$(RETURN_NATIVE_TESTS),$(eval NATIVE_EXPECT_$(t) := \
   --expect "native return 0/[1-9][0-9]* mispredicted/resolved"))
 $(foreach t,$(RETURN_NATIVE_TESTS),$(eval $(NATIVE_PROG)/$(t).tc.hex: $(TOP_CASES)/$(t).nat))
 $(NATIVE_PROG)/return_native_exit.elf: $(TOP_CASES)/return_native.c
+
+# A region that reaches a guest call exits to the call instruction, which
+# pushes in guest mode; the callee's translation returns with EXIT x1
+NATIVE_SPIKE_TESTS += exit_call_site
+NATIVE_XLATE_exit_call_site := --native $(TOP_CASES)/exit_call_site.nat
+NATIVE_ARGS_exit_call_site = +window_begin=$(call native_symbol,exit_call_site,window_begin) \
+  +window_end=$(call native_symbol,exit_call_site,window_end)
+NATIVE_EXPECT_exit_call_site := --expect "^branches: branch .* return 0/[1-9][0-9]* mispredicted/resolved" \
+  --expect "^branches: exit 0/48 exit return 0/48 mispredicted/resolved" \
+  --expect "^exits: 0 to native code with 0 bubbles, 96 to guest code"
+$(NATIVE_PROG)/exit_call_site.tc.hex: $(TOP_CASES)/exit_call_site.nat
+
+# A reused translation cache slot puts a direct JAL where the old routine's
+# EXIT was predicted, with the JAL's native target equal to the exit's guest
+# target. The new routine must run, no native JAL may mispredict at
+# resolution, and the line of the old exit target must be read a second time
+# after the I-cache invalidate, which only a fetch down the stale exit does.
+NATIVE_SPIKE_TESTS += exit_stale_jal
+NATIVE_XLATE_exit_stale_jal := --native $(TOP_CASES)/exit_stale_jal.nat
+NATIVE_ARGS_exit_stale_jal = +read_trace +window_begin=$(call native_symbol,exit_stale_jal,window_begin) \
+  +window_end=$(call native_symbol,exit_stale_jal,window_end)
+NATIVE_EXPECT_exit_stale_jal = --expect "^branches: branch .* jal 0/[1-9][0-9]* jalr" \
+  --expect "^\# native commit 0x0000000080380020 " \
+  --expect "(?s)address $(stale_line) .*address $(stale_line) "
+stale_line = $(shell grep -w stale_page $(NATIVE_PROG)/exit_stale_jal.syms | cut -c7-16)
+$(NATIVE_PROG)/exit_stale_jal.tc.hex: $(TOP_CASES)/exit_stale_jal.nat
 
 # Alias-table corner cases. A store in LS0 over a protected load in LS1 of
 # its bundle is both an alias fault and an illegal bundle, so either cause is
@@ -612,7 +651,7 @@ $(foreach test,$(NATIVE_TESTS),$(eval $(call native_test_rule,$(test))))
 .PRECIOUS: $(NATIVE_PROG)/%.c $(NATIVE_PROG)/%.elf $(NATIVE_PROG)/%.hex $(NATIVE_PROG)/%.spike $(NATIVE_PROG)/%.skip $(NATIVE_PROG)/%.syms \
   $(NATIVE_PROG)/%.tc.hex
 
-.PHONY: test-native native-figure lookup-figure exit-native-figure exit-guest-figure
+.PHONY: test-native native-figure lookup-figure exit-native-figure exit-guest-figure exit-btb-figure
 test-top: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(NATIVE_TESTS)))
 
 test-native: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(NATIVE_TESTS)))
