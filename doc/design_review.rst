@@ -221,7 +221,7 @@ test is not yet in the suite says so.
        jumps pay as well. Keeping the native address of the last hit in the
        predictor would skip the lookup's F2 check on the way into F1 and needs
        a new array path there. The case is listed in the known issues.
-     - ``top.exit_to_native_btb``: an ``EXIT x1`` from a function called from two translated return sites, so only the BTB and return stack predict it
+     - ``top.exit_to_native_btb``: an ``EXIT x1`` from a function called from two translated return sites, so only the BTB and return stack predict it. It measures no bubble, because the fetch queue hides them in that loop, so it does not yet tell two bubbles from three
    * - D2
      - A translated function returns with ``EXIT x1`` to an untranslated
        return site and the next-fetch predictor hits. The native decoder
