@@ -456,7 +456,7 @@ NATIVE_ARGS_exit_stale_jal = +read_trace +window_begin=$(call native_symbol,exit
 NATIVE_EXPECT_exit_stale_jal = --expect "^branches: branch .* jal 0/[1-9][0-9]* jalr" \
   --expect "^\# native commit 0x0000000080380020 " \
   --expect "(?s)address $(stale_line) .*address $(stale_line) "
-stale_line = $(shell grep -w stale_page $(NATIVE_PROG)/exit_stale_jal.syms | cut -c7-16)
+stale_line = $$(shell grep -w stale_page $(NATIVE_PROG)/exit_stale_jal.syms | cut -c7-16)
 $(NATIVE_PROG)/exit_stale_jal.tc.hex: $(TOP_CASES)/exit_stale_jal.nat
 
 # Alias-table corner cases. A store in LS0 over a protected load in LS1 of
