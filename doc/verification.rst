@@ -1254,6 +1254,33 @@ Reset in mid-traffic is run once, at one cycle. Random hold injection inside the
 pipeline through memory backpressure and the issue unit has no testbench of its
 own.
 
+Runs of release 1.0
+^^^^^^^^^^^^^^^^^^^
+
+Release 1.0 was checked by these runs on its RTL. CI ran lint, elab, the
+formal proofs, every test of the suite with the bound checkers, coverage over
+every test that runs the core, and the 30 mutants with the equivalence proofs
+of the four rows marked equivalent. Outside CI we ran ``make synth`` on the
+full core, ``make pnr`` on each of the twelve units, ``make equiv`` on each
+routed unit netlist, and ``make gate`` on the full-core netlist. Their results
+are in the README and in the synthesis notes. The two known failures of the
+suite are ``exit_to_guest`` (a missed figure) and mutant M31 (the one waived
+row).
+
+These were not run for the release:
+
+* a layout of the whole core, or of the units joined, so the paths between
+  units are timed only by the synthesis estimate of the full core;
+* a DRC or LVS deck beyond the router's own DRC, and any extraction beyond the
+  flow's own;
+* simulation of a routed netlist, and any netlist simulation with timing
+  (the netlist runs have no delays);
+* a page fault in firmware context, random hold injection inside the
+  pipeline, and reset in mid-traffic at more than one cycle (see above);
+* a test that separates two from three bubbles on an EXIT into another
+  translation that only the BTB predicts (design review row D1), because the
+  fetch queue hides the bubbles in the loop of ``exit_to_native_btb``.
+
 Netlist simulation
 ------------------
 
@@ -1349,11 +1376,11 @@ the wall time and peak memory of the whole run, compilation included.
 Results
 ^^^^^^^
 
-The figures come from one run of each target on the netlist of this tree
-(833,841 cells, 126,006 flops, 128 macros), with the six checkers above and one
-simulator thread. The host was shared with other heavy jobs during the runs,
-which got 16 % and 21 % of a core, so the wall times are long. CPU time is the
-better guide to what a run costs. Peak memory is that of the whole run.
+The figures come from one run of each target on the netlist of the release
+RTL (829,258 cells, 126,046 flops, 128 macros), with the six checkers above and
+one simulator thread. The host was shared with layout and CI jobs during the
+runs, so the wall times are long, and CPU time is the better guide to what a
+run costs. Peak memory is that of the whole run.
 
 .. list-table::
    :header-rows: 1
@@ -1369,20 +1396,20 @@ better guide to what a run costs. Peak memory is that of the whole run.
      - 9,366
      - pass: 2,395 instructions and 555 stores match Spike
      - none in 9,356 cycles
-     - 18 min 46 s
-     - 3 min 6 s
-     - 2.6 GB
-   * - ``native_basic``
-     - 41,325
-     - pass: 7,152 guest records and 1,674 native commits match Spike, 10,613 bundles match the reference model
-     - none in 41,315 cycles
-     - 37 min 14 s
-     - 8 min 4 s
+     - 23 min 27 s
+     - 2 min 52 s
      - 2.3 GB
+   * - ``native_basic``
+     - 36,493
+     - pass: 7,160 guest records and 1,672 native commits match Spike, 10,605 bundles match the reference model
+     - none in 36,483 cycles
+     - 45 min 55 s
+     - 7 min 10 s
+     - 2.4 GB
 
-The commit logs of both runs are equal, line for line, to those of the RTL
-runs. Both tests also passed in earlier runs without the checkers and with
-three simulator threads, with the same logs.
+The commit logs of both runs are equal, byte for byte, to those of the RTL
+runs of the same tree. Both tests also passed in earlier runs without the
+checkers and with three simulator threads, with the same logs.
 
 The first runs, on the netlist of the previous tree, ran both programs
 correctly but failed the unknown-value check. From the release of reset until
