@@ -7,6 +7,10 @@ pipeline, with checkpointed commit and rollback, runtime alias checks, a
 protected translation cache, profiling micro-interrupts and runahead
 execution. It targets 400 MHz on ASAP7.
 
+This is release 1.0. Its sign-off runs are listed under "Measured results",
+and what was not run is listed under "Known issues" and in the verification
+plan (`doc/verification.rst`, section "Runs of release 1.0").
+
 ```
             +-----------+   +-----------+
             | lod_bpu   |<->| lod_fetch |<------------------+
@@ -48,7 +52,8 @@ execution. It targets 400 MHz on ASAP7.
 - 128 KB 4-way I-cache, 64 KB 4-way non-blocking D-cache with 8 MSHRs,
   duplicated per load/store pipe
 - next-fetch predictor, 4K-entry BTB, TAGE direction predictor, indirect
-  predictor, 32-entry return stack
+  predictor, 32-entry return stack; a native EXIT is predicted like the guest
+  transfer it stands for, and its guest target is looked up in fetch
 - 1,024-entry 4-way translation lookup cache in fetch, refilled by hardware
   from the hash table in memory; a lookup hit enters native code
 - native commit points with a shadow-register checkpoint, rollback to guest
@@ -70,18 +75,21 @@ proofs, the equivalence proofs of the mutant rows marked equivalent and the
 build of the coverage models start right after the install, and the coverage
 runs go beside the mutants once the tests are done. The mutant proofs run at
 normal priority and everything else at a lower one, because each proof must
-close within its wall-clock budget. Each step prints its time. Lint includes a check that every RTL file
-is in the Verible layout given by `rtl/verible.flags`, and `make format`
-applies it. `make model` runs the Murphi models of the memory ordering
-protocol. Outside CI, `make gate` runs `hello` and `native_basic` on the
-netlist that `make synth` writes, started from unknown values, and fails on
-any unknown AXI control output after reset. The tools and the steps they run
-are listed in `tools/README.rst`.
-protocol. `make pnr` lays out every unit on its own (synthesis, then the
-router under the OpenROAD flow scripts) and `make pnr-report` prints one line
-per unit. Layout takes far longer than CI may, so CI does not run it
-(`syn/README.rst`, section "Layout"). The tools and the steps they
-run are listed in `tools/README.rst`.
+close within its wall-clock budget. Each step prints its time. Lint includes a
+check that every RTL file is in the Verible layout given by
+`rtl/verible.flags`, and `make format` applies it. `make model` runs the
+Murphi models of the memory ordering protocol.
+
+Sign-off runs outside CI, because each takes far longer than CI may:
+
+| Target | What it does |
+| --- | --- |
+| `make synth` | synthesis and timing of the full core at the slow corner |
+| `make pnr`, `make pnr-report` | layout of every unit on its own (synthesis, then the router under the OpenROAD flow scripts) and one line per unit (`syn/README.rst`, section "Layout") |
+| `make equiv` | each unit's netlist, synthesized or routed, proved equal to its RTL (`syn/README.rst`, section "Equivalence with the RTL") |
+| `make gate` | `hello` and `native_basic` on the full-core netlist that `make synth` writes, started from unknown values (Lodi-DBT verification, section "Netlist simulation") |
+
+The tools and the steps they run are listed in `tools/README.rst`.
 
 The specification is in `doc/`: `interface.rst` (ports, bus, CSRs, ordering),
 `native_contract.rst` (the native bundle encoding for translation firmware),
@@ -91,10 +99,10 @@ bundle fields).
 
 ## Measured results
 
-Every figure below was measured on this tree by the make target named with it.
-The top-level figures come from gcc-built programs, in guest mode or through
-their translations in native mode, checked against Spike where Spike models
-the program.
+Every figure below was measured on the release RTL by the make target named
+with it. The top-level figures come from gcc-built programs, in guest mode or
+through their translations in native mode, checked against Spike where Spike
+models the program.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -104,11 +112,44 @@ the program.
 | data refills outstanding in one runahead episode, 150-cycle memory, 64 B and 4 KB stride | at least 4 | 8 and 8 in guest mode, 8 and 8 in native mode | `make runahead-figure` (`top.runahead_64`, `_4k`, `top.runahead_native_64`, `_4k`) |
 | micro-ops per cycle, seven-slot bundle loop, 0 to 7 words of padding ahead of the loop (the loop head starts its fetch block, as the native code contract requires of a branch target) | at least 6.0 | 6.58 in every variant | `make native-figure` (`top.native_loop_a0` to `_a7`) |
 | bubbles on a translation lookup hit | at most 2 | 2.00 | `make lookup-figure` (`top.native_lookup`) |
-| clock at the slow corner of ASAP7 (synthesis estimate, no layout) | 400 MHz | met with 48 ps to spare (netlist without buffering: -454 ps) | `make synth` |
-| line and branch coverage of the RTL (procedural code) over every top-level test that runs the core, guest and native, and the FPU, native-decoder and page walker benches | 90 % | 98.3 % and 97.3 % | `make coverage` |
-| synthesized netlist of the whole core from unknown values: top-level tests against Spike, AXI control outputs after reset | one test passes, every control output known | `hello` and `native_basic` pass, with commit logs equal to the RTL runs; no unknown control output in 9,356 and 41,315 cycles after reset | `make gate` (outside CI) |
-| layout of each unit at 400 MHz, full size with its SRAM macros (the core, at about 835,000 cells, is too large for one layout run) | every net routed, no router DRC violation, no negative setup slack at the slow corner or hold slack at the fast one | met by 10 of the 12 units; the issue and load/store units were not laid out (`syn/README.rst`, section "Layout") | `make pnr`, `make pnr-report` |
-| line and branch coverage of the RTL (procedural code) | 90 % | 95.7 % and 95.0 % | `make coverage` |
+| bubbles on a predicted EXIT into another translation | at most 2 | 0.00 with a next-fetch hit, 0.00 with the BTB only | `make exit-native-figure` (`top.exit_to_native`, `top.exit_to_native_btb`) |
+| bubbles on a predicted `EXIT x1` back to guest code | 0, as a predicted guest return | 2.00 (missed) | `make exit-guest-figure` (`top.exit_to_guest`) |
+| line and branch coverage of the RTL (procedural code) over every top-level test that runs the core, guest and native, and the FPU, native-decoder and page walker benches | 90 %, every cover point | 98.3 % of lines and 97.2 % of branches; every cover point hit but `c_r_stalled`, excluded with its reason | `make coverage` |
+| mutants: 30 one-line faults, each killed by its test or proved equivalent, at most two waived | 30 | 25 killed, 4 proved equivalent in the same run (M09, M15, M16, M17), 1 waived by reading (M31) | `make mutants`, `make mutants-prove` |
+| formal proofs (SymbiYosys) | every run passes | 8 runs pass: 5 full proofs, 3 bounded at 15, 7 and 6 cycles (`formal/README.rst`) | `make formal` |
+| clock at the slow corner of ASAP7, full core, synthesis estimate | 400 MHz | met by the estimate with 96 ps to spare; 829,258 cells, 126,046 flops, 128 macros (netlist without buffering: -359 ps) | `make synth` |
+| layout of each unit at 400 MHz, full size with its SRAM macros: every net routed, no router DRC violation, no negative setup slack at the slow corner (WC) or hold slack at the fast one (BC) | 12 units | 11 of 12 units meet every figure at both corners; the issue unit misses setup at WC by about 600 ps after global routing and was not routed (below) | `make pnr`, `make pnr-report` |
+| routed netlist of each unit proved equal to its RTL | 12 units | 11 routed netlists proved; the issue unit, which has no routed netlist, proved on its synthesized netlist from reset | `make equiv` |
+| full-core netlist from unknown values: top-level tests against Spike, AXI control outputs known after reset | both pass | both pass, with commit logs equal to the RTL runs; no unknown control output in 9,356 and 36,483 cycles after reset | `make gate` |
+
+The layout runs unit by unit because the core, at about 835,000 cells, is far
+past what one layout run can take. The units are not joined into one layout.
+
+The table is the output of `make pnr-report` on the release RTL. Cells
+count every placed instance but the macros, tap and fill cells.
+
+| Unit | Cells | Macros | Core area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Unrouted | DRC | Status |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
+| fetch | 149,284 | 28 | 151,880 | 117.8 | 92.7 | 811.7 | 20.3 | 0 | 0 | met |
+| bpu | 168,847 | 54 | 83,401 | 335.1 | 47.1 | 918.8 | 19.2 | 0 | 0 | met |
+| gdec | 23,519 | 0 | 4,875 | 147.7 | 99.0 | 813.5 | 20.5 | 0 | 0 | met |
+| ndec | 19,816 | 0 | 3,737 | 222.0 | 99.7 | 861.1 | 22.8 | 0 | 0 | met |
+| issue | - | - | - | - | - | - | - | - | - | no report |
+| int | 28,989 | 0 | 6,750 | 69.4 | 86.8 | 802.5 | 20.0 | 0 | 0 | met |
+| fpu | 50,671 | 0 | 11,869 | 70.4 | 102.7 | 1038.2 | 21.6 | 0 | 0 | met |
+| lsu | 335,353 | 34 | 180,975 | 57.5 | 11.5 | 835.5 | 16.9 | 0 | 0 | met |
+| mmu | 16,519 | 12 | 13,186 | 316.4 | 63.5 | 968.1 | 20.6 | 0 | 0 | met |
+| commit | 59,969 | 0 | 8,245 | 29.5 | 105.0 | 747.1 | 20.7 | 0 | 0 | met |
+| runahead | 182 | 0 | 31 | 800.0 | 99.6 | 1129.2 | 24.6 | 0 | 0 | met |
+| biu | 7,684 | 0 | 1,036 | 861.3 | 103.4 | 1165.8 | 23.6 | 0 | 0 | met |
+
+The issue unit (16,062 port bits) misses. After global routing and the
+flow's timing repair its worst setup slack at WC was -598 ps over 1,844
+endpoints, the worst at the register file's write data, with heavy routing
+congestion around the bypass network, and the run was stopped before
+detailed routing. Closing it needs RTL work in the issue unit (a registered
+bypass select or a split register file write), which this release does not
+contain. An earlier attempt on a loaded machine stopped in global placement.
 
 The test suite (`make test`) holds 140 top-level tests and figures (guest
 programs against Spike, native programs against Spike at every commit point
@@ -116,33 +157,45 @@ and against the reference model at every bundle, directed and random, and
 self-checking feature tests) and 13 unit testbench runs (FPU against
 SoftFloat, native decoder against a reference decoder, the native reference
 model, the page walker, the ITLB, the return stack, the alias table and the
-profiling counters). Known failures are listed in `dv/known_failures.txt` and
-summarized below.
+profiling counters).
 
 ## Known issues
 
-Native execution, the lookup cache and its refill, commit points, rollback,
-firmware context, the alias table, translation cache protection, code
-modification, profiling and native runahead are built and run at the top
-level. What still fails or is missing is listed, a line each with its reason,
-in `dv/known_failures.txt`. The main items are:
+Every feature of the specification is built and runs at the top level, and no
+test shows data corruption or a hang. What still fails is listed, a line each
+with its reason, in `dv/known_failures.txt`, and the other limits of this
+release are below.
 
-- two mutants (M09, M15) are waived as equivalent by reading, because no
-  proof closed, and M31 survives its test without a proof of equivalence, so
-  it counts as a known failure (`dv/mutants/README.rst`);
-- the netlist slack of the whole core is negative without buffering (the
-  estimate meets the clock), and no layout has been run;
-- the netlist runs leave out eight of the fourteen bound checkers, the formal
-  checkers and the store scoreboard's drain, D-cache and bus checks, which read
-  signals inside the units (Lodi-DBT verification, section "Netlist
-  simulation");
-  estimate meets the clock); ten units are laid out and meet the clock at
-  both corners, but the issue and load/store units, which that path
-  crosses, have not been laid out, and neither has the full core;
-- the lookup refill engine serves one refill and one pending miss at a time,
+- A predicted `EXIT x1` back to guest code costs two bubbles, where a
+  predicted guest return costs none (`top.exit_to_guest`). The native decoder
+  keeps the exit's block until its own stages are empty, and the guest decoder
+  starts after that. Starting the guest decoder one cycle after the exit
+  enters decode needs the guest decoder emptied on a native decode redirect,
+  a change to the guest decoder and the issue unit that this release does not
+  make.
+- An EXIT into another translation that only the BTB predicts is given three
+  bubbles by the microarchitecture description (design review row D1), but
+  `top.exit_to_native_btb` measures none, because the fetch queue hides the
+  bubbles in that loop. No test forces the fetch queue empty ahead of such an
+  exit.
+- Mutant M31 survives its test and is waived as equivalent by reading, the
+  only waived row (`dv/mutants/README.rst`).
+- The lookup refill engine serves one refill and one pending miss at a time,
   so a translated routine that is called late in a loop of several
-  untranslated call sites can take several visits before its entry arrives;
-- a predicted native EXIT back to guest code costs two bubbles while the
-  native decoder hands the fetch queue to the guest decoder, where a predicted
-  guest return costs none, and an EXIT into another translation that only the
-  BTB predicts costs three bubbles (two with a next-fetch hit).
+  untranslated call sites can take several visits before its entry arrives.
+- The issue unit's layout misses setup at the slow corner by about 600 ps
+  after global routing and was not routed, so it has no routed netlist (see
+  "Measured results"). Its synthesized netlist is proved equal to its RTL.
+- Layout runs unit by unit and the units are not joined, so the paths between
+  units, among them the D-cache address path from the W flush decision through
+  the issue unit, are timed only by the synthesis estimate of the full core.
+  No DRC or LVS deck beyond the router's own DRC was run, and no routed
+  netlist was simulated.
+- The netlist runs leave out eight of the fourteen bound checkers, the formal
+  checkers and the store scoreboard's drain, D-cache and bus checks, which
+  read signals inside the units (Lodi-DBT verification, section "Netlist
+  simulation").
+- A few address bits of the page walkers have no reset and are tied to 0 by
+  synthesis, so the MMU netlist is proved equal to its RTL only for some
+  power-up of the RTL (`replace` mode), not from reset alone (`syn/README.rst`,
+  section "Registers without reset").
