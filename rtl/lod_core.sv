@@ -76,6 +76,7 @@ module lod_core
   redirect_t                     ndec_fetch_redirect;
   bundle_t                       gdec_issue_bundle;
   bundle_t                       ndec_issue_bundle;
+  logic                          ndec_gdec_flush;
   logic                          issue_dec_stall;
   logic                          issue_dec_flush;
   redirect_t                     issue_fetch_redirect;
@@ -202,6 +203,7 @@ module lod_core
     .gdec_fetch_consume  (gdec_fetch_consume),
     .gdec_fetch_redirect (gdec_fetch_redirect),
     .gdec_issue_bundle   (gdec_issue_bundle),
+    .ndec_gdec_flush     (ndec_gdec_flush),
     .issue_dec_stall     (issue_dec_stall),
     .issue_dec_flush     (issue_dec_flush)
   );
@@ -214,6 +216,7 @@ module lod_core
     .ndec_fetch_consume  (ndec_fetch_consume),
     .ndec_fetch_redirect (ndec_fetch_redirect),
     .ndec_issue_bundle   (ndec_issue_bundle),
+    .ndec_gdec_flush     (ndec_gdec_flush),
     .issue_dec_stall     (issue_dec_stall),
     .issue_dec_flush     (issue_dec_flush)
   );

@@ -3,6 +3,8 @@
 // oldest entries, pairs them when the bundle rules allow, and registers the
 // bundle. D1 only needs room for two entries after D2 has taken at least one,
 // so it never waits on the pairing decision and D2 always has a partner to try.
+// Behind a predicted EXIT we run one stage after the native decoder, and a
+// redirect or stop there empties us.
 
 // Decode reads only the privilege, mstatus trap and FP fields of csr_cfg
 /* verilator lint_off UNUSEDSIGNAL */
@@ -16,6 +18,7 @@ module lod_gdec
   output fetch_consume_t gdec_fetch_consume,
   output redirect_t gdec_fetch_redirect,
   output bundle_t gdec_issue_bundle,
+  input  logic ndec_gdec_flush,
   input  logic issue_dec_stall,
   input  logic issue_dec_flush
 );
@@ -111,9 +114,14 @@ module lod_gdec
     return !carry_in[0] && (carry_in[XLEN-1:1] == carry_out);
   endfunction
 
+  // Flushes from issue and from the native decoder ahead of us
+  logic flush;
+
+  assign flush = issue_dec_flush || ndec_gdec_flush;
+
   // D1 boundaries and expansion
   assign align_enable_d1 = fetch_dec_window[0].valid && !fetch_dec_window[0].native &&
-                           !issue_dec_stall && !issue_dec_flush && !d1_halt_q && !d2_halt_q &&
+                           !issue_dec_stall && !flush && !d1_halt_q && !d2_halt_q &&
                            !redirect_q.valid;
   assign align_two_d1 = (count_q != COUNT_W'(BUFFER_DEPTH));
   assign align_drained_d1 = (count_q == '0);
@@ -226,7 +234,7 @@ module lod_gdec
                    !(store_d2[0] && load_d2[1]) &&
                    !(fp_divsqrt_d2[0] && fp_divsqrt_d2[1]);
   assign last_d2 = pair_d2;
-  assign go_d2 = have_d2[0] && !issue_dec_stall && !issue_dec_flush && !d2_halt_q;
+  assign go_d2 = have_d2[0] && !issue_dec_stall && !flush && !d2_halt_q;
   assign bad0_d2 = have_d2[0] && !entry_d2[0].refetch && !normal_d2[0];
 
   // Decode-time redirects. A taken mark that splits an instruction or sits on
@@ -319,7 +327,7 @@ module lod_gdec
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
-    end else if (issue_dec_flush || redirect_now_d2) begin
+    end else if (flush || redirect_now_d2) begin
       count_q <= '0;
     end else begin
       count_q <= count_next;
@@ -338,7 +346,7 @@ module lod_gdec
       head_done_q <= 1'b0;
       d1_halt_q <= 1'b0;
       d2_halt_q <= 1'b0;
-    end else if (issue_dec_flush || redirect_now_d2) begin
+    end else if (flush || redirect_now_d2) begin
       head_done_q <= 1'b0;
       d1_halt_q <= 1'b0;
       d2_halt_q <= 1'b0;
@@ -360,7 +368,7 @@ module lod_gdec
     if (!rst_n) begin
       bundle_valid_q <= 1'b0;
       redirect_q <= '0;
-    end else if (issue_dec_flush) begin
+    end else if (flush) begin
       bundle_valid_q <= 1'b0;
       redirect_q <= '0;
     end else begin

@@ -10,6 +10,7 @@ module lod_gdec_checker
   input  fetch_consume_t     gdec_fetch_consume,
   input  redirect_t          gdec_fetch_redirect,
   input  bundle_t            gdec_issue_bundle,
+  input  logic               ndec_gdec_flush,
   input  logic               issue_dec_stall,
   input  logic               issue_dec_flush
 );
@@ -126,8 +127,14 @@ module lod_gdec_checker
   else $error("guest bundle with a bad count or mode");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    issue_dec_flush |=> !gdec_issue_bundle.valid && !gdec_fetch_redirect.valid)
+    issue_dec_flush || ndec_gdec_flush |=> !gdec_issue_bundle.valid && !gdec_fetch_redirect.valid)
   else $error("guest decoder output survived a flush");
+
+  // The native decoder only flushes guest work younger than its own bundles,
+  // so nothing has reached our bundle register yet
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ndec_gdec_flush |-> !gdec_issue_bundle.valid && !gdec_fetch_consume.valid)
+  else $error("native decoder flush met a delivered guest bundle or a consume");
 
   assert property (@(posedge clk) disable iff (!rst_n)
     issue_dec_stall && gdec_issue_bundle.valid && !issue_dec_flush |=> $stable(
@@ -145,6 +152,7 @@ bind lod_gdec lod_gdec_checker u_gdec_checker (
   .gdec_fetch_consume  (gdec_fetch_consume),
   .gdec_fetch_redirect (gdec_fetch_redirect),
   .gdec_issue_bundle   (gdec_issue_bundle),
+  .ndec_gdec_flush     (ndec_gdec_flush),
   .issue_dec_stall     (issue_dec_stall),
   .issue_dec_flush     (issue_dec_flush)
 );

@@ -4,6 +4,8 @@
 // micro-op to the n-th slot named in the header, decodes all seven slots in
 // parallel, checks the bundle rules and registers the bundle. One bundle a
 // cycle, with a decode-time redirect for direct branches and stale predictions.
+// A head block is given up as soon as its last bundle enters D1, so the guest
+// decoder starts on the target of a predicted EXIT one stage behind the exit.
 
 // Decode reads only the firmware flag and frm of csr_cfg
 /* verilator lint_off UNUSEDSIGNAL */
@@ -17,6 +19,7 @@ module lod_ndec
   output fetch_consume_t ndec_fetch_consume,
   output redirect_t ndec_fetch_redirect,
   output bundle_t ndec_issue_bundle,
+  output logic ndec_gdec_flush,
   input  logic issue_dec_stall,
   input  logic issue_dec_flush
 );
@@ -346,8 +349,7 @@ module lod_ndec
   assign load_d1 = enable_d1 && (found_bundle || found_fault || found_refetch || found_malformed);
   assign used_bytes = (enable_d1 && found_bundle) ? bundle_bytes : '0;
   assign block0_done = (used_bytes >= {1'b0, avail0});
-  assign pop0 = enable_d1 && block0_done &&
-                (block1_native || (!valid_d1_q && !load_d1));
+  assign pop0 = enable_d1 && block0_done;
   assign used_in1 = (used_bytes > {1'b0, avail0}) ? used_bytes - {1'b0, avail0} : '0;
   assign block1_done = pop0 && block1_native && (used_in1 >= {1'b0, avail1});
 
@@ -384,7 +386,7 @@ module lod_ndec
         valid_d1_q <= load_d1;
       end
       if (enable_d1) begin
-        head_done_q <= (block0_done && !pop0) || block1_done;
+        head_done_q <= block1_done;
       end
       if (load_d1 && !found_bundle) begin
         d1_halt_q <= 1'b1;
@@ -637,5 +639,10 @@ module lod_ndec
   end
 
   assign ndec_fetch_redirect = redirect_q;
+
+  // The guest decoder may already be decoding the target of a predicted EXIT.
+  // It is emptied while we redirect or stand stopped on a bad bundle, since
+  // everything it holds then lies on a wrong path.
+  assign ndec_gdec_flush = redirect_q.valid || d2_halt_q;
 
 endmodule
