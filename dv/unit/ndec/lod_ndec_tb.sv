@@ -35,6 +35,7 @@ module lod_ndec_tb;
   fetch_consume_t       ndec_fetch_consume;
   redirect_t            ndec_fetch_redirect;
   bundle_t              ndec_issue_bundle;
+  logic                 ndec_gdec_flush;
   logic                 issue_dec_stall;
   logic                 issue_dec_flush;
 
@@ -46,6 +47,7 @@ module lod_ndec_tb;
     .ndec_fetch_consume  (ndec_fetch_consume),
     .ndec_fetch_redirect (ndec_fetch_redirect),
     .ndec_issue_bundle   (ndec_issue_bundle),
+    .ndec_gdec_flush     (ndec_gdec_flush),
     .issue_dec_stall     (issue_dec_stall),
     .issue_dec_flush     (issue_dec_flush)
   );
@@ -600,9 +602,10 @@ module lod_ndec_tb;
         while (last_byte >= blocks[item.last_block].pc + XLEN'(blocks[item.last_block].finish)) item.last_block++;
       end
 
-      // Fetch fault on a byte the bundle needs. A bundle at an address that is
-      // not 4-byte aligned is illegal from its address alone, before any byte.
-      if (fault_block >= 0 && address[1:0] == 2'b00) begin
+      // Fetch fault on a byte the bundle needs. A fault of the header's own
+      // block comes first; otherwise a bundle at an address that is not 4-byte
+      // aligned is illegal from its address alone, before any later byte.
+      if (fault_block >= 0 && (address[1:0] == 2'b00 || blocks[block].fault.valid)) begin
         int unsigned needed;
         needed = item.info.illegal ? 4 : 4 * item.info.words;
         if (words[0][3:0] != 0 && words[0][3:0] <= MAX_BUNDLE_WORDS) needed = 4 * words[0][3:0];
