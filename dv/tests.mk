@@ -444,6 +444,20 @@ NATIVE_EXPECT_exit_call_site := --expect "^branches: branch .* return 0/[1-9][0-
   --expect "^exits: 0 to native code with 0 bubbles, 96 to guest code"
 $(NATIVE_PROG)/exit_call_site.tc.hex: $(TOP_CASES)/exit_call_site.nat
 
+# Decoder hand-over at predicted exits back to guest code: return sites that
+# start with a jump the guest decoder redirects on its first bundle, and an
+# exit predicted to the wrong site, whose early guest bundles are dropped;
+# then the same under random interrupts against a run in guest mode
+HANDOVER_TESTS := exit_handover exit_handover_irq
+NATIVE_SPIKE_TESTS += exit_handover
+NATIVE_SELF_TESTS += exit_handover_irq
+$(foreach t,$(HANDOVER_TESTS),$(eval NATIVE_XLATE_$(t) := --native $(TOP_CASES)/exit_handover.nat))
+$(foreach t,$(HANDOVER_TESTS),$(eval $(NATIVE_PROG)/$(t).tc.hex: $(TOP_CASES)/exit_handover.nat))
+$(foreach t,$(HANDOVER_TESTS),$(eval $(NATIVE_PROG)/$(t).elf: $(TOP_CASES)/exit_handover.h))
+NATIVE_EXPECT_exit_handover := --expect "^decoders: [1-9][0-9]* predicted exits issued, [1-9][0-9]* guest bundles right behind one, [0-9]+ guest flushes by the native decoder, [1-9][0-9]* guest redirects on the first guest bundle"
+NATIVE_ARGS_exit_handover_irq := +irq_period=150
+NATIVE_EXPECT_exit_handover_irq := --expect "^decoders: .* [1-9][0-9]* flushes with both decoders busy"
+
 # A reused translation cache slot puts a direct JAL where the old routine's
 # EXIT was predicted, with the JAL's native target equal to the exit's guest
 # target. The new routine must run, no native JAL may mispredict at
