@@ -469,7 +469,8 @@ NATIVE_ARGS_exit_stale_jal = +read_trace +window_begin=$(call native_symbol,exit
   +window_end=$(call native_symbol,exit_stale_jal,window_end)
 NATIVE_EXPECT_exit_stale_jal = --expect "^branches: branch .* jal 0/[1-9][0-9]* jalr" \
   --expect "^\# native commit 0x0000000080380020 " \
-  --expect "(?s)address $(stale_line) .*address $(stale_line) "
+  --expect "(?s)address $(stale_line) .*address $(stale_line) " \
+  --expect "^decoders: .* [1-9][0-9]* guest flushes by the native decoder"
 stale_line = $$(shell grep -w stale_page $(NATIVE_PROG)/exit_stale_jal.syms | cut -c7-16)
 $(NATIVE_PROG)/exit_stale_jal.tc.hex: $(TOP_CASES)/exit_stale_jal.nat
 
