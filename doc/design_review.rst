@@ -221,7 +221,7 @@ test is not yet in the suite says so.
        jumps pay as well. Keeping the native address of the last hit in the
        predictor would skip the lookup's F2 check on the way into F1 and needs
        a new array path there. The case is listed in the known issues.
-     - ``top.exit_to_native_btb``: an ``EXIT x1`` from a function called from two translated return sites, so only the BTB and return stack predict it. It measures no bubble, because the fetch queue hides them in that loop, so it does not yet tell two bubbles from three
+     - ``top.exit_to_native_btb``: an ``EXIT x1`` from a function called from two translated return sites, so only the BTB and return stack predict it. It measures 1.50 bubbles per exit, because the bundles already in the fetch queue cover part of them in that loop, so it does not yet tell two bubbles from three
    * - D2
      - A translated function returns with ``EXIT x1`` to an untranslated
        return site and the next-fetch predictor hits. The native decoder
@@ -229,12 +229,12 @@ test is not yet in the suite says so.
        decoder brings the return site to IS two cycles later than a guest
        return would.
      - missed target
-     - Not fixed. Starting the guest decoder while the native decoder still
-       holds the EXIT needs the guest decoder emptied on a native decode
-       redirect, a change to the guest decoder and issue that this change does
-       not make. The case is listed in the known issues with its figure of two
-       bubbles.
-     - ``top.exit_to_guest``: bubbles on a predicted ``EXIT x1`` back to guest code
+     - The native decoder gives up the EXIT's block when the EXIT enters D1,
+       so the guest decoder starts on the return site one stage behind it.
+       The native decoder empties the guest decoder while it redirects or
+       stands stopped on a bad bundle, and both decoders take the same stall,
+       so IS never has two bundles to choose from.
+     - ``top.exit_to_guest``: no bubble on a predicted ``EXIT x1`` back to guest code (two before); ``top.exit_handover``: cold jumps at the return sites and an exit predicted to the wrong site, against Spike; ``top.exit_handover_irq``: the same under random interrupts; ``top.exit_stale_jal``: a native decode redirect while the guest decoder has started
    * - D3
      - Guest code returns through ``mv t1, ra`` and ``jr t1``, translated as an
        EXIT through ``x6``. F2 pops nothing for it, but the resolved stack

@@ -292,6 +292,8 @@ A decoder corrects the front end through ``*_fetch_redirect`` when decode finds
 a prediction on something that is not a control transfer, a direct jump that
 was not predicted, or a predicted target that differs from a direct target.
 ``issue_dec_stall`` holds D2 and D1; ``issue_dec_flush`` empties both.
+``ndec_gdec_flush`` empties the guest decoder alone, while the native decoder
+redirects or stands stopped on a bad bundle (section "Decoders").
 
 Front end
 ---------
@@ -681,25 +683,34 @@ A guest-mode episode takes no lookup hit for a predicted target either.
 
 The table gives the most bubbles that a predicted EXIT costs, counted as the
 cycles between the EXIT's bundle and the first bundle of its target at W, less
-one, with the code in the I-cache and the target's TLC entry installed. Fewer
-show when the fetch queue holds enough blocks to cover the fetch bubbles, as
-it often does in a loop that also runs guest code.
+one, with the code in the I-cache and the target's TLC entry installed. A
+target that runs in guest mode misses the lookup or hits a negative entry.
 
 =============================================================  ============
 Predicted EXIT                                                 Bubbles
 =============================================================  ============
 next-fetch hit, lookup hit on the target                       2
 BTB hit without a next-fetch hit, lookup hit on the target     3
-target runs in guest mode (lookup miss or negative entry)      2
+next-fetch hit, target runs in guest mode                      0
+BTB hit without a next-fetch hit, target runs in guest mode    1
 =============================================================  ============
 
-Note that an exit to guest code costs two bubbles where a predicted guest
-return costs none. The native decoder keeps the EXIT's block at the head of
-the queue until its own D1 and D2 are empty (section "Decoders"), and the
-guest decoder needs two more cycles to bring the target to IS. The bubble of
-a BTB-only hit is hidden behind that wait. Starting the guest decoder earlier
-would need a way to empty it when the native decoder redirects the bundle
-ahead of it, which the decoders do not have.
+An exit to guest code costs what the guest transfer it stands for costs,
+because the guest decoder starts on the target while the native decoder
+still holds the EXIT (section "Decoders").
+
+Fewer bubbles show when the fetch queue holds enough blocks to cover the fetch
+bubbles, and whether it does depends on the rest of the loop. Take a guest
+loop that enters a translation through a lookup hit, exits from it into a
+second translation and returns from that one to guest code with ``EXIT x1``.
+A round has six bundles in four blocks, but fetch needs nine cycles for them,
+three for each of the two blocks behind a lookup hit. The decoders keep up
+with fetch, so the queue is empty when the first translation's block arrives,
+and its two bundles cover one of the two bubbles of the exit into the second
+translation. The other one shows, and the round takes nine cycles. While the
+guest decoder still waited for the native decoder to drain, the same round
+took ten cycles, with two bubbles at the exit to guest code and none at the
+exit into the translation, because the slower decoders let the queue fill.
 
 Decoders
 --------
@@ -724,11 +735,36 @@ every word of the bundle is present; a bundle may continue into the next block
 only when that block is contiguous. D1 also sorts the words into micro-ops and
 extension words. D2 sends the n-th micro-op to the n-th slot named in the
 header, decodes all seven slots in parallel and applies the illegal-bundle
-rules, one bundle a cycle. When a decoder has used up the head block, it pops
-it at once if the next block is in its own mode. Otherwise it keeps the block
-at the head until its own pipeline is empty and no redirect is pending, so the
-other decoder starts only after the first has delivered everything and bundles
-stay in program order.
+rules, one bundle a cycle.
+
+The two decoders hand the queue over in different ways. The native decoder
+pops a used-up head block in the cycle its last bundle enters D1, whatever
+the mode of the next block. After a predicted EXIT to guest code the guest
+decoder therefore starts on the target one cycle after the EXIT, one stage
+behind it. For example, with the EXIT in D1 in cycle 0, the guest decoder's D1
+writes the target's first instructions in cycle 1 while the EXIT is in D2.
+The EXIT is in IS in cycle 2 and the first guest bundle in cycle 3. Both
+decoders take the same ``issue_dec_stall``, so the guest decoder stays one
+stage behind and never holds a bundle for IS while the native decoder does.
+The select in IS needs no priority, and the core checker asserts that the two
+never present a bundle, or redirect fetch, in the same cycle.
+
+What the guest decoder holds at that point is younger than the bundles left
+in the native decoder, so a redirect or a stop there makes it wrong-path. The
+native decoder drives ``ndec_gdec_flush`` while its redirect register is
+valid (a stale taken mark, a JAL under an exit mark or a refetch) and while
+it stands stopped on a bad bundle. The flush empties the guest decoder's
+instruction buffer, bundle and redirect registers and keeps its D1 from
+consuming. None of its bundles has reached IS by then. A mispredicted EXIT,
+a rollback or an interrupt empties both decoders through ``issue_dec_flush``,
+as any flush from issue does.
+
+The other direction keeps the simple rule. When the guest decoder has used up
+the head block and the next block is native, it keeps the block at the head
+until its instruction buffer is empty and no redirect is pending, so the
+native decoder starts only after the last guest bundle has gone to IS. In the
+queue, native code follows guest code only after a lookup hit, whose two
+fetch bubbles cover that wait.
 
 Issue and bypass
 ----------------

@@ -49,6 +49,8 @@ names (section "Netlist simulation").
      - the store scoreboard
    * - ``lod_tb_branch_monitor``
      - bound into ``lod_bpu``; resolved transfers and mispredicts by kind inside the window
+   * - ``lod_tb_decode_monitor``
+     - bound into ``lod_core``; over the whole run, predicted exits issued, guest bundles issued right behind one, guest flushes by the native decoder while the guest decoder holds instructions, guest decode redirects on the first guest bundle after native code, and flushes from issue while both decoders hold work
    * - ``lod_tb_mem_selftest``
      - drives the memory model and device from a small master BFM and checks them on their own
    * - ``lod_gate_monitor``
@@ -752,6 +754,12 @@ Tests
    * - ``exit_stale_jal``
      - Spike
      - row D6: a translation cache slot reused for a routine with a direct JAL where the old routine's EXIT was predicted, the JAL's native target equal in value to the old exit's guest target (below)
+   * - ``exit_handover``
+     - Spike
+     - row D2: the decoder hand-over at predicted exits to guest code, with return sites that start with a cold jump and an exit predicted to the wrong return site (below)
+   * - ``exit_handover_irq``
+     - self
+     - the same under random software interrupts, against a run in guest mode
    * - ``native_fetch_invalidate``
      - self
      - lookup hits, then a bucket entry changed by the firmware and a TLC invalidate of that address, then of everything. The probe returns 1 in guest mode and 2 or 3 from its first and second translation, so the value shows which code ran. The probe is called until the expected translation answers, because a lookup misses while its refill is in flight
@@ -793,11 +801,15 @@ has a translation that exits through ``t2`` to the guest code after it. The
 callee's translation ends with ``EXIT x1``, so its block alternates between
 two targets and the next-fetch entry always holds the wrong one. That is the
 case of row D1 in the design review, which the microarchitecture description
-puts at three bubbles. Both ``exit_to_native`` and ``exit_to_native_btb``
-measure 0. The table there allows fewer bubbles when the fetch queue covers
-them, and in these loops, where each exit follows the lookup hit that entered
-its routine, it does. Neither figure therefore tells the two rows of the
-table apart.
+puts at three bubbles. The table there allows fewer bubbles when the fetch
+queue covers them. In both loops fetch sets the pace, because every exit into
+a translation follows the lookup hit that entered the routine before it, and
+the queue is empty when the routine's block arrives. ``exit_to_native``
+measures 1.00 and ``exit_to_native_btb`` 1.50, part of each exit's bubbles
+being covered by the bundles of the routine's own block. Neither figure
+therefore tells the rows of the table apart. Before the guest decoder started
+behind the exit, both measured 0, because the two bubbles of each exit to
+guest code let the queue fill, and each round took one cycle more.
 
 ``exit_call_site`` checks the native code contract for a region that reaches
 a guest call (row D4). The region at ``call_region`` ends with an EXIT through
@@ -830,7 +842,31 @@ stale exit entry down to the guest address. Every commit point is checked
 against Spike, and the native decoder's checker asserts that the redirected
 bundle carries no ``pred.exit``. The bench's native model takes the words
 that firmware stores write into the translation cache, so it decodes the new
-routine.
+routine. The guest decoder has already started at the stale exit's guest
+target when the native decoder redirects the JAL, so the decode monitor must
+count at least one guest flush by the native decoder.
+
+``exit_handover`` checks the decoder hand-over at predicted exits to guest
+code (row D2). Two guest functions have translations that end with ``EXIT
+x1``: ``handover_leaf`` returns normally, and ``handover_skip`` adds 4 to
+``ra`` first, so the return stack predicts its exit to the instruction after
+the call and the exit mispredicts every time. Two rounds, a pause and 40 more
+rounds install both lookup entries. Then a block of 24 call sites runs three
+times. Each site calls ``handover_leaf``, whose return site starts with a
+``j`` over an ``addi`` that must not run, and then ``handover_skip``, whose
+predicted return site holds an ``addi`` that must not run either. In the first
+pass every jump is cold, so the guest decoder redirects on the first guest
+bundle behind the exit. Every commit point is checked against Spike, and the
+decode monitor must show guest bundles issued right behind an exit and guest
+redirects on the first guest bundle. ``exit_handover_irq`` runs the warm-up
+loop and 40 passes of the sites first in guest mode and then through the
+translations with random software interrupts (``+irq_period=150``), and
+compares the two results. The decode monitor must count flushes from issue
+while both decoders hold work, which come from the interrupts and from the
+mispredicted exits of ``handover_skip``. The checkers assert in every test
+that the guest decoder never holds a bundle for IS, or redirects, in the same
+cycle as the native decoder, and that a flush by the native decoder never
+meets a guest bundle already delivered.
 
 Feature tests
 ^^^^^^^^^^^^^
