@@ -29,7 +29,7 @@ module lod_tb_decode_monitor
       exit_last <= 0;
       first_guest <= 0;
     end else begin
-      // A guest bundle in IS right after an EXIT left it: no bubble
+      // A guest bundle in IS in the cycle after an EXIT left it
       if (exit_last && gdec_issue_bundle.valid) begin
         guest_behind_exit++;
       end
