@@ -1658,7 +1658,7 @@ Page walker testbench.
      - yes
      - walker bench, generation change over two walks of one page
    * - hand-over of a walk that turns stale in ``WALK_COMPARE``
-       (``lod_mmu_walk.sv`` lines 294 and 295)
+       (``lod_mmu_walk.sv`` lines 300 and 301)
      - yes
      - not closed
    * - the arm for ``commit_mmu_ctrl.flush_all`` (``lod_mmu.sv`` 175 to 177)

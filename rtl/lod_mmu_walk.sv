@@ -76,6 +76,7 @@ module lod_mmu_walk
   localparam int unsigned PTE_RESERVED_LSB = 54;
   localparam int unsigned BYTE_SELECT_W = 3;
   localparam int unsigned BITMAP_BIT_W = 6;
+  localparam int unsigned WORD_ADDRESS_W = PADDR_W - BYTE_SELECT_W;
 
   typedef enum logic [3:0] {
     WALK_IDLE           = 4'd0,
@@ -116,8 +117,8 @@ module lod_mmu_walk
   logic                    dtlb_q;
   logic                    bare_q;
   logic                    stale_q;
-  logic [PADDR_W-1:0]      address_q;
-  logic [PADDR_W-1:0]      address_d;
+  logic [WORD_ADDRESS_W-1:0] word_q;
+  logic [WORD_ADDRESS_W-1:0] word_d;
   /* verilator lint_off UNUSEDSIGNAL */
   // The RSW bits of a PTE are software's
   logic [XLEN-1:0]         pte_q;
@@ -147,11 +148,12 @@ module lod_mmu_walk
   logic                    pte_ppn_high;
   logic [PPN_W-1:0]        leaf_ppn;
   logic [VPN_PART_W-1:0]   next_index;
-  logic [PADDR_W-1:0]      next_address;
-  logic [PADDR_W-1:0]      root_address;
+  logic [WORD_ADDRESS_W-1:0] next_word;
+  logic [WORD_ADDRESS_W-1:0] root_word;
+  logic [PADDR_W-1:0]      read_address;
   logic                    address_in_tc;
   logic [PADDR_W-1:0]      bitmap_byte;
-  logic [PADDR_W-1:0]      bitmap_word;
+  logic [WORD_ADDRESS_W-1:0] bitmap_word;
   tlb_entry_t              leaf_entry;
   tlb_entry_t              fault_entry;
   tlb_entry_t              bare_entry;
@@ -195,18 +197,22 @@ module lod_mmu_walk
     endcase
   end
 
-  // Next PTE address
+  // Next PTE doubleword
+  //
+  // Only the doubleword address is held. Its byte offset is always 0, and
+  // held bits without a reset would be tied off by synthesis.
   assign next_index = (level_q == 2'd2) ? vpn_q[VPN_PART_W+:VPN_PART_W]
                                         : vpn_q[VPN_PART_W-1:0];
-  assign next_address = {pte_ppn[PPN_W-1:0], next_index, 3'b000};
-  assign root_address = {root_q, vpn_q[2*VPN_PART_W+:VPN_PART_W], 3'b000};
+  assign next_word = {pte_ppn[PPN_W-1:0], next_index};
+  assign root_word = {root_q, vpn_q[2*VPN_PART_W+:VPN_PART_W]};
+  assign read_address = {word_q, {BYTE_SELECT_W{1'b0}}};
 
   // Translation cache range, checked as each PTE read goes out
-  assign address_in_tc = tc_enable && (address_q >= tc_base) && (address_q <= tc_limit);
+  assign address_in_tc = tc_enable && (read_address >= tc_base) && (read_address <= tc_limit);
 
   // Bitmap doubleword and bit of the leaf's page
   assign bitmap_byte = bitmap_base + PADDR_W'(entry_q.ppn[PPN_W-1:BYTE_SELECT_W]);
-  assign bitmap_word = {bitmap_byte[PADDR_W-1:BYTE_SELECT_W], {BYTE_SELECT_W{1'b0}}};
+  assign bitmap_word = bitmap_byte[PADDR_W-1:BYTE_SELECT_W];
   assign bitmap_bit_d = {bitmap_byte[BYTE_SELECT_W-1:0], entry_q.ppn[BYTE_SELECT_W-1:0]};
 
   always_comb begin
@@ -267,7 +273,7 @@ module lod_mmu_walk
     state_d = state_q;
     level_d = level_q;
     global_d = global_q;
-    address_d = address_q;
+    word_d = word_q;
     entry_d = entry_q;
     page_fault_d = page_fault_q;
     access_fault_d = access_fault_q;
@@ -288,7 +294,7 @@ module lod_mmu_walk
       WALK_COMPARE: begin
         level_d = 2'd2;
         global_d = 1'b0;
-        address_d = root_address;
+        word_d = root_word;
         page_fault_d = 1'b0;
         access_fault_d = 1'b0;
         if (leave) begin
@@ -365,7 +371,7 @@ module lod_mmu_walk
           state_d = WALK_PTE_REQUEST;
           level_d = level_q - 2'd1;
           global_d = global_q || pte_flags.global_page;
-          address_d = next_address;
+          word_d = next_word;
         end
       end
 
@@ -386,7 +392,7 @@ module lod_mmu_walk
           state_d = WALK_LOOKUP;
         end else if (bitmap_needed && !flush_event) begin
           state_d = WALK_BITMAP_REQUEST;
-          address_d = bitmap_word;
+          word_d = bitmap_word;
         end else if (fill_request && fill_grant) begin
           state_d = WALK_IDLE;
         end
@@ -458,6 +464,19 @@ module lod_mmu_walk
     end
   end
 
+  // Walk result
+  //
+  // Reset although every read is qualified by the state. Its translated bit is
+  // never set, so synthesis ties it to 0, and it reaches the L2 TLB write port.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_q <= '0;
+    end else if (state_q == WALK_COMPARE || state_q == WALK_PTE_CHECK
+                 || state_q == WALK_PTE_REQUEST) begin
+      entry_q <= entry_d;
+    end
+  end
+
   // Walk data
   always_ff @(posedge clk) begin
     if (start) begin
@@ -473,11 +492,8 @@ module lod_mmu_walk
       root_high_q <= |cfg_root_ppn[PTE_PPN_W-1:PPN_W];
     end
 
-    if (state_q == WALK_COMPARE || state_q == WALK_PTE_CHECK || state_q == WALK_PTE_REQUEST) begin
-      entry_q <= entry_d;
-    end
     if (state_q == WALK_COMPARE || state_q == WALK_PTE_CHECK || state_q == WALK_FILL) begin
-      address_q <= address_d;
+      word_q <= word_d;
     end
     if (state_q == WALK_FILL) begin
       bitmap_bit_q <= bitmap_bit_d;
@@ -501,7 +517,7 @@ module lod_mmu_walk
 
   assign pte_request = (state_q == WALK_PTE_REQUEST && !address_in_tc)
                     || state_q == WALK_BITMAP_REQUEST;
-  assign pte_address = address_q;
+  assign pte_address = read_address;
   assign pte_bitmap = (state_q == WALK_BITMAP_REQUEST);
 
   assign requester_itlb = itlb_q;
