@@ -3,6 +3,7 @@ package lod_fpu_pkg;
   import lod_pkg::*;
 
   localparam int unsigned MANT_W = 53;
+  localparam int unsigned EXP_W = 13;
   localparam int unsigned PROD_W = 2 * MANT_W;
   localparam int unsigned ROWS_MID = 8;
   localparam int unsigned WINDOW_W = 165;
@@ -21,6 +22,21 @@ package lod_fpu_pkg;
   localparam int signed WINDOW_LSB_ADDEND = 164;
 
   localparam logic [2:0] RM_RDN = 3'b010;
+
+  // One unpacked operand: raw bits after the NaN-box check, unbiased
+  // exponent, significand with its hidden bit, and class
+  typedef struct packed {
+    logic [FLEN-1:0]          bits;
+    logic                     sign;
+    logic signed [EXP_W-1:0]  exponent;
+    logic [MANT_W-1:0]        mantissa;
+    logic                     zero;
+    logic                     subnormal;
+    logic                     normal;
+    logic                     infinity;
+    logic                     nan;
+    logic                     snan;
+  } fp_operand_t;
 
   typedef enum logic [1:0] {
     SEL_ROUND = 2'd0,

@@ -29,33 +29,21 @@ module lod_fpu_prepare
   logic         fp_to_fp_e4;
 
   // Unpacked operands
-  logic [FLEN-1:0]    a_bits_e4;
-  logic               a_sign_e4;
-  logic signed [12:0] a_exp_e4;
-  logic [52:0]        a_mant_e4;
-  logic               a_zero_e4;
-  logic               a_subnormal_e4;
-  logic               a_normal_e4;
-  logic               a_inf_e4;
-  logic               a_nan_e4;
-  logic               a_snan_e4;
-  logic [FLEN-1:0]    b_bits_e4;
-  logic               b_sign_e4;
-  logic signed [12:0] b_exp_e4;
-  logic [52:0]        b_mant_e4;
-  logic               b_zero_e4;
-  logic               b_inf_e4;
-  logic               b_nan_e4;
-  logic               b_snan_e4;
-  logic [FLEN-1:0]    c_bits_e4;
-  logic               unused_c_sign_bit_e4;
-  logic               c_sign_e4;
-  logic signed [12:0] c_exp_e4;
-  logic [52:0]        c_mant_e4;
-  logic               c_zero_e4;
-  logic               c_inf_e4;
-  logic               c_nan_e4;
-  logic               c_snan_e4;
+  localparam int unsigned NUM_OPERANDS = 3;
+  localparam int unsigned OPERAND_A = 0;
+  localparam int unsigned OPERAND_B = 1;
+  localparam int unsigned OPERAND_C = 2;
+
+  logic [NUM_OPERANDS-1:0][FLEN-1:0] operand_value_e4;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Every record holds the whole unpack, and no use reads all of its fields
+  fp_operand_t [NUM_OPERANDS-1:0]    operand_e4;
+  fp_operand_t                       a_e4;
+  fp_operand_t                       b_e4;
+  fp_operand_t                       c_e4;
+  fp_operand_t                       mul_b_e4;
+  fp_operand_t                       addend_e4;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign op_e4 = fp_op_e'(issue_pipe_req_e4.uop.op);
   assign fmt_e4 = issue_pipe_req_e4.uop.fp.fmt;
@@ -70,132 +58,66 @@ module lod_fpu_prepare
   assign divsqrt_e4 = (op_e4 == FP_DIV) | (op_e4 == FP_SQRT);
   assign a_fmt_e4 = fp_to_fp_e4 ? issue_pipe_req_e4.uop.fp.src_fmt : fmt_e4;
 
-  lod_fpu_unpack u_unpack_a (
-    .value        (issue_pipe_req_e4.a),
-    .fmt          (a_fmt_e4),
-    .bits_out     (a_bits_e4),
-    .sign         (a_sign_e4),
-    .exponent     (a_exp_e4),
-    .mantissa     (a_mant_e4),
-    .is_zero      (a_zero_e4),
-    .is_subnormal (a_subnormal_e4),
-    .is_normal    (a_normal_e4),
-    .is_inf       (a_inf_e4),
-    .is_nan       (a_nan_e4),
-    .is_snan      (a_snan_e4)
-  );
+  assign operand_value_e4[OPERAND_A] = issue_pipe_req_e4.a;
+  assign operand_value_e4[OPERAND_B] = issue_pipe_req_e4.b;
+  assign operand_value_e4[OPERAND_C] = issue_pipe_req_e4.c;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  // The subnormal and normal classes of b and c are not needed
-  lod_fpu_unpack u_unpack_b (
-    .value        (issue_pipe_req_e4.b),
-    .fmt          (fmt_e4),
-    .bits_out     (b_bits_e4),
-    .sign         (b_sign_e4),
-    .exponent     (b_exp_e4),
-    .mantissa     (b_mant_e4),
-    .is_zero      (b_zero_e4),
-    .is_subnormal (),
-    .is_normal    (),
-    .is_inf       (b_inf_e4),
-    .is_nan       (b_nan_e4),
-    .is_snan      (b_snan_e4)
-  );
+  // A conversion between formats reads a in its source format
+  for (genvar i = 0; i < NUM_OPERANDS; i++) begin : g_operand
+    lod_fpu_unpack u_unpack (
+      .value        (operand_value_e4[i]),
+      .fmt          ((i == OPERAND_A) ? a_fmt_e4 : fmt_e4),
+      .bits_out     (operand_e4[i].bits),
+      .sign         (operand_e4[i].sign),
+      .exponent     (operand_e4[i].exponent),
+      .mantissa     (operand_e4[i].mantissa),
+      .is_zero      (operand_e4[i].zero),
+      .is_subnormal (operand_e4[i].subnormal),
+      .is_normal    (operand_e4[i].normal),
+      .is_inf       (operand_e4[i].infinity),
+      .is_nan       (operand_e4[i].nan),
+      .is_snan      (operand_e4[i].snan)
+    );
+  end
 
-  lod_fpu_unpack u_unpack_c (
-    .value        (issue_pipe_req_e4.c),
-    .fmt          (fmt_e4),
-    .bits_out     (c_bits_e4),
-    .sign         (c_sign_e4),
-    .exponent     (c_exp_e4),
-    .mantissa     (c_mant_e4),
-    .is_zero      (c_zero_e4),
-    .is_subnormal (),
-    .is_normal    (),
-    .is_inf       (c_inf_e4),
-    .is_nan       (c_nan_e4),
-    .is_snan      (c_snan_e4)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  assign a_e4 = operand_e4[OPERAND_A];
+  assign b_e4 = operand_e4[OPERAND_B];
+  assign c_e4 = operand_e4[OPERAND_C];
 
   // FMA operands: an add is a * 1.0 + b, a multiply adds a zero of the
   // product's sign so that an exact zero product keeps its sign
   logic               neg_product_e4;
   logic               neg_addend_e4;
-  logic [52:0]        mul_b_mant_e4;
-  logic signed [12:0] mul_b_exp_e4;
-  logic               mul_b_zero_e4;
-  logic               mul_b_inf_e4;
-  logic               mul_b_nan_e4;
-  logic               mul_b_snan_e4;
-  logic [62:0]        addend_bits_e4;
-  logic               addend_sign_raw_e4;
-  logic signed [12:0] addend_exp_e4;
-  logic [52:0]        addend_mant_e4;
-  logic               addend_zero_e4;
-  logic               addend_inf_e4;
-  logic               addend_nan_e4;
-  logic               addend_snan_e4;
   logic               sign_product_e4;
   logic               sign_addend_e4;
-  logic signed [12:0] emin_e4;
+  logic signed [EXP_W-1:0] emin_e4;
 
   assign emin_e4 = (fmt_e4 == FMT_D) ? -13'sd1022 : -13'sd126;
   assign neg_product_e4 = (op_e4 == FP_NMSUB) | (op_e4 == FP_NMADD);
   assign neg_addend_e4 = (op_e4 == FP_SUB) | (op_e4 == FP_MSUB) | (op_e4 == FP_NMADD);
 
   always_comb begin
+    mul_b_e4 = b_e4;
     if (add_sub_e4) begin
-      mul_b_mant_e4 = {1'b1, 52'h0};
-      mul_b_exp_e4 = '0;
-      mul_b_zero_e4 = 1'b0;
-      mul_b_inf_e4 = 1'b0;
-      mul_b_nan_e4 = 1'b0;
-      mul_b_snan_e4 = 1'b0;
-    end else begin
-      mul_b_mant_e4 = b_mant_e4;
-      mul_b_exp_e4 = b_exp_e4;
-      mul_b_zero_e4 = b_zero_e4;
-      mul_b_inf_e4 = b_inf_e4;
-      mul_b_nan_e4 = b_nan_e4;
-      mul_b_snan_e4 = b_snan_e4;
+      mul_b_e4 = '0;
+      mul_b_e4.mantissa = {1'b1, 52'h0};
     end
   end
 
   always_comb begin
     if (add_sub_e4) begin
-      addend_bits_e4 = b_bits_e4[62:0];
-      addend_sign_raw_e4 = b_sign_e4;
-      addend_exp_e4 = b_exp_e4;
-      addend_mant_e4 = b_mant_e4;
-      addend_zero_e4 = b_zero_e4;
-      addend_inf_e4 = b_inf_e4;
-      addend_nan_e4 = b_nan_e4;
-      addend_snan_e4 = b_snan_e4;
+      addend_e4 = b_e4;
     end else if (mul_e4) begin
-      addend_bits_e4 = '0;
-      addend_sign_raw_e4 = 1'b0;
-      addend_exp_e4 = emin_e4;
-      addend_mant_e4 = '0;
-      addend_zero_e4 = 1'b1;
-      addend_inf_e4 = 1'b0;
-      addend_nan_e4 = 1'b0;
-      addend_snan_e4 = 1'b0;
+      addend_e4 = '0;
+      addend_e4.exponent = emin_e4;
+      addend_e4.zero = 1'b1;
     end else begin
-      addend_bits_e4 = c_bits_e4[62:0];
-      addend_sign_raw_e4 = c_sign_e4;
-      addend_exp_e4 = c_exp_e4;
-      addend_mant_e4 = c_mant_e4;
-      addend_zero_e4 = c_zero_e4;
-      addend_inf_e4 = c_inf_e4;
-      addend_nan_e4 = c_nan_e4;
-      addend_snan_e4 = c_snan_e4;
+      addend_e4 = c_e4;
     end
   end
 
-  assign unused_c_sign_bit_e4 = c_bits_e4[FLEN-1];
-  assign sign_product_e4 = a_sign_e4 ^ (b_sign_e4 & ~add_sub_e4) ^ neg_product_e4;
-  assign sign_addend_e4 = mul_e4 ? sign_product_e4 : (addend_sign_raw_e4 ^ neg_addend_e4);
+  assign sign_product_e4 = a_e4.sign ^ (b_e4.sign & ~add_sub_e4) ^ neg_product_e4;
+  assign sign_addend_e4 = mul_e4 ? sign_product_e4 : (addend_e4.sign ^ neg_addend_e4);
 
   // Exponent difference and addend shift
   logic signed [13:0] exp_product_e4;
@@ -205,25 +127,25 @@ module lod_fpu_prepare
   logic signed [13:0] fma_exp_lsb_e4;
   logic               product_nonzero_e4;
 
-  assign exp_product_e4 = 14'(a_exp_e4) + 14'(mul_b_exp_e4);
-  assign align_raw_e4 = 15'(exp_product_e4) - 15'(addend_exp_e4) + 15'(ALIGN_OFFSET);
+  assign exp_product_e4 = 14'(a_e4.exponent) + 14'(mul_b_e4.exponent);
+  assign align_raw_e4 = 15'(exp_product_e4) - 15'(addend_e4.exponent) + 15'(ALIGN_OFFSET);
   assign align_clamp_e4 = align_raw_e4 < 0;
   assign align_shift_e4 = align_clamp_e4 ? '0
                         : (align_raw_e4 > 15'sd165) ? LZC_W'(WINDOW_W)
                         : LZC_W'(align_raw_e4);
-  assign fma_exp_lsb_e4 = align_clamp_e4 ? 14'(addend_exp_e4) - 14'(WINDOW_LSB_ADDEND) - 14'sd1
+  assign fma_exp_lsb_e4 = align_clamp_e4 ? 14'(addend_e4.exponent) - 14'(WINDOW_LSB_ADDEND) - 14'sd1
                                          : exp_product_e4 - 14'(WINDOW_LSB_PRODUCT) - 14'sd1;
-  assign product_nonzero_e4 = |a_mant_e4 & |mul_b_mant_e4;
+  assign product_nonzero_e4 = |a_e4.mantissa & |mul_b_e4.mantissa;
 
   // Partial products, gated off when the product is only a sticky bit
   logic [52:0]                    mult_a_e4;
   logic [MANT_W-1:0][PROD_W-1:0]  product_rows_e4;
 
-  assign mult_a_e4 = (fma_e4 & ~align_clamp_e4) ? a_mant_e4 : '0;
+  assign mult_a_e4 = (fma_e4 & ~align_clamp_e4) ? a_e4.mantissa : '0;
 
   always_comb begin
     for (int unsigned i = 0; i < MANT_W; i++) begin
-      product_rows_e4[i] = mul_b_mant_e4[i] ? (PROD_W'(mult_a_e4) << i) : '0;
+      product_rows_e4[i] = mul_b_e4.mantissa[i] ? (PROD_W'(mult_a_e4) << i) : '0;
     end
   end
 
@@ -260,7 +182,7 @@ module lod_fpu_prepare
 
   // A double far below the single range becomes a sticky bit so the
   // normalize shift limit stays positive
-  assign fp_tiny_e4 = a_exp_e4 < (emin_dest_e4 - 13'sd113);
+  assign fp_tiny_e4 = a_e4.exponent < (emin_dest_e4 - 13'sd113);
 
   always_comb begin
     if (from_int_e4) begin
@@ -269,19 +191,19 @@ module lod_fpu_prepare
       convert_exp_lsb_e4 = -14'sd1;
     end else if (fp_tiny_e4) begin
       convert_mag_e4 = 64'h1;
-      convert_sign_e4 = a_sign_e4;
+      convert_sign_e4 = a_e4.sign;
       convert_exp_lsb_e4 = 14'(emin_dest_e4) - 14'sd166;
     end else begin
-      convert_mag_e4 = {11'h0, a_mant_e4};
-      convert_sign_e4 = a_sign_e4;
-      convert_exp_lsb_e4 = 14'(a_exp_e4) - 14'sd53;
+      convert_mag_e4 = {11'h0, a_e4.mantissa};
+      convert_sign_e4 = a_e4.sign;
+      convert_exp_lsb_e4 = 14'(a_e4.exponent) - 14'sd53;
     end
   end
 
   // Conversion to integer: shift amount for a 64.64 fixed-point image
   logic signed [13:0] int_shift_raw_e4;
 
-  assign int_shift_raw_e4 = 14'(a_exp_e4) + 14'sd12;
+  assign int_shift_raw_e4 = 14'(a_e4.exponent) + 14'sd12;
 
   // Special cases
   logic               fma_special_e4;
@@ -293,20 +215,20 @@ module lod_fpu_prepare
   lod_fpu_special u_special (
     .fmt             (fmt_e4),
     .rm              (rm_e4),
-    .a_sign          (a_sign_e4),
-    .a_zero          (a_zero_e4),
-    .a_inf           (a_inf_e4),
-    .a_nan           (a_nan_e4),
-    .a_snan          (a_snan_e4),
-    .mul_b_zero      (mul_b_zero_e4),
-    .mul_b_inf       (mul_b_inf_e4),
-    .mul_b_nan       (mul_b_nan_e4),
-    .mul_b_snan      (mul_b_snan_e4),
-    .addend_bits     (addend_bits_e4),
-    .addend_zero     (addend_zero_e4),
-    .addend_inf      (addend_inf_e4),
-    .addend_nan      (addend_nan_e4),
-    .addend_snan     (addend_snan_e4),
+    .a_sign          (a_e4.sign),
+    .a_zero          (a_e4.zero),
+    .a_inf           (a_e4.infinity),
+    .a_nan           (a_e4.nan),
+    .a_snan          (a_e4.snan),
+    .mul_b_zero      (mul_b_e4.zero),
+    .mul_b_inf       (mul_b_e4.infinity),
+    .mul_b_nan       (mul_b_e4.nan),
+    .mul_b_snan      (mul_b_e4.snan),
+    .addend_bits     (addend_e4.bits[FLEN-2:0]),
+    .addend_zero     (addend_e4.zero),
+    .addend_inf      (addend_e4.infinity),
+    .addend_nan      (addend_e4.nan),
+    .addend_snan     (addend_e4.snan),
     .sign_product    (sign_product_e4),
     .sign_addend     (sign_addend_e4),
     .fma_special     (fma_special_e4),
@@ -324,19 +246,19 @@ module lod_fpu_prepare
     .op          (op_e4),
     .fmt         (fmt_e4),
     .a_raw       (issue_pipe_req_e4.a),
-    .a_bits      (a_bits_e4),
-    .b_bits      (b_bits_e4),
-    .a_sign      (a_sign_e4),
-    .a_zero      (a_zero_e4),
-    .a_subnormal (a_subnormal_e4),
-    .a_normal    (a_normal_e4),
-    .a_inf       (a_inf_e4),
-    .a_nan       (a_nan_e4),
-    .a_snan      (a_snan_e4),
-    .b_sign      (b_sign_e4),
-    .b_zero      (b_zero_e4),
-    .b_nan       (b_nan_e4),
-    .b_snan      (b_snan_e4),
+    .a_bits      (a_e4.bits),
+    .b_bits      (b_e4.bits),
+    .a_sign      (a_e4.sign),
+    .a_zero      (a_e4.zero),
+    .a_subnormal (a_e4.subnormal),
+    .a_normal    (a_e4.normal),
+    .a_inf       (a_e4.infinity),
+    .a_nan       (a_e4.nan),
+    .a_snan      (a_e4.snan),
+    .b_sign      (b_e4.sign),
+    .b_zero      (b_e4.zero),
+    .b_nan       (b_e4.nan),
+    .b_snan      (b_e4.snan),
     .result      (misc_data_e4),
     .flags       (misc_flags_e4)
   );
@@ -362,23 +284,23 @@ module lod_fpu_prepare
       stage_e5_next.product_sticky = align_clamp_e4 & product_nonzero_e4;
       stage_e5_next.exp_lsb = fma_exp_lsb_e4;
       stage_e5_next.align_shift = align_shift_e4;
-      stage_e5_next.addend = {11'h0, addend_mant_e4};
+      stage_e5_next.addend = {11'h0, addend_e4.mantissa};
     end else if (from_int_e4 | fp_to_fp_e4) begin
       stage_e5_next.sel = (fp_to_fp_e4 & cvt_special_e4) ? SEL_MISC : SEL_ROUND;
       stage_e5_next.misc_data = cvt_special_data_e4;
-      stage_e5_next.misc_flags = {a_snan_e4, 4'b0000};
+      stage_e5_next.misc_flags = {a_e4.snan, 4'b0000};
       stage_e5_next.sign_product = convert_sign_e4;
       stage_e5_next.sign_addend = convert_sign_e4;
       stage_e5_next.exp_lsb = convert_exp_lsb_e4;
       stage_e5_next.addend = convert_mag_e4;
     end else if (to_int_e4) begin
       stage_e5_next.sel = SEL_INT;
-      stage_e5_next.sign_product = a_sign_e4;
-      stage_e5_next.addend = {11'h0, a_mant_e4};
+      stage_e5_next.sign_product = a_e4.sign;
+      stage_e5_next.addend = {11'h0, a_e4.mantissa};
       stage_e5_next.int_shift = 7'(int_shift_raw_e4);
       stage_e5_next.int_small = int_shift_raw_e4 < 0;
-      stage_e5_next.int_big = a_inf_e4 | (int_shift_raw_e4 > 14'sd76);
-      stage_e5_next.int_nan = a_nan_e4;
+      stage_e5_next.int_big = a_e4.infinity | (int_shift_raw_e4 > 14'sd76);
+      stage_e5_next.int_nan = a_e4.nan;
     end
   end
 
