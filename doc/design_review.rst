@@ -6,7 +6,8 @@ it and got only the requirements and the plan. They worked concrete cases
 through it and reported only faults they could show. A second reading of the
 plan added the cases from B1 on, and a review of the later changes to the
 return stack, store forwarding and runahead exit added those from C1 on. The
-rows from D1 on come from a review of EXIT prediction. Every row below is fixed
+rows from D1 on come from a review of EXIT prediction, and rows 22 and 23 from
+a review of the stride prefetcher. Every row below is fixed
 in the current design unless its fix column gives the reason why not, and the
 last column names the test or run that would fail on the old plan. A row whose
 test is not yet in the suite says so.
@@ -275,3 +276,33 @@ test is not yet in the suite says so.
        redirected bundle carries no ``pred.exit``. The native decoder's
        checker asserts the latter.
      - ``top.exit_stale_jal``: a reused slot with a JAL under the old exit's entry, no native JAL mispredicted at resolution; the native decoder's checker runs in every native top-level test
+   * - 22
+     - A prefetch holds MSHR 5 for line X. A demand ``ld a0`` to X merges into
+       it and waits in W. The read data returns ``SLVERR``, and the prefetch
+       rule installs nothing and raises nothing, so the load gets neither its
+       data nor a fault and W waits for good.
+     - hang
+     - A demand access that merges into a prefetch's MSHR clears the entry's
+       prefetch bit, so the MSHR is a demand miss from then on and its error
+       follows the demand rules: a precise load access fault (a rollback first
+       in native mode), a dropped store with ``BUSERR`` and interrupt 16, a
+       walk access fault, or an invalid result in runahead. Only an entry whose
+       bit is still set when the error arrives installs and raises nothing.
+     - ``top.pf_join_error`` (guest), ``top.pf_join_error_native`` and
+       ``top.pf_join_error_runahead``: a prefetched line that a load joins
+       returns ``SLVERR``; ``top.pf_error_alone``: the same error with no
+       load joined raises nothing. Not yet in the suite
+   * - 23
+     - A stream fills the MSHRs with prefetches while two are free, down to one
+       free. The next bundle's two misses find one MSHR, and in runahead the
+       episode's own misses find none, so the memory-level parallelism that
+       the runahead target needs is lost.
+     - missed target
+     - Prefetches hold at most ``MSHRLIMIT`` data MSHRs (four after reset) and
+       allocate only while at least three of the eight are free at the start
+       of the cycle, on an allocation port served after both pipes and the
+       fill engine, so the last two free MSHRs always go to demand misses.
+     - ``top.pf_mshr_cap``: a stream with prefetches outstanding, then a
+       bundle with two misses, neither waiting for an MSHR, and never more
+       than ``MSHRLIMIT`` prefetches in flight; ``make runahead-figure`` with
+       the prefetcher on. Not yet in the suite

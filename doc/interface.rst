@@ -113,7 +113,7 @@ owns fixed IDs, so responses are routed by ID and requesters never share one.
      - 0, 1
      - 64-byte line
      - 2
-   * - data refill (one per MSHR)
+   * - data refill, demand or prefetch (one per MSHR)
      - AR
      - 2-9
      - 64-byte line
@@ -173,6 +173,8 @@ Error responses
      - instruction access fault on the instruction that needed the line; the line is not allocated
    * - data refill for a load
      - load access fault on that load, precise; the line is not allocated. In runahead the load returns invalid
+   * - data refill of a prefetch that no demand access joined
+     - nothing is installed and nothing is raised; the MSHR is freed (see "Stride prefetcher")
    * - data refill for a committed store
      - the store is dropped, ``dbtstatus.BUSERR`` is set and interrupt 16 is raised (imprecise)
    * - page-walker read (PTE or translated-page bitmap)
@@ -480,10 +482,26 @@ lock: ``dbtstatus``, so the operating system can clear a bus error, and
      - ``dbtswuint``
      - 0
      - a write raises a software micro-interrupt (cause 4) with the written value as its address; bit 0 reads 1 while it is pending
+   * - 0x7CD
+     - ``dbtprefetch``
+     - 0x440
+     - stride prefetcher control: bit 0 enable, bits 7:4 distance, bits 11:8 MSHR limit (see "Stride prefetcher")
+   * - 0x7CE
+     - ``dbtpfissued``
+     - 0
+     - prefetch requests that allocated an MSHR (bits 31:0)
+   * - 0x7CF
+     - ``dbtpfdropped``
+     - 0
+     - prefetch requests dropped (bits 31:0)
    * - 0x7D0
      - ``mtimecmp``
      - all ones
      - machine timer compare
+   * - 0x7D1
+     - ``dbtpfused``
+     - 0
+     - prefetched lines used by a load (bits 31:0)
 
 Firmware CSRs
 ^^^^^^^^^^^^^
@@ -821,6 +839,277 @@ H as guest code.
 An episode that starts in native mode looks up guest targets as usual, for
 example after an EXIT resolves in the episode.
 
+Stride prefetcher
+-----------------
+
+The data side has a stride prefetcher. It watches the addresses of loads,
+finds loads that step through memory by a constant stride, and reads the line
+that such a load will need a few iterations later into the D-cache, using the
+same MSHRs, bus IDs and fill path as a demand miss. It is off after reset, and
+while it is off the core behaves exactly as without it. Its control register
+and counters are DBT CSRs, under the access and lock rules of "DBT CSRs".
+
+.. list-table:: ``dbtprefetch`` (0x7CD)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - 0
+     - ``ENABLE``
+     - 0
+     - 1 turns the prefetcher on
+   * - 7:4
+     - ``DISTANCE``
+     - 4
+     - how many strides ahead of a training load a request points (0 to 15)
+   * - 11:8
+     - ``MSHRLIMIT``
+     - 4
+     - most data MSHRs that prefetches may hold at once (0 to 15; 0 stops every allocation)
+   * - 63:12, 3:1
+     -
+     - 0
+     - read 0, writes ignored
+
+A new value applies to every training and request from the cycle after the
+write's W. A CSR write flushes the pipeline, so no load older than the write
+trains with the new value. Requests already made keep their line.
+
+Training
+^^^^^^^^
+
+The prefetcher holds 32 entries, each tagged by the address of a load
+instruction. In guest mode a load is named by its own guest PC. In native mode
+it is named by the native address of its bundle together with its pipe (LS0 or
+LS1). A guest and a native load never share a name. For a load named by
+address ``pc`` with pipe bit ``s`` (0 in guest mode) and mode bit ``n``
+(1 in native mode), the entry is
+
+  ``index = pc[5:1] ^ pc[10:6] ^ {4'b0, s}`` and ``tag = {n, s, pc[16:6]}``.
+
+Two loads whose ``pc`` agree in bits 16:1, with the same mode and pipe, share
+an entry. Each entry holds a valid bit, the tag, the last address ``last``
+(virtual address bits 15:0 of the last training load), the physical page
+``page`` of that load (physical address bits 39:12), a signed stride
+``stride`` in bytes (-4096 to 4095) and a count ``count`` (0 to 3).
+
+A load trains the prefetcher in its first E3 decision cycle when it has a
+physical address and no exception, in guest mode, native mode, firmware
+context and runahead alike. LR, SC and AMOs do not train, and neither does an
+access that an exception of the ``LS0`` access of its bundle stopped. A load
+that is killed later (a mispredicted branch, a rollback or a runahead exit)
+has already trained. Device loads train too, and their requests are then
+dropped. With ``VA`` and ``PA`` the load's virtual and physical address, the
+entry named by the load changes one cycle later as follows.
+
+1. If the entry is invalid or holds another tag, the load takes it over:
+   ``last = VA[15:0]``, ``page = PA[39:12]``, ``stride = 0``, ``count = 0``.
+   No request is made.
+2. Otherwise let ``d`` be ``VA[15:0] - last`` as a signed 16-bit number. If
+   ``d`` lies in -4096 to 4095 and equals ``stride``, ``count`` goes up by
+   one and saturates at 3. Otherwise ``count`` becomes 0 and ``stride``
+   becomes ``d`` when it lies in that range, else 0. In both cases ``last``
+   becomes ``VA[15:0]`` and ``page`` becomes ``PA[39:12]``.
+3. If the entry now has ``count >= 2`` and ``stride != 0``, the load makes one
+   request, for the line that holds byte offset
+   ``O = VA[11:0] + DISTANCE * stride`` of its own page. If ``O`` lies outside
+   0 to 4095 the request is dropped (reason *page*). Otherwise the request is
+   for the 64-byte line at physical address ``{PA[39:12], O[11:6], 6'b0}``,
+   and it is placed in the D-cache set ``{VA[13:12], O[11:6]}``.
+
+So the first request of a steady stream comes from its fourth load. For
+example, with ``DISTANCE = 4`` a load that reads ``0x8001_0000``,
+``0x8001_0040``, ``0x8001_0080`` and ``0x8001_00C0`` in four iterations makes
+its first request at the fourth, for line ``0x8001_01C0``, and one more each
+iteration until ``O`` passes the end of the page at the iteration that reads
+``0x8001_0F00``, whose request is dropped for its page. A request never leaves
+the 4 KB page of the load that made it, so it needs no translation, and it
+keeps that load's virtual index bits 13:12, so the line can only be placed in
+the set where that load's own virtual page would place it.
+
+When both pipes train entries with the same index in one cycle, only the
+``LS0`` load is used. The ``LS1`` load changes nothing and makes no request.
+The same holds for a runahead load of the next section.
+
+Runahead loads without an address
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+In runahead a load whose access is invalid (an invalid base register, or a
+DTLB miss whose walk had to go to memory) is normally dropped. When the
+prefetcher is on and the entry of that load is valid, has its tag,
+``count >= 2`` and ``stride != 0``, the load instead asks for its predicted
+line. With ``O = last[11:0] + stride``:
+
+* if ``O`` lies in 0 to 4095, the load makes a request for the line at
+  ``{page, O[11:6], 6'b0}`` in set ``{last[13:12], O[11:6]}``, and ``last``
+  becomes ``last + stride``, so the next such load asks for the line one
+  stride further on;
+* otherwise the request is dropped (reason *page*) and the entry is unchanged.
+
+The load's result stays invalid either way, and a load without a confident
+entry is dropped as before, without a request or a count. This is what lets
+runahead reach a strided load whose address depends on another miss.
+
+Requests
+^^^^^^^^
+
+Each request is counted exactly once, either as issued, when it allocates an
+MSHR, or as dropped, with one of the reasons below. Once no request is waiting,
+``dbtpfissued + dbtpfdropped`` therefore equals the number of requests made.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reason
+     - When
+     - Dropped if
+   * - *page*
+     - when the request is made
+     - ``O`` lies outside the page (training or runahead request)
+   * - *device*
+     - before it enters the queue
+     - the line lies below ``0x8000_0000``
+   * - *range*
+     - before it enters the queue, and again when it allocates
+     - the line overlaps the translation cache range ``[dbttcbase, dbttcbase | ~dbttcmask]`` in force in that cycle
+   * - *duplicate*
+     - when it enters the queue
+     - its line equals that of a waiting request, or of the ``LS0`` request entering in the same cycle
+   * - *full*
+     - when it enters the queue
+     - the queue's four places were all taken at the start of the cycle; when one place is free and two requests enter, the ``LS0`` request takes it
+   * - *cached*
+     - at its tag check
+     - a valid way of its set holds its line
+   * - *in flight*
+     - when it allocates
+     - an MSHR (data or walker) holds its line, or a pipe or the fill engine allocates one for it in the same cycle
+   * - *cleared*
+     - at a clear
+     - it waits in the prefetcher when the prefetcher is turned off, at SFENCE.VMA or at a ``satp`` write
+
+A request that survives its first checks waits in a four-place queue. Its
+line is looked up in the D-cache tags in a cycle when a load/store pipe leaves
+its tag port idle. A request whose line is not cached then allocates a data
+MSHR, provided that at the start of that cycle the prefetches hold fewer than
+``MSHRLIMIT`` MSHRs and at least three of the eight data MSHRs are free, and
+that an MSHR is still free after the pipes and the fill engine have taken
+theirs in that cycle. Otherwise it waits, and its tag check is repeated if a
+refill of its line completes meanwhile. The allocation cannot take the last
+two free MSHRs, so the two misses of one bundle never wait for a prefetch. A
+waiting request can stay in the queue for any time; it leaves only by being
+issued, dropped or cleared.
+
+An issued prefetch is an ordinary refill without a waiting load: its MSHR
+first probes the three other sets where the line could sit and evicts a copy
+(with its writeback if dirty), it waits for the write response of a writeback
+of the same line, it sends one AR with the MSHR's data refill ID, and its fill
+chooses the same victim and writes back a dirty victim exactly as a demand
+refill does. The line is installed clean and marked as prefetched.
+
+Counters
+^^^^^^^^
+
+The three counters are 32 bits wide (bits 63:32 read 0) and wrap. Each counts
+the events below, two cycles after the event. A CSR read takes place at W, so
+it returns every event at least two cycles older than the reading bundle's W.
+Software may write a counter. The write sets bits 31:0, and an event of the
+same cycle is lost.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Adds one for each
+   * - ``dbtpfissued``
+     - request that allocates a data MSHR
+   * - ``dbtpfdropped``
+     - request dropped for any reason of the table above
+   * - ``dbtpfused``
+     - load with a physical address and no exception whose first E3 decision
+       cycle finds its line valid in the D-cache and marked as prefetched,
+       whatever then supplies its data; the load clears the mark, and when
+       both pipes find the same marked line in one cycle it counts once. Also
+       each MSHR holding a prefetch into which a load in E3 merges its miss
+       (once per MSHR, because the merge turns it into a demand miss)
+
+The loads counted by ``dbtpfused`` include runahead loads and loads that are
+killed later, and they are counted whether or not ``ENABLE`` is set. A retried lookup of a pending load, a store drain and a walker
+read that merge into a prefetch's MSHR turn it into a demand miss as a load
+does, but are not counted. A mark is set only by a prefetch fill, and the next
+fill of that way replaces it, so a line counts at most once per prefetch
+fill.
+
+Clears
+^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Table
+     - Waiting requests
+     - Prefetches in MSHRs
+   * - reset
+     - invalid
+     - none
+     - none (the MSHRs are reset)
+   * - ``ENABLE`` is 0 (every cycle it is 0)
+     - invalid, no training
+     - dropped (*cleared*)
+     - completed as refills
+   * - SFENCE.VMA (any form) or a ``satp`` write (any value), in the cycle commit performs it
+     - invalid, no training in that cycle
+     - dropped (*cleared*)
+     - completed as refills
+   * - runahead entry or exit, rollback, trap, interrupt, micro-interrupt, FENCE, FENCE.I, line clean
+     - kept
+     - kept
+     - completed as refills
+
+Runahead exit, rollback and interrupts leave the table and the queue alone,
+because every request names a physical line that passed its checks, and its
+fill installs memory's own data as a clean line through the ordinary fill
+path. A line that runahead asked for still arrives after the exit, which is
+the point of asking. Marks in the D-cache are cleared only by a load that
+counts or by the next fill of the way.
+
+Ordering
+^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - a waiting request and a demand miss of the same line
+     - the demand miss allocates its MSHR; the request is then dropped at its tag check (*cached*) or its allocation (*in flight*)
+   * - a prefetch allocation and a pipe's or the fill engine's allocation of the same line in one cycle
+     - the demand side gets the MSHR and the request is dropped (*in flight*)
+   * - a demand access (load in E3, retried lookup, store drain, walker read, runahead load) merges into a prefetch's MSHR
+     - the MSHR becomes a demand miss from then on: it no longer counts against ``MSHRLIMIT``, the waiting accesses get the line as from any refill, the line is installed without a mark, and an error response follows the demand rules of "Error responses" (a precise load access fault, a dropped store with ``BUSERR`` and interrupt 16, a walk access fault, an invalid runahead result)
+   * - an error response on a prefetch that no demand access joined
+     - nothing is installed, nothing is raised and no status bit is set; the MSHR is freed, and a later access to the line misses and refills it again
+   * - a prefetch refill and a committed store to the line waiting in the store buffer
+     - the store drains into the installed line after the fill, as after a demand refill; a drain that misses while the prefetch is in flight merges into it
+   * - a prefetch refill and a gated store to the line
+     - no effect on the store; loads forward from the store buffer as before
+   * - a prefetch and a dirty copy of its line in another set
+     - the probe evicts the copy with its writeback, and the prefetch's read waits for that write response, so the line is never cached twice and never read stale
+   * - a prefetch fill evicts a line that holds the LR reservation
+     - the reservation is lost, as for any eviction
+   * - a prefetch and a line clean or FENCE.I
+     - a prefetch line is installed clean, so a clean writes nothing for it; a clean does not wait for a prefetch in flight
+   * - SFENCE.VMA or a ``satp`` write with prefetches in flight
+     - waiting requests are dropped (*cleared*); MSHRs complete their refill
+   * - reset
+     - every request, MSHR and mark is cleared; as for any transaction, ``rst_n`` must be asserted with the interconnect's reset
+   * - a prefetch and device memory or the translation cache range
+     - never: no request for such a line allocates an MSHR, and no prefetch AR has an address in either
+
+
 Memory ordering
 ---------------
 
@@ -868,6 +1157,8 @@ wherever two requests meet on one address or resource.
      - its result is dropped and the walk restarts
    * - lookup refill in flight across a TLC invalidate, L1 TLB flush, SFENCE.VMA or micro-interrupt entry
      - the refill is dropped when it returns and installs nothing
+   * - prefetch request or prefetch refill against a demand access, a store, an eviction, a clean, a flush or a reset
+     - see the ordering table of "Stride prefetcher"
    * - device loads and stores
      - in program order with each other; a device load is sent only when it is the oldest operation and older stores have drained, and is performed exactly once: runahead never reads a device and does not start on a bundle whose device read has been sent
    * - FENCE

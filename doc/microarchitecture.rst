@@ -856,7 +856,9 @@ Block                      Holds
 ``lod_lsu_write``          array write stage, port arbitration and store drain
 ``lod_lsu_miss``           MSHRs, writeback buffer and the bus channels
 ``lod_lsu_rsc``            runahead store cache
-``lod_lsu_arrays``         tag and data RAMs of both copies, valid and dirty bits
+``lod_lsu_arrays``         tag and data RAMs of both copies, valid, dirty and
+                           prefetch mark bits
+``lod_lsu_prefetch``       stride prefetcher: table, request queue and counts
 =========================  ==========================================================
 
 Store buffer regions
@@ -1032,6 +1034,169 @@ translated entries translated lookups only, so a store waits for a bare fill
 once per page. Loads never need the bit and look up nothing while translation
 is off. An access fault on a bare fill (a bus error on the bitmap read) is the
 store's access fault.
+
+Stride prefetcher
+^^^^^^^^^^^^^^^^^
+
+The prefetcher (``lod_lsu_prefetch``) sits beside the pipes and behind them. It
+learns from the loads that leave E3, keeps its requests in a small queue, and
+borrows two resources of the cache: a pipe's tag port in a cycle when the pipe
+does not need it, and a fourth MSHR allocation port with the lowest priority.
+What it does is specified in the interface specification, section "Stride
+prefetcher". This section says how.
+
+=============================  ===================================================
+Block                          Holds
+=============================  ===================================================
+``lod_lsu_prefetch``           enable, clear and event counts, and the two blocks
+                               below
+``lod_lsu_prefetch_table``     the 32 entries in flops, the training stage T1 and
+                               the address stage T2
+``lod_lsu_prefetch_queue``     the enqueue stage T3, the four-place queue, the tag
+                               check and the allocation
+=============================  ===================================================
+
+Load names
+""""""""""
+
+The pipes carry each load's name from IS. ``lod_lsu`` sees the bundle in IS
+(the same decoder outputs that the issue unit takes) and forms the 5-bit index
+and 13-bit tag of each load/store slot there: the guest PC of the slot's
+instruction (``pc_second`` for the second of a pair) in guest mode, or the
+bundle address with the pipe number in native mode. An E1 register loads the
+pair whenever E1 does not hold, which is exactly when the issue unit loads its
+own E1 bundle register, and the E2 and E3 records carry it on. The prefetch
+checker asserts that E1 never takes a bundle while IS holds none. Forming the
+name in IS keeps the hash off the E3 paths.
+
+Training, T1 and T2
+"""""""""""""""""""
+
+In its first E3 decision cycle (``e3_first``) each pipe sends a training
+event to T1: the index and tag, virtual address bits 15:0, the physical page,
+and whether it trains (a load with an address and no fault) or predicts (a
+runahead load whose access is invalid). T1 is one cycle later and is
+registered, so nothing of E3's late logic reaches the table.
+
+T1 reads the two entries with a 32:1 multiplexer per pipe, compares tags,
+forms the 16-bit difference, decides the new count and stride, and writes the
+entries back at the end of the cycle. Because the write lands before the next
+T1 read, consecutive loads of one entry see each other's updates without a
+bypass. When both pipes name the same index, ``LS1``'s event is masked before
+the read, so one entry is never written twice in a cycle. A confident training
+load registers into T2 its page offset, its stride and ``DISTANCE``. A
+prediction registers ``last``, its stride and a multiplier of 1, and T1 itself
+advances ``last``, which needs only the 12-bit page-offset sum that T1 also
+uses for the page check of a prediction.
+
+T2 multiplies the 13-bit stride by the 4-bit multiplier (four shifted partial
+sums), adds the 12-bit offset, and drops a request whose sum leaves 0 to 4095
+(*page*). It also drops a request whose page lies below the memory base
+(*device*). The stride and the multiply are kept out of T1 so that the table
+read, the compare and the write stay within one cycle at 400 MHz.
+
+The table holds 32 entries of 73 bits (valid, 13-bit tag, 16-bit ``last``,
+28-bit page, 13-bit stride, 2-bit count), 2,336 flops in all, below the RAM
+limit of 4,096 bits. ``ENABLE`` at 0 and a clear (``commit_lsu_ctrl.prefetch_clear``,
+which commit raises for SFENCE.VMA and a ``satp`` write) reset every valid bit
+and keep T1 from writing in that cycle.
+
+Queue, T3
+"""""""""
+
+T3 compares each of the two requests with the translation cache range
+(*range*), with the lines of the queue and with each other (*duplicate*), and
+writes up to two requests into free places of the queue (*full* when none is
+free at the start of the cycle). Places are numbered 0 to 3 and every pick is
+by lowest number. Each place holds a valid bit, the 34-bit line, the 8-bit set
+and a checked bit.
+
+Tag check
+"""""""""
+
+A pipe's tag port is idle in a cycle when the port is granted to the pipe
+(neither the fill engine nor the write stage uses it), no access enters E2 on
+that pipe, and no access is held in its E2. In such a cycle the lowest place
+that is not checked and not being checked puts its set on that pipe's array
+address, ``LS1`` first. The pipe's array read then belongs to the prefetcher,
+and because no access enters that pipe's E2, no access reads the result. In
+the next cycle the queue compares the tag row of that copy with the line,
+using the valid bits of the set from a third read port of the valid flops. A
+hit drops the request (*cached*). A miss sets the checked bit, unless the fill
+engine or the write stage writes that set in this cycle, which leaves the
+request unchecked as for an access held in E2. Both copies hold the same
+tags, so either port will do.
+
+A refill of the place's line that completes (``fill_done``) in the compare
+cycle or later clears the checked bit. The MSHR of a refill stays in use until
+the cycle of its ``fill_done``, and the valid bit is written in that cycle, so
+a request that saw the line neither in the tags nor in the MSHRs can never
+allocate a line that is already cached. Without this rule a request checked
+before a demand refill wrote its line could allocate it again in the same set.
+
+Allocation
+""""""""""
+
+The lowest checked place is offered to the MSHRs on a fourth allocation port
+when the range still allows its line. ``lod_lsu_miss`` serves the port after
+the two pipes and the fill engine. It merges it with no entry: a line that
+matches an entry in use, or an allocation of the same cycle, is reported as a
+match and the request is dropped (*in flight*). Otherwise the port is granted
+only when the prefetch bits of the MSHRs count fewer than ``MSHRLIMIT`` and at
+least three of the eight data entries are free, both from the MSHR registers
+at the start of the cycle, and a data entry is still free after the other
+three ports. A granted request leaves the queue as issued. A request that is
+neither granted nor matched stays checked and is offered again in the next
+cycle.
+
+Each data MSHR has a prefetch bit, set by a fourth-port allocation and cleared
+when any of the other three ports merges into the entry. A merge by a pipe in
+E3 (a load) into an entry with the bit set is reported for ``dbtpfused``; two
+pipes merging into one entry in a cycle count once. Nothing else in the MSHR
+differs, so the probe, the read, the writeback wait, the victim and the fill of
+a prefetch are those of any refill, and an error response on an entry whose
+bit is still set simply finds no pending load, drain or walk waiting on it.
+
+Marks and the used count
+""""""""""""""""""""""""
+
+The valid and dirty flops of the D-cache gain a third bit per line, the mark.
+The fill engine writes it when it installs a line (the last row of
+``ENG_WRITE_LINE``), with the entry's prefetch bit, cleared if a pipe merges
+into the entry in that same cycle. Each pipe reads the marks of its set with
+the valid bits in E2. In the first E3 decision cycle a load that hits a marked
+way counts one and clears the mark. An E2 read in the cycle of such a clear is
+masked with it, so the next load cannot count the same line again, and when
+both pipes hit the same set and way only ``LS0`` counts. A fill writing the
+mark of a way wins over a clear in the same cycle.
+
+Events and counters
+"""""""""""""""""""
+
+``lod_lsu_prefetch`` adds up each cycle's events and registers them in
+``lsu_commit_status``: ``prefetch_issued`` (0 or 1), ``prefetch_dropped`` (0 to
+8: two each from T2 and T3, one from the tag check and one from the
+allocation, or everything waiting at a clear) and ``prefetch_used`` (0 to 2).
+The commit unit adds them to the counters in the next cycle, so an event
+reaches its counter two cycles after it happens. The counters live in
+``lod_commit_prefetch`` with the ``dbtprefetch`` register, whose fields reach
+the LSU through ``csr_cfg``.
+
+Checks
+""""""
+
+The prefetch checker (``lod_lsu_prefetch_checker``) asserts that a request in
+T3, a queue place and an allocation on the fourth port never name a device
+line or a line in the range, that each request's line lies in the page of the
+load that made it at the offset of the request rule, that the fourth port is
+never granted with fewer than three free data entries or at the limit, that
+the queue never holds one line twice, and that every request is counted once.
+Its cover points hit each drop reason, a merge of a demand load into a
+prefetch's MSHR, and an error response on a prefetch with and without a demand
+access joined. ``make formal`` proves the page, device and range property on
+the table and queue alone at four entries and two places, as an immediate
+assertion, and the checker runs the same property as a concurrent assertion
+in every simulation.
 
 Translation
 -----------

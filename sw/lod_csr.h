@@ -1,4 +1,4 @@
-/* Lodi-DBT custom CSRs: DBT control, firmware state, bus-error status and machine timer compare */
+/* Lodi-DBT custom CSRs: DBT control, stride prefetcher, firmware state, bus-error status and machine timer compare */
 #ifndef LOD_CSR_H
 #define LOD_CSR_H
 
@@ -15,6 +15,12 @@
 #define LOD_CSR_DBTUINTVEC      0x7C9
 #define LOD_CSR_DBTFWVEC        0x7CA
 #define LOD_CSR_DBTSTATUS       0x7CB
+
+/* Stride prefetcher control and counters */
+#define LOD_CSR_DBTPREFETCH     0x7CD
+#define LOD_CSR_DBTPFISSUED     0x7CE
+#define LOD_CSR_DBTPFDROPPED    0x7CF
+#define LOD_CSR_DBTPFUSED       0x7D1
 
 /* Machine timer compare */
 #define LOD_CSR_MTIMECMP        0x7D0
@@ -56,6 +62,17 @@
 
 /* Native vectors are 4-byte aligned */
 #define LOD_DBTVEC_MASK         0xFFFFFFFFFFFFFFFCULL
+
+/* dbtprefetch; reset value 0x440: off, distance 4, at most 4 MSHRs */
+#define LOD_DBTPREFETCH_ENABLE         (1ULL << 0)
+#define LOD_DBTPREFETCH_DISTANCE_SHIFT 4
+#define LOD_DBTPREFETCH_DISTANCE_MASK  (0xFULL << LOD_DBTPREFETCH_DISTANCE_SHIFT)
+#define LOD_DBTPREFETCH_LIMIT_SHIFT    8
+#define LOD_DBTPREFETCH_LIMIT_MASK     (0xFULL << LOD_DBTPREFETCH_LIMIT_SHIFT)
+#define LOD_DBTPREFETCH_RESET          0x440ULL
+
+/* Prefetch counters: bits 31:0, reset 0, writable, wrap */
+#define LOD_DBTPF_COUNT_MASK           0xFFFFFFFFULL
 
 /* dbtstatus; software clears a bit by writing 0 */
 #define LOD_DBTSTATUS_BUSERR    (1ULL << 0)
