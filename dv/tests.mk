@@ -22,6 +22,12 @@ RISCV_NM := $(RISCV_PREFIX)nm
 RISCV_CFLAGS := -march=rv64gc -mabi=lp64d -O2 -mcmodel=medany -nostdlib -ffreestanding \
   -fno-builtin -fno-tree-loop-distribute-patterns -Wall -I$(TOP_CASES) -Isw
 RISCV_LDFLAGS := -T $(TOP_CASES)/link.ld -Wl,--no-warn-rwx-segments -lgcc
+# PREFETCH=value builds every program to write it to dbtprefetch before main, for
+# figure and self-checking runs in a build folder of their own, for example
+# make TOP_BUILD=build/top_prefetch PREFETCH=0x441 runahead-figure
+ifdef PREFETCH
+RISCV_CFLAGS += -DLOD_PREFETCH=$(PREFETCH)
+endif
 TOP_RUNTIME := $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $(TOP_CASES)/lib.h $(TOP_CASES)/link.ld $(TOP_CASES)/supervisor.h sw/lod_csr.h
 TOP_SOURCES := $(wildcard rtl/*.sv rtl/*.f) $(wildcard dv/tb/*.sv dv/tb/*.f dv/model/*.sv)
 
@@ -31,7 +37,7 @@ TOP_SOURCES := $(wildcard rtl/*.sv rtl/*.f) $(wildcard dv/tb/*.sv dv/tb/*.f dv/m
 TOP_SPIKE_TESTS := hello sort crc matmul compressed memcpy atomics fp traps vm fencei \
   store_load miss_write miss_dep lockstep random_1 random_2 random_3 random_4 \
   sort_slow_memory memcpy_interleave hello_random_start random_1_random_start
-TOP_SELF_TESTS := device interrupts axi_error reset_traffic dbt_csr
+TOP_SELF_TESTS := device interrupts axi_error reset_traffic dbt_csr pf_smoke
 TOP_FIGURE_TESTS := ipc branch_nfp branch_btb runahead_64 runahead_4k
 
 # Directed cases of the design review and of the ordering models

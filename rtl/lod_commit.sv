@@ -126,6 +126,10 @@ module lod_commit
   logic [PADDR_W-1:0]            dbt_hash_base;
   logic [4:0]                    dbt_hash_size_log2;
   logic [PADDR_W-1:0]            dbt_bitmap_base;
+  logic                          dbt_prefetch_enable;
+  logic [PF_DISTANCE_W-1:0]      dbt_prefetch_distance;
+  logic [PF_LIMIT_W-1:0]         dbt_prefetch_limit;
+  logic                          satp_write_w;
   logic                          irq_take;
   logic [CAUSE_W-1:0]            irq_cause;
   logic                          irq_to_supervisor;
@@ -547,6 +551,9 @@ module lod_commit
     .timer_s_pending (timer_s_pending)
   );
 
+  // A satp write clears the prefetcher, whatever value it writes
+  assign satp_write_w = csr_write_w.valid & (csr_write_w.addr == CSR_SATP);
+
   lod_commit_dbt u_dbt (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -560,6 +567,9 @@ module lod_commit
     .bus_error           (bus_error_q),
     .bus_error_pending   (bus_error_pending),
     .lookup_error        (lookup_error_q),
+    .prefetch_issued     (lsu_commit_status.prefetch_issued),
+    .prefetch_dropped    (lsu_commit_status.prefetch_dropped),
+    .prefetch_used       (lsu_commit_status.prefetch_used),
     .uint_entry          (uint_entry_w),
     .uint_entry_cause    (uint_cause_w),
     .uint_entry_address  (uint_address_w),
@@ -587,7 +597,10 @@ module lod_commit
     .dbt_hash_size_log2  (dbt_hash_size_log2),
     .dbt_bitmap_base     (dbt_bitmap_base),
     .dbt_uint_vector     (dbt_uint_vector),
-    .dbt_firmware_vector (dbt_firmware_vector)
+    .dbt_firmware_vector (dbt_firmware_vector),
+    .dbt_prefetch_enable (dbt_prefetch_enable),
+    .dbt_prefetch_distance (dbt_prefetch_distance),
+    .dbt_prefetch_limit  (dbt_prefetch_limit)
   );
 
   lod_commit_trap u_trap (
@@ -686,6 +699,7 @@ module lod_commit
     commit_lsu_ctrl.clean_line = seq_lsu_clean_line;
     commit_lsu_ctrl.clear_runahead = runahead_ctrl.exit;
     commit_lsu_ctrl.clear_alias = rollback_w;
+    commit_lsu_ctrl.prefetch_clear = commit_mmu_ctrl.sfence | satp_write_w;
     commit_lsu_ctrl.address = w_bundle.sys_a;
   end
 
@@ -728,6 +742,9 @@ module lod_commit
     csr_cfg.hash_base = dbt_hash_base;
     csr_cfg.hash_size_log2 = dbt_hash_size_log2;
     csr_cfg.bitmap_base = dbt_bitmap_base;
+    csr_cfg.prefetch_enable = dbt_prefetch_enable;
+    csr_cfg.prefetch_distance = dbt_prefetch_distance;
+    csr_cfg.prefetch_limit = dbt_prefetch_limit;
     csr_cfg.generation = generation_q;
     csr_cfg.tvm = csr_mstatus.tvm;
     csr_cfg.tw = csr_mstatus.tw;

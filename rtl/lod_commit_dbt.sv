@@ -1,5 +1,5 @@
-// DBT control, profiling and translation cache registers, the firmware
-// registers and the bus-error status. Guest M-mode owns them until it sets
+// DBT control, profiling, prefetcher and translation cache registers, the
+// firmware registers and the bus-error status. Guest M-mode owns them until it sets
 // the lock bit; after that only firmware context may touch them. The bus-error
 // status stays open to M-mode, because its interrupt goes to the guest. The
 // firmware registers are also written by micro-interrupt entry and by a
@@ -24,6 +24,11 @@ module lod_commit_dbt
   input  logic                     bus_error,
   output logic                     bus_error_pending,
   input  logic                     lookup_error,
+
+  // Prefetcher events of the load/store unit
+  input  logic                     prefetch_issued,
+  input  logic [PF_DROPPED_W-1:0]  prefetch_dropped,
+  input  logic [PF_USED_W-1:0]     prefetch_used,
 
   // Micro-interrupt entry and firmware exception
   input  logic                     uint_entry,
@@ -59,7 +64,10 @@ module lod_commit_dbt
   output logic [4:0]               dbt_hash_size_log2,
   output logic [PADDR_W-1:0]       dbt_bitmap_base,
   output logic [XLEN-1:0]          dbt_uint_vector,
-  output logic [XLEN-1:0]          dbt_firmware_vector
+  output logic [XLEN-1:0]          dbt_firmware_vector,
+  output logic                     dbt_prefetch_enable,
+  output logic [PF_DISTANCE_W-1:0] dbt_prefetch_distance,
+  output logic [PF_LIMIT_W-1:0]    dbt_prefetch_limit
 );
 
   localparam logic [XLEN-1:0] CTRL_WRITE_MASK = 64'h8000_0000_0000_001F;
@@ -70,6 +78,8 @@ module lod_commit_dbt
   localparam int unsigned STATUS_BUS_ERROR = 0;
   localparam int unsigned STATUS_LOOKUP_ERROR = 1;
   localparam int unsigned PRIV_W = 2;
+  localparam logic [PF_DISTANCE_W-1:0] PF_DISTANCE_RESET = 4'd4;
+  localparam logic [PF_LIMIT_W-1:0] PF_LIMIT_RESET = 4'd4;
 
   logic [XLEN-1:0]           ctrl_q;
   logic [15:0]               hot_q;
@@ -94,6 +104,12 @@ module lod_commit_dbt
   logic [XLEN-1:0]           exc_pc_q;
   logic [XLEN-1:0]           exc_tval_q;
   logic [PRIV_W-1:0]         exc_priv_q;
+  logic                      pf_enable_q;
+  logic [PF_DISTANCE_W-1:0]  pf_distance_q;
+  logic [PF_LIMIT_W-1:0]     pf_limit_q;
+  logic [DBT_PF_COUNT_W-1:0] pf_issued_q;
+  logic [DBT_PF_COUNT_W-1:0] pf_dropped_q;
+  logic [DBT_PF_COUNT_W-1:0] pf_used_q;
 
   logic                      write_en;
   logic [CSR_ADDR_W-1:0]     write_addr;
@@ -132,6 +148,14 @@ module lod_commit_dbt
         csr_illegal_w = ~firmware & (csr_priv != PRIV_M);
       end
       CSR_DBT_SWUINT:     csr_rdata_w[0] = sw_pending_q;
+      CSR_DBT_PREFETCH: begin
+        csr_rdata_w[DBT_PREFETCH_ENABLE] = pf_enable_q;
+        csr_rdata_w[DBT_PREFETCH_DISTANCE+:PF_DISTANCE_W] = pf_distance_q;
+        csr_rdata_w[DBT_PREFETCH_LIMIT+:PF_LIMIT_W] = pf_limit_q;
+      end
+      CSR_DBT_PF_ISSUED:  csr_rdata_w[DBT_PF_COUNT_W-1:0] = pf_issued_q;
+      CSR_DBT_PF_DROPPED: csr_rdata_w[DBT_PF_COUNT_W-1:0] = pf_dropped_q;
+      CSR_DBT_PF_USED:    csr_rdata_w[DBT_PF_COUNT_W-1:0] = pf_used_q;
       CSR_FW_RESUME_PC:   csr_rdata_w = resume_pc_q;
       CSR_FW_RESUME_MODE: csr_rdata_w[RESUME_MODE_W-1:0] = resume_mode_q;
       CSR_FW_UINT_CAUSE:  csr_rdata_w[UINT_CAUSE_W-1:0] = uint_cause_q;
@@ -215,6 +239,44 @@ module lod_commit_dbt
       end
       if (write_addr == CSR_DBT_FW_VEC) begin
         fw_vector_q <= {write_data[XLEN-1:2], 2'b00};
+      end
+    end
+  end
+
+  // Prefetcher control
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pf_enable_q <= 1'b0;
+      pf_distance_q <= PF_DISTANCE_RESET;
+      pf_limit_q <= PF_LIMIT_RESET;
+    end else if (write_en && (write_addr == CSR_DBT_PREFETCH)) begin
+      pf_enable_q <= write_data[DBT_PREFETCH_ENABLE];
+      pf_distance_q <= write_data[DBT_PREFETCH_DISTANCE+:PF_DISTANCE_W];
+      pf_limit_q <= write_data[DBT_PREFETCH_LIMIT+:PF_LIMIT_W];
+    end
+  end
+
+  // Prefetcher counters; a write wins over the events of its cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pf_issued_q <= '0;
+      pf_dropped_q <= '0;
+      pf_used_q <= '0;
+    end else begin
+      if (write_en && (write_addr == CSR_DBT_PF_ISSUED)) begin
+        pf_issued_q <= write_data[DBT_PF_COUNT_W-1:0];
+      end else if (prefetch_issued) begin
+        pf_issued_q <= pf_issued_q + DBT_PF_COUNT_W'(1);
+      end
+      if (write_en && (write_addr == CSR_DBT_PF_DROPPED)) begin
+        pf_dropped_q <= write_data[DBT_PF_COUNT_W-1:0];
+      end else if (prefetch_dropped != '0) begin
+        pf_dropped_q <= pf_dropped_q + DBT_PF_COUNT_W'(prefetch_dropped);
+      end
+      if (write_en && (write_addr == CSR_DBT_PF_USED)) begin
+        pf_used_q <= write_data[DBT_PF_COUNT_W-1:0];
+      end else if (prefetch_used != '0) begin
+        pf_used_q <= pf_used_q + DBT_PF_COUNT_W'(prefetch_used);
       end
     end
   end
@@ -320,6 +382,9 @@ module lod_commit_dbt
   assign dbt_bitmap_base = bitmap_q;
   assign dbt_uint_vector = uint_vector_q;
   assign dbt_firmware_vector = fw_vector_q;
+  assign dbt_prefetch_enable = pf_enable_q;
+  assign dbt_prefetch_distance = pf_distance_q;
+  assign dbt_prefetch_limit = pf_limit_q;
   assign sw_uint_pending = sw_pending_q;
   assign sw_uint_address = sw_address_q;
   assign resume_pc = resume_pc_q;

@@ -62,6 +62,9 @@ rtl/lod_lsu_fill.sv
 rtl/lod_lsu_alias.sv
 rtl/lod_lsu_rsc.sv
 rtl/lod_lsu_pending.sv
+rtl/lod_lsu_prefetch_table.sv
+rtl/lod_lsu_prefetch_queue.sv
+rtl/lod_lsu_prefetch.sv
 rtl/lod_lsu_pipe.sv
 rtl/lod_lsu_write.sv
 rtl/lod_lsu.sv

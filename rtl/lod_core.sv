@@ -286,6 +286,8 @@ module lod_core
     .csr_cfg            (csr_cfg),
     .issue_pipe         (issue_pipe),
     .issue_lsu_e1       (issue_lsu_e1),
+    .gdec_issue_bundle  (gdec_issue_bundle),
+    .ndec_issue_bundle  (ndec_issue_bundle),
     .lsu_issue_e3       (lsu_issue_e3),
     .issue_lsu_e5       (issue_lsu_e5),
     .lsu_issue_return   (lsu_issue_return),

@@ -3,7 +3,7 @@
 // check, forward and align in E3. Loads that cannot finish in E3 stay pending
 // in the LSU stage registers, which follow the stage control, and return in
 // program order. The fill engine, MSHRs, store buffer and array write stage
-// sit behind the pipes.
+// sit behind the pipes, and the stride prefetcher beside them.
 module lod_lsu
   import lod_pkg::*;
   import lod_lsu_pkg::*;
@@ -13,6 +13,11 @@ module lod_lsu
   input  csr_cfg_t csr_cfg,
   input  pipe_ctrl_t issue_pipe,
   input  ls_req_t [1:0] issue_lsu_e1,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the addresses and modes of the IS bundle name the loads
+  input  bundle_t gdec_issue_bundle,
+  input  bundle_t ndec_issue_bundle,
+  /* verilator lint_on UNUSEDSIGNAL */
   output ls_resp_t [1:0] lsu_issue_e3,
   input  ls_data_t [1:0] issue_lsu_e5,
   output ls_return_t lsu_issue_return,
@@ -69,6 +74,14 @@ module lod_lsu
   logic [WAYS-1:0]                     state_write_way;
   logic                                state_write_valid;
   logic                                state_write_dirty;
+  logic [NUM_LS-1:0][WAYS-1:0]         state_read_mark;
+  logic [SET_W-1:0]                    pf_check_set;
+  logic [WAYS-1:0]                     pf_check_valid;
+  logic                                mark_write;
+  logic                                mark_write_value;
+  logic [NUM_LS-1:0]                   mark_clear;
+  logic [NUM_LS-1:0][SET_W-1:0]        mark_clear_set;
+  logic [NUM_LS-1:0][WAYS-1:0]         mark_clear_way;
 
   logic [NUM_LS-1:0]                   engine_port_enable;
   logic [NUM_LS-1:0]                   engine_port_tag_write;
@@ -103,7 +116,15 @@ module lod_lsu
     .state_write_set   (engine_state_set),
     .state_write_way   (state_write_way),
     .state_write_valid (state_write_valid),
-    .state_write_dirty (state_write_dirty)
+    .state_write_dirty (state_write_dirty),
+    .state_read_mark   (state_read_mark),
+    .check_set         (pf_check_set),
+    .check_valid       (pf_check_valid),
+    .mark_write        (mark_write),
+    .mark_write_value  (mark_write_value),
+    .mark_clear        (mark_clear),
+    .mark_clear_set    (mark_clear_set),
+    .mark_clear_way    (mark_clear_way)
   );
 
   // Store buffer
@@ -230,6 +251,13 @@ module lod_lsu
   logic [AXI_STRB_W-1:0]             device_write_strobe;
   logic [AXI_DATA_W-1:0]             device_write_data;
   logic [PADDR_W-1:0]                device_write_address;
+  logic                              pf_alloc_valid;
+  logic [LINE_W-1:0]                 pf_alloc_line;
+  logic [SET_W-1:0]                  pf_alloc_set;
+  logic                              pf_alloc_granted;
+  logic                              pf_alloc_match;
+  logic [MSHR_ENTRIES-1:0]           mshr_entry_prefetch;
+  logic [PF_USED_W-1:0]              pf_used_merge;
 
   lod_lsu_miss u_miss (
     .clk                  (clk),
@@ -241,6 +269,14 @@ module lod_lsu
     .alloc_walk_id        (mshr_alloc_walk_id),
     .alloc_granted        (mshr_alloc_granted),
     .alloc_index          (mshr_alloc_index),
+    .prefetch_valid       (pf_alloc_valid),
+    .prefetch_line        (pf_alloc_line),
+    .prefetch_set         (pf_alloc_set),
+    .prefetch_limit       (csr_cfg.prefetch_limit),
+    .prefetch_granted     (pf_alloc_granted),
+    .prefetch_match       (pf_alloc_match),
+    .entry_prefetch       (mshr_entry_prefetch),
+    .prefetch_used_merge  (pf_used_merge),
     .entry_probe          (mshr_entry_probe),
     .entry_filled         (mshr_entry_filled),
     .entry_error          (mshr_entry_error),
@@ -325,6 +361,8 @@ module lod_lsu
     .state_write_way   (state_write_way),
     .state_write_valid (state_write_valid),
     .state_write_dirty (state_write_dirty),
+    .mark_write        (mark_write),
+    .mark_write_value  (mark_write_value),
     .alloc_valid       (engine_alloc_valid),
     .alloc_line        (engine_alloc_line),
     .alloc_set         (engine_alloc_set),
@@ -338,6 +376,7 @@ module lod_lsu
     .entry_line        (mshr_entry_line),
     .entry_set         (mshr_entry_set),
     .entry_data        (mshr_entry_data),
+    .entry_prefetch    (mshr_entry_prefetch),
     .probe_done        (mshr_probe_done),
     .probe_index       (mshr_probe_index),
     .fill_done         (mshr_fill_done),
@@ -412,6 +451,29 @@ module lod_lsu
   logic [NUM_LS-1:0][ALIAS_ENTRIES-1:0] e3_check_mask;
   logic [NUM_LS-1:0]              e3_alias_fault;
   alias_load_t [LSU_FLIGHT_STAGES-1:0][NUM_LS-1:0] alias_flight;
+  pf_name_t [NUM_LS-1:0]          name_is;
+  logic                           pf_read_valid;
+  logic [SET_W-1:0]               pf_read_set;
+  logic [NUM_LS-1:0]              pf_read_taken;
+  pf_event_t [NUM_LS-1:0]         pf_event_e3;
+  logic [PF_USED_W-1:0]           pf_used_hit;
+
+  // Load names from the bundle in IS, as the issue unit picks it
+  always_comb begin
+    logic              guest;
+    logic              native;
+    logic [16:1]       pc;
+    logic [16:1]       pc_second;
+    logic [NUM_LS-1:0] second;
+    guest = gdec_issue_bundle.valid;
+    native = guest ? gdec_issue_bundle.native : ndec_issue_bundle.native;
+    pc = guest ? gdec_issue_bundle.pc[16:1] : ndec_issue_bundle.pc[16:1];
+    pc_second = guest ? gdec_issue_bundle.pc_second[16:1] : ndec_issue_bundle.pc_second[16:1];
+    for (int p = 0; p < NUM_LS; p++) begin
+      second[p] = guest ? gdec_issue_bundle.slot[p].seq : ndec_issue_bundle.slot[p].seq;
+      name_is[p] = pf_name(second[p] ? pc_second : pc, native, native && p == 1);
+    end
+  end
 
   lod_lsu_pipe u_pipe (
     .clk                     (clk),
@@ -420,6 +482,7 @@ module lod_lsu
     .issue_pipe              (issue_pipe),
     .runahead_ctrl           (runahead_ctrl),
     .issue_lsu_e1            (issue_lsu_e1),
+    .name_is                 (name_is),
     .lsu_issue_e3            (lsu_issue_e3),
     .e2_stall_any            (e2_stall_any),
     .e3_stall_any            (e3_stall_any),
@@ -436,6 +499,15 @@ module lod_lsu
     .data_read_data          (data_read_data),
     .state_read_set          (state_read_set),
     .state_read_valid        (state_read_valid),
+    .state_read_mark         (state_read_mark),
+    .pf_read_valid           (pf_read_valid),
+    .pf_read_set             (pf_read_set),
+    .pf_read_taken           (pf_read_taken),
+    .pf_event_e3             (pf_event_e3),
+    .mark_clear              (mark_clear),
+    .mark_clear_set          (mark_clear_set),
+    .mark_clear_way          (mark_clear_way),
+    .used_hit                (pf_used_hit),
     .engine_busy_write       (engine_busy_write),
     .engine_busy_write_set   (engine_busy_write_set),
     .write_busy              (write_busy),
@@ -491,6 +563,43 @@ module lod_lsu
   assign mshr_alloc_set[2] = engine_alloc_set;
   assign mshr_alloc_walker = {engine_alloc_walker, 2'b00};
   assign mshr_alloc_walk_id = {engine_alloc_walk_id, 2'b00};
+
+  // ---------------------------------------------------------------------------
+  // Stride prefetcher
+  // ---------------------------------------------------------------------------
+
+  lod_lsu_prefetch u_prefetch (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .enable                (csr_cfg.prefetch_enable),
+    .clear                 (commit_lsu_ctrl.prefetch_clear),
+    .distance              (csr_cfg.prefetch_distance),
+    .tc_base               (csr_cfg.tc_base),
+    .tc_mask               (csr_cfg.tc_mask),
+    .event_e3              (pf_event_e3),
+    .read_valid            (pf_read_valid),
+    .read_set              (pf_read_set),
+    .read_taken            (pf_read_taken),
+    .tag_read_data         (tag_read_data),
+    .check_set             (pf_check_set),
+    .check_valid           (pf_check_valid),
+    .engine_busy_write     (engine_busy_write),
+    .engine_busy_write_set (engine_busy_write_set),
+    .write_busy            (write_busy),
+    .write_set             (write_set),
+    .fill_done             (mshr_fill_done),
+    .fill_line             (mshr_fill_line),
+    .alloc_valid           (pf_alloc_valid),
+    .alloc_line            (pf_alloc_line),
+    .alloc_set             (pf_alloc_set),
+    .alloc_granted         (pf_alloc_granted),
+    .alloc_match           (pf_alloc_match),
+    .used_hit              (pf_used_hit),
+    .used_merge            (pf_used_merge),
+    .prefetch_issued       (lsu_commit_status.prefetch_issued),
+    .prefetch_dropped      (lsu_commit_status.prefetch_dropped),
+    .prefetch_used         (lsu_commit_status.prefetch_used)
+  );
 
   // ---------------------------------------------------------------------------
   // Array write stage and drain

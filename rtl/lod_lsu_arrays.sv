@@ -1,6 +1,7 @@
 // D-cache arrays: one copy of tags and data per pipe, each a set of
-// single-port RAMs, plus valid and dirty bits in flops shared by both copies.
-// Data rows are 128 bits, four per line; the tag row holds the four ways.
+// single-port RAMs, plus valid, dirty and prefetch mark bits in flops shared by
+// both copies. Data rows are 128 bits, four per line; the tag row holds the
+// four ways.
 module lod_lsu_arrays
   import lod_pkg::*;
 #(
@@ -29,6 +30,9 @@ module lod_lsu_arrays
   // State bits
   input  logic [NUM_LS-1:0][SET_W-1:0]           state_read_set,
   output logic [NUM_LS-1:0][WAYS-1:0]            state_read_valid,
+  output logic [NUM_LS-1:0][WAYS-1:0]            state_read_mark,
+  input  logic [SET_W-1:0]                       check_set,
+  output logic [WAYS-1:0]                        check_valid,
   input  logic [SET_W-1:0]                       engine_set,
   output logic [WAYS-1:0]                        engine_valid,
   output logic [WAYS-1:0]                        engine_dirty,
@@ -36,7 +40,13 @@ module lod_lsu_arrays
   input  logic [SET_W-1:0]                       state_write_set,
   input  logic [WAYS-1:0]                        state_write_way,
   input  logic                                   state_write_valid,
-  input  logic                                   state_write_dirty
+  input  logic                                   state_write_dirty,
+  // Marks: written when a line is installed, cleared by the loads that use them
+  input  logic                                   mark_write,
+  input  logic                                   mark_write_value,
+  input  logic [NUM_LS-1:0]                      mark_clear,
+  input  logic [NUM_LS-1:0][SET_W-1:0]           mark_clear_set,
+  input  logic [NUM_LS-1:0][WAYS-1:0]            mark_clear_way
 );
 
   // Tag and data RAMs per copy
@@ -90,11 +100,38 @@ module lod_lsu_arrays
     end
   end
 
+  // An install writes over a clear of the same way
+  logic [SETS-1:0][WAYS-1:0] mark_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_LS; p++) begin
+        for (int w = 0; w < WAYS; w++) begin
+          if (mark_clear[p] && mark_clear_way[p][w]) begin
+            mark_q[mark_clear_set[p]][w] <= 1'b0;
+          end
+        end
+      end
+      if (mark_write) begin
+        for (int w = 0; w < WAYS; w++) begin
+          if (state_write_way[w]) begin
+            mark_q[state_write_set][w] <= mark_write_value;
+          end
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int p = 0; p < NUM_LS; p++) begin
       state_read_valid[p] = valid_q[state_read_set[p]];
+      state_read_mark[p] = mark_q[state_read_set[p]];
     end
   end
+
+  assign check_valid = valid_q[check_set];
 
   assign engine_valid = valid_q[engine_set];
   assign engine_dirty = dirty_q[engine_set];

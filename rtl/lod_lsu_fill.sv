@@ -39,6 +39,8 @@ module lod_lsu_fill
   output logic [WAYS-1:0]                    state_write_way,
   output logic                               state_write_valid,
   output logic                               state_write_dirty,
+  output logic                               mark_write,
+  output logic                               mark_write_value,
 
   // MSHRs
   output logic                               alloc_valid,
@@ -54,6 +56,7 @@ module lod_lsu_fill
   input  logic [ENTRIES-1:0][LINE_W-1:0]     entry_line,
   input  logic [ENTRIES-1:0][SET_W-1:0]      entry_set,
   input  logic [ENTRIES-1:0][LINE_BYTES*8-1:0] entry_data,
+  input  logic [ENTRIES-1:0]                 entry_prefetch,
   output logic                               probe_done,
   output logic [INDEX_W-1:0]                 probe_index,
   output logic                               fill_done,
@@ -282,6 +285,7 @@ module lod_lsu_fill
     .refill_pick         (refill_pick),
     .refill_error        (refill_error),
     .refill_line         (refill_line),
+    .entry_prefetch      (entry_prefetch),
     .port_enable         (port_enable),
     .port_tag_write      (port_tag_write),
     .port_data_write     (port_data_write),
@@ -294,6 +298,8 @@ module lod_lsu_fill
     .state_write_way     (state_write_way),
     .state_write_valid   (state_write_valid),
     .state_write_dirty   (state_write_dirty),
+    .mark_write          (mark_write),
+    .mark_write_value    (mark_write_value),
     .busy_write          (busy_write),
     .busy_write_set      (busy_write_set),
     .alloc_valid         (alloc_valid),

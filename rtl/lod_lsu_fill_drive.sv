@@ -48,6 +48,7 @@ module lod_lsu_fill_drive
   input  logic [LSU_MSHR_INDEX_W-1:0]                refill_pick,
   input  logic                                       refill_error,
   input  logic [LSU_LINE_W-1:0]                      refill_line,
+  input  logic [LSU_MSHR_ENTRIES-1:0]                entry_prefetch,
 
   // Array ports
   output logic [NUM_LS-1:0]                          port_enable,
@@ -62,6 +63,8 @@ module lod_lsu_fill_drive
   output logic [LSU_WAYS-1:0]                        state_write_way,
   output logic                                       state_write_valid,
   output logic                                       state_write_dirty,
+  output logic                                       mark_write,
+  output logic                                       mark_write_value,
   output logic                                       busy_write,
   output logic [LSU_SET_W-1:0]                       busy_write_set,
 
@@ -103,6 +106,41 @@ module lod_lsu_fill_drive
   localparam int unsigned WAYS = LSU_WAYS;
   localparam int unsigned ROW_W = LSU_ROW_W;
 
+  // A store drain or atomic writes one row of one way in both copies and
+  // leaves the line dirty
+  typedef struct packed {
+    logic [NUM_LS-1:0]           port_enable;
+    logic [NUM_LS-1:0][WAYS-1:0] port_data_write;
+    logic [ROW_W-1:0]            data;
+    logic [WAYS-1:0]             way;
+  } row_write_t;
+
+  function automatic row_write_t dirty_row_write(logic [1:0] way, logic [ROW_W-1:0] row);
+    row_write_t write;
+    write.port_enable = '1;
+    write.port_data_write = '0;
+    write.port_data_write[0][way] = 1'b1;
+    write.port_data_write[1][way] = 1'b1;
+    write.data = row;
+    write.way = WAYS'(1) << way;
+    return write;
+  endfunction
+
+  logic       row_write;
+  row_write_t row_write_drive;
+
+  always_comb begin
+    row_write = 1'b0;
+    row_write_drive = dirty_row_write(hit_way, drain_row);
+    if (state_q == ENG_DECIDE && !probe_more && job_q == JOB_DRAIN && read_hit) begin
+      row_write = 1'b1;
+    end
+    if (state_q == ENG_ATOMIC_WRITE && atomic_store) begin
+      row_write = 1'b1;
+      row_write_drive = dirty_row_write(atomic_way_q, atomic_row);
+    end
+  end
+
   // Port and state drive
   always_comb begin
     port_enable = '0;
@@ -126,15 +164,6 @@ module lod_lsu_fill_drive
         if (probe_more) begin
           port_enable[0] = 1'b1;
           port_set = probe_next_set;
-        end else if (job_q == JOB_DRAIN && read_hit) begin
-          port_enable = '1;
-          port_data_write[0][hit_way] = 1'b1;
-          port_data_write[1][hit_way] = 1'b1;
-          data_write_data = drain_row;
-          state_write = 1'b1;
-          state_write_way = WAYS'(1) << hit_way;
-          state_write_dirty = 1'b1;
-          busy_write = 1'b1;
         end
       end
       ENG_EVICT_LAST: begin
@@ -157,21 +186,29 @@ module lod_lsu_fill_drive
           state_write_dirty = 1'b0;
         end
       end
-      ENG_ATOMIC_WRITE: begin
-        if (atomic_store) begin
-          port_enable = '1;
-          port_data_write[0][atomic_way_q] = 1'b1;
-          port_data_write[1][atomic_way_q] = 1'b1;
-          data_write_data = atomic_row;
-          state_write = 1'b1;
-          state_write_way = WAYS'(1) << atomic_way_q;
-          state_write_dirty = 1'b1;
-          busy_write = 1'b1;
-        end
-      end
       default: begin
       end
     endcase
+    if (row_write) begin
+      port_enable = row_write_drive.port_enable;
+      port_data_write = row_write_drive.port_data_write;
+      data_write_data = row_write_drive.data;
+      state_write = 1'b1;
+      state_write_way = row_write_drive.way;
+      state_write_dirty = 1'b1;
+      busy_write = 1'b1;
+    end
+  end
+
+  // The mark of an installed line says whether a prefetch brought it
+  always_comb begin
+    mark_write = state_q == ENG_WRITE_LINE && row_q == 2'd3;
+    mark_write_value = 1'b0;
+    for (int e = 0; e < LSU_MSHR_ENTRIES; e++) begin
+      if (mshr_q == LSU_MSHR_INDEX_W'(e)) begin
+        mark_write_value = entry_prefetch[e];
+      end
+    end
   end
 
   assign busy_write_set = set_q;

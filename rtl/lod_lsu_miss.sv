@@ -1,7 +1,8 @@
 // Miss handling and bus side of the D-cache: eight data MSHRs and two walker
 // MSHRs in one table merged by physical line, the AR, AW, W and B traffic to the
 // bus interface, the writeback buffer and the device read and write channels.
-// A refill waits for the B response of a writeback of its own line.
+// A refill waits for the B response of a writeback of its own line. Prefetches
+// allocate last, never merge, and become demand misses when anything merges.
 module lod_lsu_miss
   import lod_pkg::*;
 #(
@@ -22,6 +23,16 @@ module lod_lsu_miss
   input  logic [2:0]                      alloc_walk_id,
   output logic [2:0]                      alloc_granted,
   output logic [2:0][INDEX_W-1:0]         alloc_index,
+
+  // Prefetch allocation, served after the three ports above
+  input  logic                            prefetch_valid,
+  input  logic [LINE_W-1:0]               prefetch_line,
+  input  logic [SET_W-1:0]                prefetch_set,
+  input  logic [PF_LIMIT_W-1:0]           prefetch_limit,
+  output logic                            prefetch_granted,
+  output logic                            prefetch_match,
+  output logic [ENTRIES-1:0]              entry_prefetch,
+  output logic [PF_USED_W-1:0]            prefetch_used_merge,
 
   // Entries as the fill engine sees them
   output logic [ENTRIES-1:0]              entry_probe,
@@ -81,6 +92,7 @@ module lod_lsu_miss
   logic [ENTRIES-1:0]                      error_q;
   logic [ENTRIES-1:0][1:0]                 beat_q;
   logic [ENTRIES-1:0][LINE_BYTES*8-1:0]    data_q;
+  logic [NUM_MSHRS-1:0]                    prefetch_q;
 
   // Merge by line, then a free data entry or the walker's own entry
   logic [2:0]                 merge_hit;
@@ -130,6 +142,107 @@ module lod_lsu_miss
           if (alloc_granted[a]) begin
             taken[alloc_index[a]] = 1'b1;
           end
+        end
+      end
+    end
+  end
+
+  // Prefetch port: counts from the registers, then what the other ports left
+  localparam int unsigned COUNT_W = $clog2(NUM_MSHRS + 1);
+  localparam int unsigned PREFETCH_FREE_MIN = 3;
+
+  logic [NUM_MSHRS-1:0]   prefetch_held;
+  logic [COUNT_W-1:0]     free_count;
+  logic [COUNT_W-1:0]     prefetch_count;
+  logic                   prefetch_room;
+  logic [INDEX_W-1:0]     prefetch_index;
+  logic [NUM_MSHRS-1:0]   demand_merge;
+
+  always_comb begin
+    free_count = '0;
+    prefetch_count = '0;
+    for (int e = 0; e < NUM_MSHRS; e++) begin
+      prefetch_held[e] = prefetch_q[e] && (state_q[e] != MSHR_IDLE);
+      free_count = free_count + COUNT_W'(state_q[e] == MSHR_IDLE);
+      prefetch_count = prefetch_count + COUNT_W'(prefetch_held[e]);
+    end
+    prefetch_room = free_count >= COUNT_W'(PREFETCH_FREE_MIN)
+                    && (PF_LIMIT_W+1)'(prefetch_count) < (PF_LIMIT_W+1)'(prefetch_limit);
+
+    prefetch_match = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (state_q[e] != MSHR_IDLE && line_q[e] == prefetch_line) begin
+        prefetch_match = 1'b1;
+      end
+    end
+    for (int a = 0; a < 3; a++) begin
+      if (alloc_valid[a] && alloc_granted[a] && alloc_line[a] == prefetch_line) begin
+        prefetch_match = 1'b1;
+      end
+    end
+    prefetch_match = prefetch_valid && prefetch_match;
+
+    prefetch_granted = 1'b0;
+    prefetch_index = '0;
+    for (int e = NUM_MSHRS - 1; e >= 0; e--) begin
+      if (!taken[e] && !prefetch_granted) begin
+        prefetch_granted = 1'b1;
+        prefetch_index = INDEX_W'(e);
+      end
+    end
+    prefetch_granted = prefetch_granted && prefetch_valid && !prefetch_match && prefetch_room;
+
+    // Any merge of the other ports makes an entry a demand miss
+    demand_merge = '0;
+    for (int e = 0; e < NUM_MSHRS; e++) begin
+      for (int a = 0; a < 3; a++) begin
+        if (alloc_valid[a] && alloc_granted[a] && merge_hit[a] && merge_index[a] == INDEX_W'(e)) begin
+          demand_merge[e] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    entry_prefetch = '0;
+    for (int e = 0; e < NUM_MSHRS; e++) begin
+      entry_prefetch[e] = prefetch_held[e] && !demand_merge[e];
+    end
+  end
+
+  // Loads of the pipes that merge into a prefetch, once per entry
+  logic [1:0] pipe_merge_prefetch;
+
+  always_comb begin
+    for (int a = 0; a < 2; a++) begin
+      pipe_merge_prefetch[a] = 1'b0;
+      for (int e = 0; e < NUM_MSHRS; e++) begin
+        if (alloc_valid[a] && alloc_granted[a] && merge_hit[a] && merge_index[a] == INDEX_W'(e)
+            && prefetch_held[e]) begin
+          pipe_merge_prefetch[a] = 1'b1;
+        end
+      end
+    end
+    prefetch_used_merge = PF_USED_W'(pipe_merge_prefetch[0])
+                          + PF_USED_W'(pipe_merge_prefetch[1]
+                                        && !(pipe_merge_prefetch[0] && merge_index[0] == merge_index[1]));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefetch_q <= '0;
+    end else begin
+      for (int e = 0; e < NUM_MSHRS; e++) begin
+        if (demand_merge[e]) begin
+          prefetch_q[e] <= 1'b0;
+        end
+        for (int a = 0; a < 3; a++) begin
+          if (alloc_valid[a] && alloc_granted[a] && !merge_hit[a] && alloc_index[a] == INDEX_W'(e)) begin
+            prefetch_q[e] <= 1'b0;
+          end
+        end
+        if (prefetch_granted && prefetch_index == INDEX_W'(e)) begin
+          prefetch_q[e] <= 1'b1;
         end
       end
     end
@@ -260,6 +373,11 @@ module lod_lsu_miss
           beat_q[alloc_index[a]] <= '0;
         end
       end
+      if (prefetch_granted) begin
+        state_q[prefetch_index] <= MSHR_PROBE;
+        error_q[prefetch_index] <= 1'b0;
+        beat_q[prefetch_index] <= '0;
+      end
       if (probe_done) begin
         state_q[probe_index] <= MSHR_READY;
       end
@@ -289,6 +407,10 @@ module lod_lsu_miss
         line_q[alloc_index[a]] <= alloc_line[a];
         set_q[alloc_index[a]] <= alloc_set[a];
       end
+    end
+    if (prefetch_granted) begin
+      line_q[prefetch_index] <= prefetch_line;
+      set_q[prefetch_index] <= prefetch_set;
     end
     for (int e = 0; e < ENTRIES; e++) begin
       if (r_mshr && r_index == INDEX_W'(e)) begin

@@ -13,6 +13,7 @@ module lod_lsu_pipe
   input  pipe_ctrl_t                                issue_pipe,
   input  runahead_ctrl_t                            runahead_ctrl,
   input  ls_req_t [NUM_LS-1:0]                      issue_lsu_e1,
+  input  pf_name_t [NUM_LS-1:0]                     name_is,
   output ls_resp_t [NUM_LS-1:0]                     lsu_issue_e3,
   output logic                                      e2_stall_any,
   output logic                                      e3_stall_any,
@@ -33,6 +34,17 @@ module lod_lsu_pipe
   input  logic [NUM_LS-1:0][LSU_WAYS-1:0][LSU_ROW_W-1:0] data_read_data,
   output logic [NUM_LS-1:0][LSU_SET_W-1:0]          state_read_set,
   input  logic [NUM_LS-1:0][LSU_WAYS-1:0]           state_read_valid,
+  input  logic [NUM_LS-1:0][LSU_WAYS-1:0]           state_read_mark,
+
+  // Prefetcher: tag checks on idle ports, training, and marked lines used
+  input  logic                                      pf_read_valid,
+  input  logic [LSU_SET_W-1:0]                      pf_read_set,
+  output logic [NUM_LS-1:0]                         pf_read_taken,
+  output pf_event_t [NUM_LS-1:0]                    pf_event_e3,
+  output logic [NUM_LS-1:0]                         mark_clear,
+  output logic [NUM_LS-1:0][LSU_SET_W-1:0]          mark_clear_set,
+  output logic [NUM_LS-1:0][LSU_WAYS-1:0]           mark_clear_way,
+  output logic [PF_USED_W-1:0]                      used_hit,
 
   // Writes on their way to a set
   input  logic                                      engine_busy_write,
@@ -115,6 +127,7 @@ module lod_lsu_pipe
     logic [ALIAS_INDEX_W-1:0] alias_index;
     logic                     check;
     logic [ALIAS_ENTRIES-1:0] check_mask;
+    pf_name_t                 name;
   } e2_t;
 
   typedef struct packed {
@@ -124,6 +137,7 @@ module lod_lsu_pipe
     logic                       pick_valid;
     logic [SB_INDEX_W-1:0]      pick_index;
     logic [WAYS-1:0]            line_valid;
+    logic [WAYS-1:0]            line_mark;
     logic [WAYS-1:0][TAG_W-1:0] tags;
     logic [WAYS-1:0][ROW_W-1:0] rows;
     logic                       resolved;
@@ -136,6 +150,16 @@ module lod_lsu_pipe
 
   logic [NUM_LS-1:0][XLEN-1:0] vaddr_e1;
   logic [NUM_LS-1:0]           enter_e2;
+  pf_name_t [NUM_LS-1:0]       name_e1_q;
+
+  // Names follow the issue unit's own E1 bundle register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      name_e1_q <= '0;
+    end else if (!issue_pipe.hold[ST_E1]) begin
+      name_e1_q <= name_is;
+    end
+  end
 
   always_comb begin
     for (int p = 0; p < NUM_LS; p++) begin
@@ -178,10 +202,27 @@ module lod_lsu_pipe
     end
   end
 
+  // A port is idle when nothing enters or stays in E2; the prefetcher's tag
+  // check then takes it, LS1 first
+  logic [NUM_LS-1:0] port_idle;
+  logic [NUM_LS-1:0] pf_take;
+
+  always_comb begin
+    for (int p = 0; p < NUM_LS; p++) begin
+      port_idle[p] = !(issue_pipe.hold[ST_E2] && e2_q[p].valid) && !enter_e2[p];
+    end
+    pf_take[1] = pf_read_valid && port_idle[1];
+    pf_take[0] = pf_read_valid && port_idle[0] && !port_idle[1];
+    pf_read_taken = pf_take & read_granted;
+  end
+
   // Array read for E2, or for the op entering it
   always_comb begin
     for (int p = 0; p < NUM_LS; p++) begin
-      if (issue_pipe.hold[ST_E2] || !enter_e2[p]) begin
+      if (pf_take[p]) begin
+        read_set[p] = pf_read_set;
+        read_row[p] = '0;
+      end else if (issue_pipe.hold[ST_E2] || !enter_e2[p]) begin
         read_set[p] = e2_q[p].vaddr[13:6];
         read_row[p] = e2_q[p].vaddr[5:4];
       end else begin
@@ -219,6 +260,7 @@ module lod_lsu_pipe
             e2_q[p].alias_index <= issue_lsu_e1[p].uop.mem.alias_index;
             e2_q[p].check <= issue_lsu_e1[p].uop.mem.check;
             e2_q[p].check_mask <= issue_lsu_e1[p].uop.mem.check_mask;
+            e2_q[p].name <= name_e1_q[p];
           end
         end else if (issue_pipe.kill[ST_E2]) begin
           e2_q[p].valid <= 1'b0;
@@ -285,6 +327,7 @@ module lod_lsu_pipe
 
   e3_t [NUM_LS-1:0]      e3_q;
   ls_resp_t [NUM_LS-1:0] e3_resp;
+  logic [NUM_LS-1:0][WAYS-1:0] mark_cleared_e2;
   logic [NUM_LS-1:0]     e3_stall_pipe;
   logic                  first_late_fault;
 
@@ -302,6 +345,7 @@ module lod_lsu_pipe
             e3_q[p].pick_valid <= sb_pick_valid_e2[p];
             e3_q[p].pick_index <= sb_pick_index_e2[p];
             e3_q[p].line_valid <= state_read_valid[p];
+            e3_q[p].line_mark <= state_read_mark[p] & ~mark_cleared_e2[p];
             e3_q[p].tags <= tag_read_data[p];
             e3_q[p].rows <= data_read_data[p];
           end
@@ -571,6 +615,48 @@ module lod_lsu_pipe
       e3_offset[p] = e3_q[p].paddr[2:0];
       e3_runahead_store[p] = runahead_ctrl.active && e3_q[p].access.is_store && !e3_dropped[p];
       rsc_mark_valid_e3[p] = e3_first[p] && e3_runahead_store[p];
+    end
+  end
+
+  // Prefetcher events of the first E3 decision
+  logic [NUM_LS-1:0] used_hit_pipe;
+
+  always_comb begin
+    for (int p = 0; p < NUM_LS; p++) begin
+      logic [WAYS-1:0] hit_way;
+      logic            has_address;
+      for (int w = 0; w < WAYS; w++) begin
+        hit_way[w] = e3_q[p].line_valid[w]
+                     && e3_q[p].tags[w] == e3_q[p].paddr[PADDR_W-1:PAGE_OFFSET_W];
+      end
+      has_address = e3_first[p] && e3_q[p].access.is_load && !e3_fault[p] && !e3_q[p].access.invalid;
+      pf_event_e3[p].train = has_address;
+      pf_event_e3[p].predict = e3_first[p] && e3_q[p].access.is_load && e3_q[p].access.invalid
+                               && runahead_ctrl.active;
+      pf_event_e3[p].name = e3_q[p].access.name;
+      pf_event_e3[p].vaddr = e3_q[p].access.vaddr[PF_LAST_W-1:0];
+      pf_event_e3[p].page = e3_q[p].paddr[PADDR_W-1:PAGE_OFFSET_W];
+      used_hit_pipe[p] = has_address && |(hit_way & e3_q[p].line_mark);
+      mark_clear[p] = used_hit_pipe[p];
+      mark_clear_set[p] = e3_q[p].access.vaddr[13:6];
+      mark_clear_way[p] = hit_way;
+    end
+    // one line used by both pipes counts once
+    used_hit = PF_USED_W'(used_hit_pipe[0])
+               + PF_USED_W'(used_hit_pipe[1] && !(used_hit_pipe[0]
+                                                  && mark_clear_set[0] == mark_clear_set[1]
+                                                  && mark_clear_way[0] == mark_clear_way[1]));
+  end
+
+  // A mark cleared in E3 now is not seen by the access that reads it in E2
+  always_comb begin
+    for (int p = 0; p < NUM_LS; p++) begin
+      mark_cleared_e2[p] = '0;
+      for (int c = 0; c < NUM_LS; c++) begin
+        if (mark_clear[c] && mark_clear_set[c] == e2_q[p].vaddr[13:6]) begin
+          mark_cleared_e2[p] = mark_cleared_e2[p] | mark_clear_way[c];
+        end
+      end
     end
   end
 

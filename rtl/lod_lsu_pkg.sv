@@ -54,6 +54,45 @@ package lod_lsu_pkg;
   // Stages between E3 and the alias table write at W
   localparam int unsigned LSU_FLIGHT_STAGES = int'(ST_W) - int'(ST_E3);
 
+  // Stride prefetcher: table entry fields, queue places, per-cycle events
+  localparam int unsigned PF_ENTRIES = 32;
+  localparam int unsigned PF_INDEX_W = 5;
+  localparam int unsigned PF_TAG_W = 13;
+  localparam int unsigned PF_LAST_W = 16;
+  localparam int unsigned PF_STRIDE_W = 13;
+  localparam int unsigned PF_COUNT_W = 2;
+  localparam int unsigned PF_PLACES = 4;
+
+  // Name of a load: entry index and tag
+  typedef struct packed {
+    logic [PF_INDEX_W-1:0]         index;
+    logic [PF_TAG_W-1:0]           tag;
+  } pf_name_t;
+
+  // What a pipe tells the prefetcher in its first E3 decision cycle
+  typedef struct packed {
+    logic                          train;
+    logic                          predict;
+    pf_name_t                      name;
+    logic [PF_LAST_W-1:0]          vaddr;
+    logic [PPN_W-1:0]              page;
+  } pf_event_t;
+
+  // A request for one line and the set it is placed in
+  typedef struct packed {
+    logic                          valid;
+    logic [LSU_LINE_W-1:0]         line;
+    logic [LSU_SET_W-1:0]          set;
+  } pf_request_t;
+
+  // Guest loads are named by their own PC, native loads by bundle address and pipe
+  function automatic pf_name_t pf_name(logic [16:1] pc, logic native, logic pipe);
+    pf_name_t name;
+    name.index = pc[5:1] ^ pc[10:6] ^ {4'b0, pipe};
+    name.tag = {native, pipe, pc[16:6]};
+    return name;
+  endfunction
+
   // Byte mask of an aligned access within its doubleword
   function automatic logic [7:0] access_mask(mem_size_e size, logic [2:0] offset);
     logic [7:0] base;

@@ -67,6 +67,12 @@ package lod_pkg;
   localparam int unsigned NUM_MSHRS = 8;
   localparam int unsigned GENERATION_W = 4;
 
+  // Stride prefetcher settings and event counts per cycle
+  localparam int unsigned PF_DISTANCE_W = 4;
+  localparam int unsigned PF_LIMIT_W = 4;
+  localparam int unsigned PF_DROPPED_W = 4;
+  localparam int unsigned PF_USED_W = 2;
+
   // Bus
   localparam int unsigned AXI_ID_W = 4;
   localparam int unsigned AXI_DATA_W = 128;
@@ -691,15 +697,20 @@ package lod_pkg;
     logic                  clean_line;
     logic                  clear_runahead;
     logic                  clear_alias;
+    logic                  prefetch_clear;
     logic [XLEN-1:0]       address;
   } commit_lsu_t;
 
   // store_bus_error: a committed store was lost to an error on its
-  // write-allocate refill; reported like a writeback error
+  // write-allocate refill; reported like a writeback error. The prefetch
+  // fields count the prefetcher's events of the previous cycle.
   typedef struct packed {
     logic                  drain_done;
     logic                  clean_done;
     logic                  store_bus_error;
+    logic                  prefetch_issued;
+    logic [PF_DROPPED_W-1:0] prefetch_dropped;
+    logic [PF_USED_W-1:0]  prefetch_used;
   } lsu_commit_t;
 
   typedef struct packed {
@@ -824,6 +835,9 @@ package lod_pkg;
     logic [PADDR_W-1:0]     hash_base;
     logic [4:0]             hash_size_log2;
     logic [PADDR_W-1:0]     bitmap_base;
+    logic                   prefetch_enable;
+    logic [PF_DISTANCE_W-1:0] prefetch_distance;
+    logic [PF_LIMIT_W-1:0]  prefetch_limit;
     logic [GENERATION_W-1:0] generation;
     logic                   tvm;
     logic                   tw;
@@ -882,7 +896,11 @@ package lod_pkg;
   localparam logic [CSR_ADDR_W-1:0] CSR_DBT_FW_VEC = 12'h7CA;
   localparam logic [CSR_ADDR_W-1:0] CSR_DBT_STATUS = 12'h7CB;
   localparam logic [CSR_ADDR_W-1:0] CSR_DBT_SWUINT = 12'h7CC;
+  localparam logic [CSR_ADDR_W-1:0] CSR_DBT_PREFETCH = 12'h7CD;
+  localparam logic [CSR_ADDR_W-1:0] CSR_DBT_PF_ISSUED = 12'h7CE;
+  localparam logic [CSR_ADDR_W-1:0] CSR_DBT_PF_DROPPED = 12'h7CF;
   localparam logic [CSR_ADDR_W-1:0] CSR_MTIMECMP = 12'h7D0;
+  localparam logic [CSR_ADDR_W-1:0] CSR_DBT_PF_USED = 12'h7D1;
   localparam logic [CSR_ADDR_W-1:0] CSR_FW_RESUME_PC = 12'h7E0;
   localparam logic [CSR_ADDR_W-1:0] CSR_FW_RESUME_MODE = 12'h7E1;
   localparam logic [CSR_ADDR_W-1:0] CSR_FW_UINT_CAUSE = 12'h7E2;
@@ -901,5 +919,11 @@ package lod_pkg;
   localparam int unsigned DBT_CTRL_PROFILE = 3;
   localparam int unsigned DBT_CTRL_LOOKUP = 4;
   localparam int unsigned DBT_CTRL_LOCK = 63;
+
+  // Fields of the prefetcher control register
+  localparam int unsigned DBT_PREFETCH_ENABLE = 0;
+  localparam int unsigned DBT_PREFETCH_DISTANCE = 4;
+  localparam int unsigned DBT_PREFETCH_LIMIT = 8;
+  localparam int unsigned DBT_PF_COUNT_W = 32;
 
 endpackage

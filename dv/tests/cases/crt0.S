@@ -89,6 +89,12 @@ _start:
   la t0, trap_entry
   csrw mtvec, t0
 
+#ifdef LOD_PREFETCH
+  # prefetcher setting of a run built with PREFETCH
+  li t0, LOD_PREFETCH
+  csrw 0x7CD, t0
+#endif
+
   # clear bss
   la t0, __bss_start
   la t1, __bss_end
