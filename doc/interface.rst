@@ -973,7 +973,7 @@ MSHR, or as dropped, with one of the reasons below. Once no request is waiting,
      - the line lies below ``0x8000_0000``
    * - *range*
      - before it enters the queue, and again when it allocates
-     - the line overlaps the translation cache range ``[dbttcbase, dbttcbase | ~dbttcmask]`` in force in that cycle
+     - the line overlaps the translation cache range ``[dbttcbase, dbttcbase | ~dbttcmask]`` in force in that cycle; a prefetch that has allocated its MSHR completes whatever range is written afterwards
    * - *duplicate*
      - when it enters the queue
      - its line equals that of a waiting request, or of the ``LS0`` request entering in the same cycle
@@ -991,16 +991,26 @@ MSHR, or as dropped, with one of the reasons below. Once no request is waiting,
      - it waits in the prefetcher when the prefetcher is turned off, at SFENCE.VMA or at a ``satp`` write
 
 A request that survives its first checks waits in a four-place queue. Its
-line is looked up in the D-cache tags in a cycle when a load/store pipe leaves
-its tag port idle. A request whose line is not cached then allocates a data
-MSHR, provided that at the start of that cycle the prefetches hold fewer than
-``MSHRLIMIT`` MSHRs and at least three of the eight data MSHRs are free, and
-that an MSHR is still free after the pipes and the fill engine have taken
-theirs in that cycle. Otherwise it waits, and its tag check is repeated if a
-refill of its line completes meanwhile. The allocation cannot take the last
-two free MSHRs, so the two misses of one bundle never wait for a prefetch. A
-waiting request can stay in the queue for any time; it leaves only by being
-issued, dropped or cleared.
+line is looked up in the D-cache tags through the tag port of a load/store
+pipe in a cycle in which that pipe needs no array read. This is a cycle in
+which neither the fill engine nor the write stage uses the port, no access
+enters the pipe's E2 other than a plain store, and its E2 holds nothing, a
+plain store, or an access that is held while the bundle in W waits for a
+refill whose data has not all arrived. The ``LS1`` port is taken first. A
+load held in E2 reads its row again in the next cycle, which is still inside
+the wait, so a tag check costs a demand load no cycle. The one exception is a
+runahead entry in the cycle after a check, which can add one cycle to the load
+held in E2.
+
+A request whose line is not cached then allocates a data MSHR, provided that
+the prefetches hold fewer than ``MSHRLIMIT`` MSHRs at the start of that cycle,
+and that at least three of the eight data MSHRs are still free after both
+pipes and the fill engine have taken theirs in that cycle. After a prefetch
+allocation at least two data MSHRs are therefore free at the start of the next
+cycle, so the two misses of one bundle never wait for a prefetch. Otherwise
+the request waits, and its tag check is repeated if a refill of its line
+completes meanwhile. A waiting request can stay in the queue for any time; it
+leaves only by being issued, dropped or cleared.
 
 An issued prefetch is an ordinary refill without a waiting load: its MSHR
 first probes the three other sets where the line could sit and evicts a copy
@@ -1013,10 +1023,11 @@ Counters
 ^^^^^^^^
 
 The three counters are 32 bits wide (bits 63:32 read 0) and wrap. Each counts
-the events below, two cycles after the event. A CSR read takes place at W, so
-it returns every event at least two cycles older than the reading bundle's W.
-Software may write a counter. The write sets bits 31:0, and an event of the
-same cycle is lost.
+the events below. An event of cycle e is added to its counter at the end of
+cycle e+1, so a CSR read at W in cycle r returns every event of cycle r-2 and
+earlier. Software may write a counter. A write at W in cycle w sets bits 31:0,
+the events of cycle w-1 are lost, and the events of cycle w and later are
+added to the written value.
 
 .. list-table::
    :header-rows: 1
@@ -1092,6 +1103,8 @@ Ordering
      - the MSHR becomes a demand miss from then on: it no longer counts against ``MSHRLIMIT``, the waiting accesses get the line as from any refill, the line is installed without a mark, and an error response follows the demand rules of "Error responses" (a precise load access fault, a dropped store with ``BUSERR`` and interrupt 16, a walk access fault, an invalid runahead result)
    * - an error response on a prefetch that no demand access joined
      - nothing is installed, nothing is raised and no status bit is set; the MSHR is freed, and a later access to the line misses and refills it again
+   * - a load merges its miss into a prefetch's MSHR in the cycle in which the MSHR's error response frees it
+     - the load looks up the line again, as after a merge in the cycle of any refill's completion, misses and allocates a demand MSHR of its own; a second error response then follows the demand rules
    * - a prefetch refill and a committed store to the line waiting in the store buffer
      - the store drains into the installed line after the fill, as after a demand refill; a drain that misses while the prefetch is in flight merges into it
    * - a prefetch refill and a gated store to the line
@@ -1107,7 +1120,7 @@ Ordering
    * - reset
      - every request, MSHR and mark is cleared; as for any transaction, ``rst_n`` must be asserted with the interconnect's reset
    * - a prefetch and device memory or the translation cache range
-     - never: no request for such a line allocates an MSHR, and no prefetch AR has an address in either
+     - never: no request allocates an MSHR for a line in device memory or in the range in force in its allocation cycle. A range written after the allocation does not stop the refill, and its clean line is as harmless as a line cached before a range write
 
 
 Memory ordering

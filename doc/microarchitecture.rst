@@ -1114,13 +1114,23 @@ and a checked bit.
 Tag check
 """""""""
 
-A pipe's tag port is idle in a cycle when the port is granted to the pipe
-(neither the fill engine nor the write stage uses it), no access enters E2 on
-that pipe, and no access is held in its E2. In such a cycle the lowest place
-that is not checked and not being checked puts its set on that pipe's array
-address, ``LS1`` first. The pipe's array read then belongs to the prefetcher,
-and because no access enters that pipe's E2, no access reads the result. In
-the next cycle the queue compares the tag row of that copy with the line,
+A pipe's tag port is free for the prefetcher when no load needs its read: the
+access entering E2, if any, is a plain store, and the access in E2 is absent,
+a plain store, or held while W waits on a long refill. The last case is what
+gives dense loops a check at all. A stream such as ``c[i] = a[i] + b[i]`` keeps
+an access entering both pipes every cycle while it hits, and holds both E2
+stages while it misses, so a rule that waited for an empty E2 would never
+check. The long refill is ``w_long_wait``: the oldest pending load is in W and
+waits on an MSHR that is still probing, waiting for the bus or receiving
+beats. Its fill is then at least three cycles away, so the held load, whose
+``e2_fresh_q`` the check clears, reads its row again in the next cycle and is
+fresh again before W can leave. Runahead entry ends the hold at once, which is
+the one case where a check costs the held load a cycle.
+
+In such a cycle, when the fill engine and the write stage leave the port to
+the pipe, the lowest place that is not checked and not being checked puts its
+set on that pipe's array address, ``LS1`` first. The pipe's array read then
+belongs to the prefetcher, and no access reads the result. In the next cycle the queue compares the tag row of that copy with the line,
 using the valid bits of the set from a third read port of the valid flops. A
 hit drops the request (*cached*). A miss sets the checked bit, unless the fill
 engine or the write stage writes that set in this cycle, which leaves the
@@ -1142,10 +1152,11 @@ when the range still allows its line. ``lod_lsu_miss`` serves the port after
 the two pipes and the fill engine. It merges it with no entry: a line that
 matches an entry in use, or an allocation of the same cycle, is reported as a
 match and the request is dropped (*in flight*). Otherwise the port is granted
-only when the prefetch bits of the MSHRs count fewer than ``MSHRLIMIT`` and at
-least three of the eight data entries are free, both from the MSHR registers
-at the start of the cycle, and a data entry is still free after the other
-three ports. A granted request leaves the queue as issued. A request that is
+only when the prefetch bits of the MSHRs count fewer than ``MSHRLIMIT`` at the
+start of the cycle and at least three data entries are still free after the
+other three ports, so at least two are free after it. The free count comes at
+the end of the chain of grants, but it drives only the MSHR and queue
+registers. A granted request leaves the queue as issued. A request that is
 neither granted nor matched stays checked and is offered again in the next
 cycle.
 
@@ -1156,6 +1167,29 @@ pipes merging into one entry in a cycle count once. Nothing else in the MSHR
 differs, so the probe, the read, the writeback wait, the victim and the fill of
 a prefetch are those of any refill, and an error response on an entry whose
 bit is still set simply finds no pending load, drain or walk waiting on it.
+
+Ordering rules
+""""""""""""""
+
+The request path reads the cache state in one cycle and writes it later, so
+its safety rests on the cycles below, which the memory ordering models check
+with a prefetch in flight.
+
+* A refill writes its tag row one cycle after the engine issues its first row
+  and its valid bit in the cycle of its ``fill_done``, and its MSHR is free
+  from the next cycle. A request that saw neither its line in the tags nor an
+  MSHR for it therefore never allocates a line that is cached.
+* ``fill_done`` of the line in the compare cycle or any later cycle sends a
+  request back to its tag check.
+* A write of the set by the fill engine or the write stage in the compare cycle
+  leaves the request unchecked.
+* Any merge of another port clears the MSHR's prefetch bit in the cycle of the
+  merge, also when the fill completes in that cycle.
+* A load that merges in the cycle of a ``fill_done``, an error's included,
+  retries its lookup instead of waiting on the MSHR.
+* A prefetch's MSHR probes the other sets before its read, and the wait for a
+  writeback of the same line is decided when the read is sent, after the
+  probe.
 
 Marks and the used count
 """"""""""""""""""""""""
@@ -1189,8 +1223,10 @@ The prefetch checker (``lod_lsu_prefetch_checker``) asserts that a request in
 T3, a queue place and an allocation on the fourth port never name a device
 line or a line in the range, that each request's line lies in the page of the
 load that made it at the offset of the request rule, that the fourth port is
-never granted with fewer than three free data entries or at the limit, that
-the queue never holds one line twice, and that every request is counted once.
+never granted with fewer than three data entries free after the other ports or
+at the limit, that two data entries are free in the cycle after a prefetch
+allocation, that the queue never holds one line twice, and that every request
+is counted once.
 Its cover points hit each drop reason, a merge of a demand load into a
 prefetch's MSHR, and an error response on a prefetch with and without a demand
 access joined. ``make formal`` proves the page, device and range property on
