@@ -2,7 +2,7 @@
 FORMAL_DIR := $(ROOT)/formal
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_RUNS := skid issue_ctrl biu_handshake biu_order lsu_sb_small lsu_sb_full \
-               mmu_walk_safety mmu_walk_progress
+               mmu_walk_safety mmu_walk_progress lsu_prefetch
 
 formal_sby_skid := lod_biu_skid.sby
 formal_sby_issue_ctrl := lod_issue_ctrl.sby
@@ -12,6 +12,7 @@ formal_sby_lsu_sb_small := lod_lsu_sb.sby small
 formal_sby_lsu_sb_full := lod_lsu_sb.sby full
 formal_sby_mmu_walk_safety := lod_mmu_walk.sby safety
 formal_sby_mmu_walk_progress := lod_mmu_walk.sby progress
+formal_sby_lsu_prefetch := lod_lsu_prefetch.sby
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_RUNS))
 

@@ -12,3 +12,4 @@ rtl/lod_ndec_checker.sv
 rtl/lod_issue_checker.sv
 rtl/lod_int_checker.sv
 rtl/lod_lsu_checker.sv
+rtl/lod_lsu_prefetch_checker.sv

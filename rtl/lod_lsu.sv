@@ -226,6 +226,7 @@ module lod_lsu
   logic [2:0][MSHR_INDEX_W-1:0]      mshr_alloc_index;
   logic [MSHR_ENTRIES-1:0]           mshr_entry_probe;
   logic [MSHR_ENTRIES-1:0]           mshr_entry_filled;
+  logic [MSHR_ENTRIES-1:0]           mshr_entry_waiting;
   logic [MSHR_ENTRIES-1:0]           mshr_entry_error;
   logic [MSHR_ENTRIES-1:0][LINE_W-1:0] mshr_entry_line;
   logic [MSHR_ENTRIES-1:0][SET_W-1:0]  mshr_entry_set;
@@ -279,6 +280,7 @@ module lod_lsu
     .prefetch_used_merge  (pf_used_merge),
     .entry_probe          (mshr_entry_probe),
     .entry_filled         (mshr_entry_filled),
+    .entry_waiting        (mshr_entry_waiting),
     .entry_error          (mshr_entry_error),
     .entry_line           (mshr_entry_line),
     .entry_set            (mshr_entry_set),
@@ -452,6 +454,8 @@ module lod_lsu
   logic [NUM_LS-1:0]              e3_alias_fault;
   alias_load_t [LSU_FLIGHT_STAGES-1:0][NUM_LS-1:0] alias_flight;
   pf_name_t [NUM_LS-1:0]          name_is;
+  logic [MSHR_INDEX_W-1:0]        w_miss_mshr;
+  logic                           w_long_wait;
   logic                           pf_read_valid;
   logic [SET_W-1:0]               pf_read_set;
   logic [NUM_LS-1:0]              pf_read_taken;
@@ -483,6 +487,7 @@ module lod_lsu
     .runahead_ctrl           (runahead_ctrl),
     .issue_lsu_e1            (issue_lsu_e1),
     .name_is                 (name_is),
+    .w_long_wait             (w_long_wait),
     .lsu_issue_e3            (lsu_issue_e3),
     .e2_stall_any            (e2_stall_any),
     .e3_stall_any            (e3_stall_any),
@@ -740,8 +745,20 @@ module lod_lsu
     .device_read_data     (device_read_data),
     .device_read_error    (device_read_error),
     .lsu_issue_return     (lsu_issue_return),
+    .w_miss_mshr          (w_miss_mshr),
     .lsu_runahead         (lsu_runahead)
   );
+
+  // W waits on a refill whose data has not all arrived, so the stages behind it
+  // hold for at least three more cycles
+  always_comb begin
+    w_long_wait = 1'b0;
+    for (int e = 0; e < MSHR_ENTRIES; e++) begin
+      if (w_miss_mshr == MSHR_INDEX_W'(e) && mshr_entry_waiting[e]) begin
+        w_long_wait = lsu_runahead.w_miss_wait;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Alias table

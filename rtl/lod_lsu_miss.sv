@@ -37,6 +37,7 @@ module lod_lsu_miss
   // Entries as the fill engine sees them
   output logic [ENTRIES-1:0]              entry_probe,
   output logic [ENTRIES-1:0]              entry_filled,
+  output logic [ENTRIES-1:0]              entry_waiting,
   output logic [ENTRIES-1:0]              entry_error,
   output logic [ENTRIES-1:0][LINE_W-1:0]  entry_line,
   output logic [ENTRIES-1:0][SET_W-1:0]   entry_set,
@@ -147,7 +148,8 @@ module lod_lsu_miss
     end
   end
 
-  // Prefetch port: counts from the registers, then what the other ports left
+  // Prefetch port: the limit from the registers, the free entries from what the
+  // other ports left, so that two stay free after a prefetch
   localparam int unsigned COUNT_W = $clog2(NUM_MSHRS + 1);
   localparam int unsigned PREFETCH_FREE_MIN = 3;
 
@@ -163,7 +165,7 @@ module lod_lsu_miss
     prefetch_count = '0;
     for (int e = 0; e < NUM_MSHRS; e++) begin
       prefetch_held[e] = prefetch_q[e] && (state_q[e] != MSHR_IDLE);
-      free_count = free_count + COUNT_W'(state_q[e] == MSHR_IDLE);
+      free_count = free_count + COUNT_W'(!taken[e]);
       prefetch_count = prefetch_count + COUNT_W'(prefetch_held[e]);
     end
     prefetch_room = free_count >= COUNT_W'(PREFETCH_FREE_MIN)
@@ -423,6 +425,8 @@ module lod_lsu_miss
     for (int e = 0; e < ENTRIES; e++) begin
       entry_probe[e] = (state_q[e] == MSHR_PROBE);
       entry_filled[e] = (state_q[e] == MSHR_FILLED);
+      entry_waiting[e] = (state_q[e] == MSHR_PROBE) || (state_q[e] == MSHR_READY)
+                         || (state_q[e] == MSHR_SENT);
     end
   end
 

@@ -79,6 +79,7 @@ module lod_lsu_pending
   input  logic                                  device_read_error,
 
   output ls_return_t                            lsu_issue_return,
+  output logic [LSU_MSHR_INDEX_W-1:0]           w_miss_mshr,
   output lsu_runahead_t                         lsu_runahead
 );
 
@@ -441,6 +442,7 @@ module lod_lsu_pending
   end
 
   assign lsu_runahead.w_miss_wait = oldest_in_w && oldest.kind == PEND_REFILL && !device_sent_w_q;
+  assign w_miss_mshr = oldest.mshr;
   assign lsu_runahead.trigger_returned = trigger_q
                                          && (trigger_arrived_q
                                              || (fill_done && fill_line == trigger_line_q));
@@ -448,7 +450,7 @@ module lod_lsu_pending
   // Region numbers and the wait details of the oldest are not needed here
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_fields;
-  assign unused_fields = ^{issue_pipe.region, oldest.wait_mask, oldest.sb_index, oldest.mshr,
+  assign unused_fields = ^{issue_pipe.region, oldest.wait_mask, oldest.sb_index,
                           oldest.vaddr, oldest.device};
   /* verilator lint_on UNUSEDSIGNAL */
 

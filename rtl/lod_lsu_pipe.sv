@@ -14,6 +14,7 @@ module lod_lsu_pipe
   input  runahead_ctrl_t                            runahead_ctrl,
   input  ls_req_t [NUM_LS-1:0]                      issue_lsu_e1,
   input  pf_name_t [NUM_LS-1:0]                     name_is,
+  input  logic                                      w_long_wait,
   output ls_resp_t [NUM_LS-1:0]                     lsu_issue_e3,
   output logic                                      e2_stall_any,
   output logic                                      e3_stall_any,
@@ -202,14 +203,18 @@ module lod_lsu_pipe
     end
   end
 
-  // A port is idle when nothing enters or stays in E2; the prefetcher's tag
-  // check then takes it, LS1 first
+  // The prefetcher's tag check takes a port, LS1 first, that no load needs:
+  // nothing or a plain store enters E2 or stays there. A load held in E2 while
+  // W waits on a long refill reads its row again after the check, well before
+  // the hold ends.
   logic [NUM_LS-1:0] port_idle;
   logic [NUM_LS-1:0] pf_take;
 
   always_comb begin
     for (int p = 0; p < NUM_LS; p++) begin
-      port_idle[p] = !(issue_pipe.hold[ST_E2] && e2_q[p].valid) && !enter_e2[p];
+      port_idle[p] = !(enter_e2[p] && issue_lsu_e1[p].uop.op != MEM_STORE)
+                     && !(issue_pipe.hold[ST_E2] && e2_q[p].valid && !e2_q[p].is_store
+                          && !w_long_wait);
     end
     pf_take[1] = pf_read_valid && port_idle[1];
     pf_take[0] = pf_read_valid && port_idle[0] && !port_idle[1];
@@ -265,7 +270,7 @@ module lod_lsu_pipe
         end else if (issue_pipe.kill[ST_E2]) begin
           e2_q[p].valid <= 1'b0;
         end
-        e2_fresh_q[p] <= read_granted[p];
+        e2_fresh_q[p] <= read_granted[p] && !pf_take[p];
 
         // In runahead a walk that goes to memory makes the waiting access invalid
         if (runahead_ctrl.active && walk_to_memory && e2_tlb_wait[p] && !e2_moves) begin

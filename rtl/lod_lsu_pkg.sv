@@ -85,6 +85,16 @@ package lod_lsu_pkg;
     logic [LSU_SET_W-1:0]          set;
   } pf_request_t;
 
+  // A request in T2, before its page offset is formed
+  typedef struct packed {
+    logic                          valid;
+    logic [PPN_W-1:0]              page;
+    logic [1:0]                    high;
+    logic [PAGE_OFFSET_W-1:0]      base;
+    logic [PF_STRIDE_W-1:0]        stride;
+    logic [PF_DISTANCE_W-1:0]      multiplier;
+  } pf_t2_t;
+
   // Guest loads are named by their own PC, native loads by bundle address and pipe
   function automatic pf_name_t pf_name(logic [16:1] pc, logic native, logic pipe);
     pf_name_t name;

@@ -136,7 +136,9 @@ module lod_lsu_prefetch_queue
   // T3: range, duplicates and free places
   logic [NUM_LS-1:0]              enter;
   logic [NUM_LS-1:0][PLACE_W-1:0] enter_place;
-  logic [NUM_LS-1:0]              enter_drop;
+  logic [NUM_LS-1:0]              drop_range;
+  logic [NUM_LS-1:0]              drop_duplicate;
+  logic [NUM_LS-1:0]              drop_full;
 
   always_comb begin
     logic [PLACES-1:0] free;
@@ -161,9 +163,10 @@ module lod_lsu_prefetch_queue
           enter_place[p] = PLACE_W'(i);
         end
       end
-      enter[p] = request_t3[p].valid && !flush
-                 && !in_range(request_t3[p].line, tc_base, tc_mask) && !duplicate && found;
-      enter_drop[p] = request_t3[p].valid && !enter[p];
+      drop_range[p] = request_t3[p].valid && !flush && in_range(request_t3[p].line, tc_base, tc_mask);
+      drop_duplicate[p] = request_t3[p].valid && !flush && !drop_range[p] && duplicate;
+      drop_full[p] = request_t3[p].valid && !flush && !drop_range[p] && !duplicate && !found;
+      enter[p] = request_t3[p].valid && !flush && !drop_range[p] && !duplicate && found;
       if (enter[p]) begin
         free[enter_place[p]] = 1'b0;
       end
@@ -235,7 +238,7 @@ module lod_lsu_prefetch_queue
       end
     end else begin
       for (int p = 0; p < NUM_LS; p++) begin
-        dropped = dropped + 3'(enter_drop[p]);
+        dropped = dropped + 3'(drop_range[p]) + 3'(drop_duplicate[p]) + 3'(drop_full[p]);
       end
       dropped = dropped + 3'(compare_hit) + 3'(alloc_range || (alloc_valid && alloc_match));
     end

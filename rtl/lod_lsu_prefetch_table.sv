@@ -41,18 +41,8 @@ module lod_lsu_prefetch_table
     end
   end
 
-  // T2 stage: the request before its offset is known
-  typedef struct packed {
-    logic                      valid;
-    logic [PPN_W-1:0]          page;
-    logic [1:0]                high;
-    logic [OFFSET_W-1:0]       base;
-    logic [PF_STRIDE_W-1:0]    stride;
-    logic [PF_DISTANCE_W-1:0]  multiplier;
-  } t2_t;
-
-  t2_t [NUM_LS-1:0] t2_q;
-  t2_t [NUM_LS-1:0] t2_next;
+  pf_t2_t [NUM_LS-1:0] t2_q;
+  pf_t2_t [NUM_LS-1:0] t2_next;
 
   // T1: read, update and write back
   logic [NUM_LS-1:0]                  write;
