@@ -13,3 +13,4 @@ rtl/lod_issue_checker.sv
 rtl/lod_int_checker.sv
 rtl/lod_lsu_checker.sv
 rtl/lod_core_checker.sv
+rtl/lod_lsu_prefetch_checker.sv
