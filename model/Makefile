@@ -1,7 +1,9 @@
 # Murphi models of the memory ordering protocol; run outside CI
 BUILD ?= ../build/model
-MODELS := lsu_messages lsu_pipeline
-RUMUR_FLAGS := --deadlock-detection stuck
+MODELS := lsu_messages lsu_pipeline lsu_prefetch
+# 0 takes every hardware thread of the machine that builds the checker
+THREADS ?= 0
+RUMUR_FLAGS := --deadlock-detection stuck --threads $(THREADS)
 CFLAGS := -O2 -mcx16
 
 .PHONY: all clean $(MODELS)
