@@ -69,6 +69,12 @@ TOP_SELF_TESTS += return_cold_call
 # A direct call and a register jump with one target share a fetch block and
 # the history before it, and neither may mispredict
 TOP_SELF_TESTS += call_indirect_alias
+# Prefetch fills against the memory ordering rules, one per race and per
+# counterexample of the prefetch model (Memory ordering, section "Prefetch fills")
+PF_MODEL_TESTS := pf_model_error_silent pf_model_join_error pf_model_join_runahead \
+  pf_model_stale_check pf_model_drain_race pf_model_dirty_victim pf_model_synonym \
+  pf_model_reset pf_model_cap
+TOP_SELF_TESTS += $(PF_MODEL_TESTS)
 TOP_TESTS := $(TOP_SPIKE_TESTS) $(TOP_SELF_TESTS) $(TOP_FIGURE_TESTS)
 
 TOP_PROGRAM_sort_slow_memory := sort
@@ -135,6 +141,18 @@ TOP_PROGRAM_runahead_prefetch := runahead_64
 TOP_ARGS_runahead_prefetch := +l2_latency=150 +dram_latency=150 +ready_percent=100 +valid_percent=100
 TOP_CHECK_runahead_gather := prefetch
 TOP_ARGS_runahead_gather := $(TOP_ARGS_runahead_prefetch)
+
+TOP_ARGS_pf_model_error_silent := +slverr_low=81800200 +slverr_high=818003ff +dram_latency=200
+TOP_ARGS_pf_model_join_error := +slverr_low=818101c0 +slverr_high=8181023f +dram_latency=300
+TOP_ARGS_pf_model_join_runahead := +slverr_low=818301c0 +slverr_high=818301ff +l2_latency=150 +dram_latency=300
+TOP_ARGS_pf_model_stale_check := +l2_latency=40 +dram_latency=400
+TOP_ARGS_pf_model_drain_race := +l2_latency=60 +dram_latency=150
+TOP_ARGS_pf_model_dirty_victim := +l2_latency=60 +dram_latency=150 +ready_percent=30 +valid_percent=40
+TOP_ARGS_pf_model_synonym := +l2_latency=100 +dram_latency=200 +ready_percent=40 +valid_percent=50
+TOP_ARGS_pf_model_reset := +reset_pulse_at=9000 +l2_latency=60 +dram_latency=150 +ready_percent=100 +valid_percent=100
+TOP_EXPECT_pf_model_reset := reset pulse at cycle
+TOP_ARGS_pf_model_cap := +dram_latency=400 +ready_percent=100 +valid_percent=100
+$(foreach t,$(PF_MODEL_TESTS),$(eval $(TOP_PROG)/$(t).elf: $(TOP_CASES)/pf_model.h))
 
 TOP_ARGS_runahead_interrupt := +l2_latency=150 +dram_latency=150 +ready_percent=100 +valid_percent=100
 TOP_ARGS_runahead_mispredict := $(TOP_ARGS_runahead_interrupt)
@@ -331,6 +349,13 @@ NATIVE_EXPECT_native_bus_error := --expect-rollback xlate_error_mid:5 --expect-r
 NATIVE_MIN_COMMITS_native_bus_error := 0
 NATIVE_XLATE_native_firmware := --native $(TOP_CASES)/native_firmware.nat
 NATIVE_MIN_COMMITS_native_firmware := 0
+
+# Design-review row 22 in native mode: a native load joins a prefetch whose
+# refill fails, and the region rolls back
+NATIVE_SELF_TESTS += pf_model_join_native
+NATIVE_ARGS_pf_model_join_native := +slverr_low=818701c0 +slverr_high=818701ff +dram_latency=300
+NATIVE_EXPECT_pf_model_join_native := --expect-rollback xlate_join:5
+$(NATIVE_PROG)/pf_model_join_native.elf: $(TOP_CASES)/pf_model.h
 
 # Random native streams on fixed seeds: random blocks with random illegal bundles,
 # checked against the reference simulator, and with random interrupts, checked
