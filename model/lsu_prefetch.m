@@ -114,7 +114,6 @@ var
   native_mode: boolean;
   runahead: boolean;
   trigger: mshr_t;
-  bus_error: boolean;
   budget: budget_t;
   resets: 0..RESET_BUDGET;
 
@@ -302,7 +301,6 @@ begin
   native_mode := false;
   runahead := false;
   undefine trigger;
-  bus_error := false;
   -- dirty lines and unfinished writebacks are lost with the reset
   for l: line_t do drained[l] := memory[l]; end;
 end;
@@ -607,12 +605,13 @@ begin
           & native_mode "a refill error rolls back a native load";
     if !silent then
       if mshr[m].for_store & store.valid & store.line = l then
-        -- dropped and reported, as a write-allocate error always is
+        -- dropped and reported with interrupt 16, as a write-allocate error
+        -- always is
+        cover mshr[m].for_store "a store error drops the store";
         store.valid := false;
         undefine store.line;
         undefine store.set;
         undefine store.value;
-        bus_error := true;
       end;
       if ld.state = L_WAIT_REFILL & ld.mshr = m then
         -- access fault in guest mode, rollback in native mode
