@@ -1,7 +1,8 @@
 -- Cycle-by-cycle model of the two load/store pipes from E2 to W in guest mode:
 -- E2 pick by virtual address and array read, E3 physical check, store address
 -- in E3 and data in E5, held stages, the store buffer drain by read-modify-write,
--- refills with eviction, writeback and synonym probe, over one array port.
+-- refills with eviction, writeback and synonym probe, over one array port, and
+-- one prefetch request whose tag check borrows that port.
 
 const
   SB_SIZE: 3;
@@ -10,11 +11,14 @@ const
   NUM_PA: 2;
   NUM_VALUES: 4;        -- data values; stores take them in turn from 1
   OP_BUDGET: 5;
+  PREFETCH_OP_BUDGET: 3;       -- operations of a run with a prefetch request
 
   BUG_E2_NO_REREAD: false;     -- a held E2 keeps array data across a write
   BUG_E3_PICK_ONLY: false;     -- E3 checks only the picked entry
   BUG_NO_SYNONYM_PROBE: false; -- a miss allocates without probing the other set
   BUG_FORWARD_EARLY: false;    -- forward before the store data is captured
+  BUG_CHECK_SURVIVES_FILL: false;  -- a refill of its line after the compare cycle keeps the check
+  BUG_CHECK_NEVER_CLEARED: false;  -- no refill of its line clears the check
 
 type
   va_t: 0..NUM_VA-1;
@@ -75,6 +79,17 @@ type
     pa: pa_t;
     va: va_t;
     value: value_t;
+    prefetch: boolean;
+  end;
+
+  -- A request reads its set's tags in a cycle the port is idle, compares them
+  -- in the next and may allocate from the one after
+  request_state_t: enum { P_NONE, P_WAIT, P_COMPARE, P_CHECKED };
+  request_t: record
+    state: request_state_t;
+    va: va_t;
+    tag_valid: boolean;
+    tag_pa: pa_t;
   end;
 
   engine_t: enum { G_IDLE, G_DRAIN_READ };
@@ -93,9 +108,11 @@ var
   memory: array [pa_t] of value_t;
   drained: array [pa_t] of value_t;  -- ghost
   engine: engine_t;
+  request: request_t;
   translate: array [va_t] of pa_t;   -- fixed per run; equal entries are synonyms
   next_value: value_t;
   budget: budget_t;
+  requests: 0..1;
 
 -- Helpers
 
@@ -168,6 +185,43 @@ begin
   return NUM_MSHRS;
 end;
 
+procedure allocate(m: mshr_t; v: va_t; is_prefetch: boolean);
+var a: pa_t;
+begin
+  a := translate[v];
+  mshr[m].pa := a;
+  mshr[m].va := v;
+  undefine mshr[m].value;
+  mshr[m].prefetch := is_prefetch;
+  mshr[m].state := M_READ;
+  for o: va_t do
+    if o != v & cache[o].valid & cache[o].pa = a & !BUG_NO_SYNONYM_PROBE then
+      mshr[m].state := M_EVICT_SYNONYM;
+    end;
+  end;
+end;
+
+procedure clear_request();
+begin
+  request.state := P_NONE;
+  undefine request.va;
+  undefine request.tag_valid;
+  undefine request.tag_pa;
+end;
+
+function lookup_waiting(): boolean;
+begin
+  for p: pipe_t do
+    if e3.slot[p].op = OP_LOAD & e3.slot[p].status = S_LOOKUP
+       | e4.slot[p].op = OP_LOAD & e4.slot[p].status = S_LOOKUP
+       | e5.slot[p].op = OP_LOAD & e5.slot[p].status = S_LOOKUP
+       | wb.slot[p].op = OP_LOAD & wb.slot[p].status = S_LOOKUP then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
 -- Start or merge a line miss for virtual line v
 function start_miss(v: va_t): mshr_ptr_t;
 var m: mshr_ptr_t; a: pa_t;
@@ -177,16 +231,10 @@ begin
   if m = NUM_MSHRS then
     m := free_mshr();
     if m != NUM_MSHRS then
-      mshr[m].pa := a;
-      mshr[m].va := v;
-      undefine mshr[m].value;
-      mshr[m].state := M_READ;
-      for o: va_t do
-        if o != v & cache[o].valid & cache[o].pa = a & !BUG_NO_SYNONYM_PROBE then
-          mshr[m].state := M_EVICT_SYNONYM;
-        end;
-      end;
+      allocate(m, v, false);
     end;
+  else
+    mshr[m].prefetch := false;
   end;
   return m;
 end;
@@ -325,6 +373,9 @@ begin
   return s.op = OP_LOAD & s.status != S_DONE;
 end;
 
+-- A run either has the synonym mapping or two distinct lines, and either has
+-- the full budget or a shorter one with one prefetch request
+ruleset synonyms: boolean; prefetching: boolean do
 startstate
 begin
   clear_stage(e2);
@@ -354,70 +405,41 @@ begin
     undefine mshr[m].pa;
     undefine mshr[m].va;
     undefine mshr[m].value;
+    mshr[m].prefetch := false;
   end;
+  clear_request();
   for a: pa_t do
     memory[a] := 0;
     drained[a] := 0;
   end;
   engine := G_IDLE;
   translate[0] := 0;
-  translate[1] := 0;          -- synonyms: both virtual lines map to one line
+  translate[1] := (synonyms ? 0 : 1);
   next_value := 1;
-  budget := OP_BUDGET;
+  if prefetching then
+    budget := PREFETCH_OP_BUDGET;
+    requests := 1;
+  else
+    budget := OP_BUDGET;
+    requests := 0;
+  end;
+end;
 end;
 
-startstate
-begin
-  clear_stage(e2);
-  clear_stage(e3);
-  clear_stage(e4);
-  clear_stage(e5);
-  clear_stage(wb);
-  for i: sb_index_t do
-    sb[i].valid := false;
-    undefine sb[i].pa;
-    undefine sb[i].va;
-    undefine sb[i].data_valid;
-    undefine sb[i].value;
-    undefine sb[i].ghost;
-    undefine sb[i].committed;
-  end;
-  sb_head := 0;
-  sb_count := 0;
-  for v: va_t do
-    cache[v].valid := false;
-    undefine cache[v].pa;
-    undefine cache[v].value;
-    cache[v].dirty := false;
-  end;
-  for m: mshr_t do
-    mshr[m].state := M_IDLE;
-    undefine mshr[m].pa;
-    undefine mshr[m].va;
-    undefine mshr[m].value;
-  end;
-  for a: pa_t do
-    memory[a] := 0;
-    drained[a] := 0;
-  end;
-  engine := G_IDLE;
-  translate[0] := 0;
-  translate[1] := 1;          -- two distinct lines in two sets
-  next_value := 1;
-  budget := OP_BUDGET;
-end;
 
 -- One clock cycle. The parameters are the inputs of the cycle: the bundle that
 -- enters E2, whether the store data operand of E5 is late, and whether memory
 -- answers the oldest outstanding read. Every decision reads the state at the
 -- start of the cycle, as registers would; array and buffer writes land at its end.
 ruleset op0: op_t; va0: va_t; op1: op_t; va1: va_t; data_late: boolean;
-        answer: boolean do
+        answer: boolean; ask: 0..NUM_VA; passed: boolean do
 rule "cycle"
   -- guest pairing: never a store followed by a load
   !(op0 = OP_STORE & op1 = OP_LOAD)
   & !(op0 = OP_NONE & op1 != OP_NONE)
   & (op0 = OP_NONE | budget >= (op1 = OP_NONE ? 1 : 2))
+  & (ask = NUM_VA | request.state = P_NONE & requests > 0)
+  & (!passed | request.state = P_CHECKED)
   & !(data_late & !e5.valid)
   & !(answer & !exists m: mshr_t do mshr[m].state = M_READ end)
 ==>
@@ -432,7 +454,18 @@ var
   victim: va_t;
   incoming: stage_t;
   written: array [va_t] of boolean;
+  compare_now: boolean;
+  offered: boolean;
+  port_lookup: boolean;
+  filled: boolean;
+  filled_pa: pa_t;
 begin
+  compare_now := request.state = P_COMPARE;
+  -- the queue offers one checked place a cycle, so this one may be passed over
+  offered := request.state = P_CHECKED & !passed;
+  port_lookup := lookup_waiting();
+  filled := false;
+
   -- Stalls of this cycle
   hold_w := wb.valid & (slot_incomplete(wb.slot[0]) | slot_incomplete(wb.slot[1]));
   hold_e5 := hold_w | (e5.valid & data_late);
@@ -540,6 +573,17 @@ begin
     end;
   end;
 
+  -- Prefetch compare of the tags read last cycle
+  if compare_now then
+    if request.tag_valid & request.tag_pa = translate[request.va] then
+      clear_request();
+    else
+      request.state := P_CHECKED;
+      undefine request.tag_valid;
+      undefine request.tag_pa;
+    end;
+  end;
+
   -- Fill engine acts
   switch action
   case A_DRAIN_READ:
@@ -588,7 +632,14 @@ begin
       refill_done(e5.slot[p], refill);
       refill_done(wb.slot[p], refill);
     end;
+    filled := true;
+    filled_pa := mshr[refill].pa;
+    if request.state = P_CHECKED & translate[request.va] = filled_pa
+       & !BUG_CHECK_NEVER_CLEARED & (compare_now | !BUG_CHECK_SURVIVES_FILL) then
+      request.state := P_WAIT;
+    end;
     mshr[refill].state := M_IDLE;
+    mshr[refill].prefetch := false;
     undefine mshr[refill].pa;
     undefine mshr[refill].va;
     undefine mshr[refill].value;
@@ -606,6 +657,18 @@ begin
   case A_DRAIN_MISS:
     m := start_miss(sb[sb_head].va);
   else
+  end;
+
+  -- The prefetch port comes after the pipes and the fill engine, and an MSHR
+  -- whose refill completes this cycle still counts as a match
+  if offered then
+    if mshr_for(translate[request.va]) != NUM_MSHRS
+       | filled & filled_pa = translate[request.va] then
+      clear_request();
+    elsif request.state = P_CHECKED & free_mshr() != NUM_MSHRS then
+      allocate(free_mshr(), request.va, true);
+      clear_request();
+    end;
   end;
 
   -- Memory answers one read
@@ -698,12 +761,30 @@ begin
       end;
     end;
   end;
+
+  -- The prefetch reads its tags when neither the engine, a retried lookup
+  -- nor an access in E2 uses the port
+  if request.state = P_WAIT & !port_busy & !port_lookup & !e2.valid then
+    request.state := P_COMPARE;
+    request.tag_valid := cache[request.va].valid;
+    if cache[request.va].valid then
+      request.tag_pa := cache[request.va].pa;
+    else
+      undefine request.tag_pa;
+    end;
+  end;
+  if ask != NUM_VA then
+    requests := requests - 1;
+    request.state := P_WAIT;
+    request.va := ask;
+  end;
 end;
 end;
 
 rule "quiescent"
   budget = 0 & !e2.valid & !e3.valid & !e4.valid & !e5.valid & !wb.valid
   & sb_count = 0 & forall m: mshr_t do mshr[m].state = M_IDLE end
+  & request.state = P_NONE
 ==>
 begin
 end;
