@@ -69,6 +69,22 @@ TOP_SELF_TESTS += return_cold_call
 # A direct call and a register jump with one target share a fetch block and
 # the history before it, and neither may mispredict
 TOP_SELF_TESTS += call_indirect_alias
+
+# Prefetch figure: the strided kernel with the prefetcher off and on, and
+# runahead off and on, 150-cycle memory, the array watched line by line
+PF_FIGURE_TESTS := pf_figure_base pf_figure_prefetch pf_figure_runahead pf_figure_both
+TOP_FIGURE_TESTS += $(PF_FIGURE_TESTS)
+PF_FIGURE_FLAGS_base := -DPREFETCH=0 -DRUNAHEAD=0
+PF_FIGURE_FLAGS_prefetch := -DPREFETCH=1 -DRUNAHEAD=0
+PF_FIGURE_FLAGS_runahead := -DPREFETCH=0 -DRUNAHEAD=1
+PF_FIGURE_FLAGS_both := -DPREFETCH=1 -DRUNAHEAD=1
+PF_MEMORY_150 := +l2_latency=150 +dram_latency=150 +ready_percent=100 +valid_percent=100
+$(foreach t,$(PF_FIGURE_TESTS),$(eval TOP_ARGS_$(t) := $(PF_MEMORY_150) +watch_low=81000000 +watch_high=81007fff))
+TOP_CHECK_pf_figure_base := prefetch-kernel
+TOP_CHECK_pf_figure_runahead := prefetch-kernel
+TOP_CHECK_pf_figure_prefetch := prefetch-kernel-used
+TOP_CHECK_pf_figure_both := prefetch-kernel-used
+
 TOP_TESTS := $(TOP_SPIKE_TESTS) $(TOP_SELF_TESTS) $(TOP_FIGURE_TESTS)
 
 TOP_PROGRAM_sort_slow_memory := sort
@@ -164,7 +180,7 @@ top_simulate = $(if $(filter random,$(TOP_START_$(1))),\
   $(call sim_run_random,$(call top_sim_args,$(1)),lod_tb_top,$(call top_seed,$(1)),lod_core),\
   $(call sim_run,$(call top_sim_args,$(1)),lod_tb_top,$(call top_seed,$(1))))
 
-.PHONY: test-top ipc runahead-figure spike-logs mem-selftest compare-selftest top-programs
+.PHONY: test-top ipc runahead-figure prefetch-figure spike-logs mem-selftest compare-selftest top-programs
 
 # Programs
 $(TOP_PROG) $(TOP_RUN):
@@ -181,6 +197,9 @@ $(TOP_PROG)/runahead_64.elf: $(TOP_CASES)/runahead.S $(TOP_RUNTIME) | $(TOP_PROG
 
 $(TOP_PROG)/runahead_4k.elf: $(TOP_CASES)/runahead.S $(TOP_RUNTIME) | $(TOP_PROG)
 	$(RISCV_CC) $(RISCV_CFLAGS) -DSTRIDE=4096 $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
+
+$(TOP_PROG)/pf_figure_%.elf: $(TOP_CASES)/prefetch_kernel.c $(TOP_CASES)/prefetch.h $(TOP_RUNTIME) | $(TOP_PROG)
+	$(RISCV_CC) $(RISCV_CFLAGS) $(PF_FIGURE_FLAGS_$*) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
 
 $(TOP_PROG)/random_%.S: $(TOP_CASES)/random_program.py | $(TOP_PROG)
 	$(PYTHON) $< --seed $* $@
@@ -267,6 +286,9 @@ ipc: $(addprefix $(TOP_RUN)/,ipc.result branch_nfp.result branch_btb.result)
 runahead-figure: $(addprefix $(TOP_RUN)/,runahead_64.result runahead_4k.result \
   runahead_native_64.result runahead_native_4k.result)
 	@grep -h '^figure' $^
+
+prefetch-figure: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(PF_FIGURE_TESTS)))
+	@$(PYTHON) $(TOP_SCRIPTS)/prefetch_table.py $(addprefix $(TOP_RUN)/,$(addsuffix .log,$(PF_FIGURE_TESTS)))
 
 top-programs: $(foreach test,$(TOP_TESTS),$(TOP_PROG)/$(call top_program,$(test)).hex)
 

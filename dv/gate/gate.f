@@ -1,5 +1,6 @@
 dv/tb/lod_tb_pkg.sv
 dv/tb/lod_tb_store_pkg.sv
+dv/tb/lod_tb_line_pkg.sv
 dv/model/lod_native_pkg.sv
 dv/model/lod_native_model.sv
 dv/tb/lod_tb_device.sv

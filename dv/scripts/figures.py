@@ -18,7 +18,39 @@ TARGETS = {
     "exit-native": ("bubbles on a predicted EXIT into another translation", "<=", 2),
     "exit-guest": ("bubbles on a predicted EXIT x1 back to guest code", "<=", 0.1),
     "exit-native-btb": ("bubbles on a predicted EXIT into another translation, BTB hit only", "<=", 2),
+    "prefetch-kernel": ("cycles per iteration of the strided kernel", None, None),
+    "prefetch-kernel-used": ("lines read ahead of their demand load and used by it", ">=", 1),
 }
+
+
+def prefetch_kernel(text, kind, problems):
+    """Cycles per iteration and demand misses of the strided kernel; with the
+    prefetcher on, the lines it brought in must be used by demand loads."""
+    window = re.search(r"window: instructions (\d+) cycles (\d+)", text)
+    kernel = re.search(r"kernel: (\d+) iterations", text)
+    demand = re.search(r"lines: (\d+) demand loads, (\d+) waited for a refill, (\d+) faulted, "
+                       r"(\d+) lines read before their first demand load and then used", text)
+    counters = re.search(r"prefetch: issued (\d+) dropped (\d+) used (\d+)", text)
+    if not (window and kernel and demand):
+        return None
+    cycles, iterations = int(window.group(2)), int(kernel.group(1))
+    loads, waits, ahead = int(demand.group(1)), int(demand.group(2)), int(demand.group(4))
+    if iterations == 0 or loads != iterations:
+        problems.append(f"{loads} demand loads of the array for {iterations} iterations")
+        return None
+    print(f"figure: cycles per iteration {cycles / iterations:.2f}")
+    print(f"figure: demand misses {waits} of {loads} loads")
+    print(f"figure: lines read ahead of their demand load and used by it {ahead}")
+    if counters:
+        print(f"figure: prefetch counters issued {counters.group(1)} dropped {counters.group(2)} "
+              f"used {counters.group(3)}")
+    if kind == "prefetch-kernel":
+        return cycles / iterations
+    if not counters:
+        problems.append("the program printed no prefetch counters")
+    elif int(counters.group(3)) < 1:
+        problems.append("no prefetched line was used by a load")
+    return ahead
 
 
 def main():
@@ -39,7 +71,9 @@ def main():
 
     if args.sim_status != 0 or "TEST PASSED" not in text:
         problems.append("the measurement run did not pass")
-    if args.kind == "native-uops":
+    if args.kind.startswith("prefetch-kernel"):
+        value = prefetch_kernel(text, args.kind, problems)
+    elif args.kind == "native-uops":
         match = re.search(r"native window: iterations (\d+) bundles (\d+) micro-ops (\d+) cycles (\d+)", text)
         if match:
             iterations, bundles, uops, cycles = (int(group) for group in match.groups())
@@ -106,6 +140,8 @@ def main():
             print(f"figure: {instructions} instructions, {cycles} cycles, {taken} taken transfers")
     if value is None:
         problems.append("the log holds no measurement")
+    elif relation is None:
+        print(f"figure: {label}: {value:.2f} (measured, no target)")
     else:
         met = value >= target if relation == ">=" else value <= target
         print(f"figure: {label}: {value:.2f} (target {relation} {target})")

@@ -105,6 +105,8 @@ module lod_tb_axi_mem
   int unsigned valid_percent = 80;
   bit          interleave = 0;
   bit          read_trace = 0;
+  bit          slverr_once = 0;
+  bit          slverr_seen [bit [33:0]];
   logic [39:0] slverr_low = '1;
   logic [39:0] slverr_high = '0;
   logic [39:0] decerr_low = '1;
@@ -148,6 +150,7 @@ module lod_tb_axi_mem
     read_trace = $test$plusargs("read_trace");
     void'($value$plusargs("slverr_low=%h", slverr_low));
     void'($value$plusargs("slverr_high=%h", slverr_high));
+    void'($value$plusargs("slverr_once=%d", slverr_once));
     void'($value$plusargs("decerr_low=%h", decerr_low));
     void'($value$plusargs("decerr_high=%h", decerr_high));
     void'($value$plusargs("write_error_low=%h", write_error_low));
@@ -291,6 +294,12 @@ module lod_tb_axi_mem
         burst.len = axi_arlen;
         burst.size = axi_arsize;
         burst.resp = response_for(axi_araddr);
+        if (slverr_once && burst.resp == RESP_SLVERR && is_memory(axi_araddr)) begin
+          if (slverr_seen.exists(axi_araddr[39:6])) begin
+            burst.resp = RESP_OKAY;
+          end
+          slverr_seen[axi_araddr[39:6]] = 1;
+        end
         burst.due = cycle + latency_for(axi_araddr);
         if (burst.resp != RESP_OKAY && is_memory(axi_araddr)) begin
           line_error(axi_araddr);

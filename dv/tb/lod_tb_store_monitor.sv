@@ -42,6 +42,7 @@ module lod_tb_store_monitor
     logic [39:0]          pa;
     bit                   pa_known;
     logic [REGION_W-1:0]  region;
+    longint               e3_cycle;
   } record_t;
 
   record_t     stage [NUM_STAGES][NUM_LS];
@@ -84,6 +85,7 @@ module lod_tb_store_monitor
     record.pa = '0;
     record.pa_known = 0;
     record.region = '0;
+    record.e3_cycle = 0;
     return record;
   endfunction
 
@@ -180,6 +182,7 @@ module lod_tb_store_monitor
           stage[ST_E3][p].decided = 1;
           stage[ST_E3][p].faulted = lsu_issue_e3[p].fault.valid;
           stage[ST_E3][p].pending = lsu_issue_e3[p].status == LS_PENDING;
+          stage[ST_E3][p].e3_cycle = lod_tb_line_pkg::now;
 
           // Physical address from the DTLB fills; native-class accesses carry
           // physical addresses already
@@ -248,6 +251,12 @@ module lod_tb_store_monitor
 
       // Records leave W: gated until their region commits, dropped in runahead
       for (int p = 0; p < NUM_LS; p++) begin
+        if (stage[ST_W][p].valid && stage[ST_W][p].op == MEM_LOAD && stage[ST_W][p].pa_known
+            && issue_pipe.valid[ST_W] && !issue_pipe.hold[ST_W]
+            && (!issue_pipe.kill[ST_W] || stage[ST_W][p].faulted) && !runahead_ctrl.active) begin
+          lod_tb_line_pkg::demand_load(stage[ST_W][p].pa, stage[ST_W][p].e3_cycle,
+                                       stage[ST_W][p].pending, stage[ST_W][p].faulted);
+        end
         if (stage[ST_W][p].valid && !stage[ST_W][p].faulted && stage[ST_W][p].pa_known
             && issue_pipe.valid[ST_W] && !issue_pipe.hold[ST_W] && !issue_pipe.kill[ST_W]
             && !runahead_ctrl.active) begin

@@ -90,6 +90,8 @@ module lod_tb_top;
   int unsigned  runahead_native_max = 0;
   bit           finished = 0;
   logic         rst_n_previous = 1'b0;
+  int unsigned  reset_pulse_refills = 0;
+  logic [39:0]  refill_address [16][$];
 
   // Core state that the bench follows, read at the commit unit's ports through
   // its bound monitor. A netlist keeps the unit with its port names, so the
@@ -113,6 +115,8 @@ module lod_tb_top;
     void'($value$plusargs("reset_pulse_at=%d", reset_pulse_at));
     void'($value$plusargs("reset_pulse_cycles=%d", reset_pulse_cycles));
     void'($value$plusargs("irq_after_reset=%d", irq_after_reset));
+    void'($value$plusargs("reset_pulse_refills=%d", reset_pulse_refills));
+    lod_tb_line_pkg::configure();
     void'($value$plusargs("hart_id=%h", hart_id));
     if (time_divider == 0) begin
       time_divider = 1;
@@ -125,11 +129,17 @@ module lod_tb_top;
   end
 
   // Mid-traffic reset of the core and the memory model together. The reset is
-  // asserted between clock edges, as an asynchronous reset may be.
+  // asserted between clock edges, as an asynchronous reset may be. With
+  // +reset_pulse_refills it waits from that cycle on until so many data
+  // refills are outstanding.
+  bit reset_pulse_done = 0;
   always @(posedge clk) begin
-    if (reset_pulse_at != 0 && cycle == reset_pulse_at) begin
+    if (reset_pulse_at != 0 && cycle >= reset_pulse_at && !reset_pulse_done
+        && data_reads_outstanding >= reset_pulse_refills) begin
+      reset_pulse_done = 1;
       #2 rst_n = 1'b0;
-      $display("tb: reset pulse at cycle %0d", cycle);
+      $display("tb: reset pulse at cycle %0d with %0d data refills outstanding", cycle,
+               data_reads_outstanding);
       repeat (reset_pulse_cycles) @(posedge clk);
       rst_n <= 1'b1;
     end
@@ -262,6 +272,32 @@ module lod_tb_top;
     .exit_code        (exit_code)
   );
 
+  always @(negedge clk) begin
+    lod_tb_line_pkg::now++;
+  end
+
+  // Data refills and device reads at the bus, line by line
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (refill_address[i]) begin
+        refill_address[i].delete();
+      end
+      lod_tb_line_pkg::reset();
+    end else begin
+      if (axi_arvalid && axi_arready && axi_arid >= 4'd2 && axi_arid <= 4'd9) begin
+        refill_address[axi_arid].push_back(axi_araddr);
+        lod_tb_line_pkg::refill_read(axi_araddr, core_runahead_ctrl.active, data_reads_outstanding);
+      end
+      if (axi_arvalid && axi_arready && is_device(axi_araddr)) begin
+        lod_tb_line_pkg::device_read();
+      end
+      if (axi_rvalid && axi_rready && axi_rlast && axi_rid >= 4'd2 && axi_rid <= 4'd9
+          && refill_address[axi_rid].size() != 0) begin
+        lod_tb_line_pkg::refill_response(refill_address[axi_rid].pop_front(), axi_rresp != 2'b00);
+      end
+    end
+  end
+
   // Locked and exclusive accesses are never used
   a_no_lock: assert property (@(posedge clk) disable iff (!rst_n)
     (axi_arvalid |-> !axi_arlock) and (axi_awvalid |-> !axi_awlock))
@@ -357,6 +393,7 @@ module lod_tb_top;
     $display("runahead: episodes %0d, most refills outstanding in one episode %0d, most sent in one episode %0d, most outstanding overall %0d",
              episodes, runahead_max, runahead_episode_new_max, overall_max);
     report_prefetch();
+    lod_tb_line_pkg::report();
     $display("runahead: native episodes %0d, most refills outstanding in one native episode %0d",
              native_episodes, runahead_native_max);
     $display("tb: %0d reads and %0d writes accepted", u_memory.reads_accepted,
@@ -366,6 +403,10 @@ module lod_tb_top;
     if (lod_tb_store_pkg::errors != 0) begin
       passed = 0;
       reason = $sformatf("%s; %0d store scoreboard errors", reason, lod_tb_store_pkg::errors);
+    end
+    if (lod_tb_line_pkg::errors != 0) begin
+      passed = 0;
+      reason = $sformatf("%s; %0d refill check errors", reason, lod_tb_line_pkg::errors);
     end
     if (passed) begin
       $display("TEST PASSED");

@@ -1,0 +1,298 @@
+// Data refills at the bus and the demand loads that used them, line by line
+/* verilator lint_off BLKSEQ */ // testbench bookkeeping updates at once
+/* verilator lint_off PROCASSINIT */ // testbench variables start from their declared values
+package lod_tb_line_pkg;
+
+  localparam int unsigned NUM_FORBIDDEN = 4;
+
+  // A response this close to a demand load's E3 may or may not have been seen
+  // by it, so the error rule accepts either outcome there
+  localparam longint RACE_CYCLES = 4;
+
+  typedef struct {
+    int unsigned reads;
+    int unsigned read_errors;
+    int unsigned runahead_reads;
+    longint      first_read;
+    longint      first_response;
+    bit          first_error;
+    bit          responded;
+    int unsigned demand_loads;
+    int unsigned demand_waits;
+    int unsigned demand_faults;
+    longint      first_demand;
+  } line_t;
+
+  // Settings
+  logic [39:0] watch_low = '1;
+  logic [39:0] watch_high = '0;
+  logic [39:0] forbid_low [NUM_FORBIDDEN];
+  logic [39:0] forbid_high [NUM_FORBIDDEN];
+  bit          error_rule = 0;
+  int unsigned expect_joined_errors = 0;
+  int unsigned expect_early_errors = 0;
+  int unsigned expect_prefetched_used = 0;
+  longint      pair_gap = 0;
+  int unsigned expect_pairs = 0;
+  bit          line_trace = 0;
+
+  // Clock count, advanced by the bench on the falling edge so that every
+  // process of a rising edge sees one value
+  longint      now = 0;
+
+  // Records
+  line_t       lines [bit [33:0]];
+  int unsigned errors = 0;
+  int unsigned forbidden_reads = 0;
+  int unsigned device_reads = 0;
+  int unsigned joined_errors = 0;
+  int unsigned early_errors = 0;
+  int unsigned raced_errors = 0;
+
+  function automatic void configure();
+    for (int i = 0; i < NUM_FORBIDDEN; i++) begin
+      forbid_low[i] = '1;
+      forbid_high[i] = '0;
+      void'($value$plusargs($sformatf("forbid%0d_low=%%h", i), forbid_low[i]));
+      void'($value$plusargs($sformatf("forbid%0d_high=%%h", i), forbid_high[i]));
+    end
+    void'($value$plusargs("watch_low=%h", watch_low));
+    void'($value$plusargs("watch_high=%h", watch_high));
+    void'($value$plusargs("error_rule=%d", error_rule));
+    void'($value$plusargs("expect_joined_errors=%d", expect_joined_errors));
+    void'($value$plusargs("expect_early_errors=%d", expect_early_errors));
+    void'($value$plusargs("expect_prefetched_used=%d", expect_prefetched_used));
+    void'($value$plusargs("pair_gap=%d", pair_gap));
+    void'($value$plusargs("expect_pairs=%d", expect_pairs));
+    line_trace = $test$plusargs("line_trace");
+  endfunction
+
+  function automatic void fail(string message);
+    errors++;
+    $error("lines: %s", message);
+  endfunction
+
+  function automatic bit watched(logic [39:0] address);
+    return address >= watch_low && address <= watch_high;
+  endfunction
+
+  function automatic line_t empty_line();
+    line_t line;
+    line.reads = 0;
+    line.read_errors = 0;
+    line.runahead_reads = 0;
+    line.first_read = -1;
+    line.first_response = -1;
+    line.first_error = 0;
+    line.responded = 0;
+    line.demand_loads = 0;
+    line.demand_waits = 0;
+    line.demand_faults = 0;
+    line.first_demand = -1;
+    return line;
+  endfunction
+
+  function automatic void touch(bit [33:0] line);
+    if (!lines.exists(line)) begin
+      lines[line] = empty_line();
+    end
+  endfunction
+
+  // A data refill (read IDs 2 to 9) accepted on AR
+  function automatic void refill_read(logic [39:0] address, bit runahead, int unsigned outstanding);
+    bit [33:0] line = address[39:6];
+    for (int i = 0; i < NUM_FORBIDDEN; i++) begin
+      if (address <= forbid_high[i] && address + 40'd63 >= forbid_low[i]) begin
+        forbidden_reads++;
+        fail($sformatf("cycle %0d: data refill of line %h inside the forbidden range %h to %h",
+                       now, address, forbid_low[i], forbid_high[i]));
+      end
+    end
+    if (!watched(address)) begin
+      return;
+    end
+    touch(line);
+    if (lines[line].reads == 0) begin
+      lines[line].first_read = now;
+    end
+    lines[line].reads++;
+    lines[line].runahead_reads += runahead;
+    if (line_trace) begin
+      $display("lines: cycle %0d read %h%s, %0d refills outstanding", now, address,
+               runahead ? " in runahead" : "", outstanding);
+    end
+  endfunction
+
+  // Last beat of a data refill
+  function automatic void refill_response(logic [39:0] address, bit error);
+    bit [33:0] line = address[39:6];
+    if (!watched(address)) begin
+      return;
+    end
+    touch(line);
+    if (!lines[line].responded) begin
+      lines[line].responded = 1;
+      lines[line].first_response = now;
+      lines[line].first_error = error;
+    end
+    lines[line].read_errors += error;
+    if (line_trace) begin
+      $display("lines: cycle %0d response %h%s", now, address, error ? " with an error" : "");
+    end
+  endfunction
+
+  function automatic void device_read();
+    device_reads++;
+  endfunction
+
+  // A load outside runahead leaves W, or traps there. The first read of the
+  // line has an error and the memory answers later reads of it (+slverr_once),
+  // so the load must fault exactly when it met that read: it sent it itself,
+  // or it joined it while it was in flight.
+  function automatic void demand_load(logic [39:0] address, longint e3_cycle, bit waited,
+                                      bit faulted);
+    bit [33:0] line = address[39:6];
+    if (!watched(address)) begin
+      return;
+    end
+    touch(line);
+    if (lines[line].demand_loads == 0) begin
+      lines[line].first_demand = e3_cycle;
+    end
+    lines[line].demand_loads++;
+    lines[line].demand_waits += waited;
+    lines[line].demand_faults += faulted;
+    if (line_trace) begin
+      $display("lines: cycle %0d demand load %h from E3 at %0d%s%s", now, address, e3_cycle,
+               waited ? " waited" : " hit", faulted ? " faulted" : "");
+    end
+    if (!error_rule) begin
+      return;
+    end
+    if (!waited) begin
+      if (faulted) begin
+        fail($sformatf("cycle %0d: load of %h hit and faulted", now, address));
+      end
+      return;
+    end
+    if (lines[line].reads == 0) begin
+      fail($sformatf("cycle %0d: load of %h waited for a line that was never read", now, address));
+      return;
+    end
+    if (!lines[line].first_error) begin
+      if (lines[line].responded && faulted) begin
+        fail($sformatf("cycle %0d: load of %h faulted on a line whose first read had no error",
+                       now, address));
+      end
+      return;
+    end
+    if (lines[line].first_response >= e3_cycle - RACE_CYCLES
+        && lines[line].first_response <= e3_cycle + RACE_CYCLES) begin
+      raced_errors++;
+      return;
+    end
+    if (lines[line].first_response > e3_cycle) begin
+      if (lines[line].first_read < e3_cycle) begin
+        joined_errors++;
+      end
+      if (!faulted) begin
+        fail($sformatf("cycle %0d: load of %h met a read with an error (sent at %0d, answered at %0d) and did not fault",
+                       now, address, lines[line].first_read, lines[line].first_response));
+      end
+    end else begin
+      early_errors++;
+      if (faulted) begin
+        fail($sformatf("cycle %0d: load of %h faulted, but the read with an error ended at %0d before its E3 at %0d",
+                       now, address, lines[line].first_response, e3_cycle));
+      end
+    end
+  endfunction
+
+  // Lines first read before any demand load reached E3 for them, and then
+  // used by one
+  function automatic int unsigned prefetched_used();
+    int unsigned count = 0;
+    foreach (lines[line]) begin
+      if (lines[line].demand_loads != 0 && lines[line].reads != 0
+          && lines[line].first_read < lines[line].first_demand) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // The two lines of each paired bundle, 128 bytes apart in the watched
+  // range, must both be read within the gap
+  function automatic int unsigned pairs_within_gap();
+    int unsigned close = 0;
+    foreach (lines[line]) begin
+      if (line[0] == 1'b0 && lines.exists(line + 1) && lines[line].reads != 0
+          && lines[line + 1].reads != 0) begin
+        longint gap = lines[line + 1].first_read - lines[line].first_read;
+        if (gap < 0) begin
+          gap = -gap;
+        end
+        if (gap <= pair_gap) begin
+          close++;
+        end else begin
+          fail($sformatf("lines %h and %h of one bundle read %0d cycles apart", {line, 6'd0},
+                         {line + 34'd1, 6'd0}, gap));
+        end
+      end
+    end
+    return close;
+  endfunction
+
+  function automatic void report();
+    int unsigned watched_lines = 0;
+    int unsigned reads = 0;
+    int unsigned runahead_reads = 0;
+    int unsigned read_errors = 0;
+    int unsigned loads = 0;
+    int unsigned waits = 0;
+    int unsigned faults = 0;
+    int unsigned used = prefetched_used();
+    foreach (lines[line]) begin
+      watched_lines += lines[line].reads != 0;
+      reads += lines[line].reads;
+      runahead_reads += lines[line].runahead_reads;
+      read_errors += lines[line].read_errors;
+      loads += lines[line].demand_loads;
+      waits += lines[line].demand_waits;
+      faults += lines[line].demand_faults;
+    end
+    $display("lines: %0d refills of %0d lines in the watched range, %0d in runahead, %0d with an error",
+             reads, watched_lines, runahead_reads, read_errors);
+    $display("lines: %0d demand loads, %0d waited for a refill, %0d faulted, %0d lines read before their first demand load and then used",
+             loads, waits, faults, used);
+    $display("lines: %0d forbidden refills, %0d device reads", forbidden_reads, device_reads);
+    if (error_rule) begin
+      $display("lines: errors met %0d times by a joining load, %0d times ended before the load, %0d too close to call",
+               joined_errors, early_errors, raced_errors);
+    end
+    if (joined_errors < expect_joined_errors) begin
+      fail($sformatf("%0d loads joined a read with an error, fewer than %0d", joined_errors,
+                     expect_joined_errors));
+    end
+    if (early_errors < expect_early_errors) begin
+      fail($sformatf("%0d reads with an error ended before their line's load, fewer than %0d",
+                     early_errors, expect_early_errors));
+    end
+    if (used < expect_prefetched_used) begin
+      fail($sformatf("%0d lines read ahead of their demand load were used, fewer than %0d", used,
+                     expect_prefetched_used));
+    end
+    if (pair_gap > 0) begin
+      int unsigned pairs = pairs_within_gap();
+      $display("lines: %0d bundles with both lines read within %0d cycles", pairs, pair_gap);
+      if (pairs < expect_pairs) begin
+        fail($sformatf("%0d bundles with both lines read, fewer than %0d", pairs, expect_pairs));
+      end
+    end
+  endfunction
+
+  function automatic void reset();
+    lines.delete();
+  endfunction
+
+endpackage

@@ -1,0 +1,140 @@
+// Stride prefetcher control and counter checks for the prefetch tests
+#ifndef PREFETCH_H
+#define PREFETCH_H
+
+#include "lib.h"
+#include "lod_csr.h"
+
+// dbtprefetch values
+#define PREFETCH_CONTROL(distance, limit) \
+  (LOD_DBTPREFETCH_ENABLE | ((uint64_t)(distance) << LOD_DBTPREFETCH_DISTANCE_SHIFT) | \
+   ((uint64_t)(limit) << LOD_DBTPREFETCH_MSHRLIMIT_SHIFT))
+#define PREFETCH_DEFAULT PREFETCH_CONTROL(4, 4)
+
+// What the specification says the counters must show after a run. Every
+// request is counted once, as issued or dropped, so their sum is known from
+// the loads alone; the dropped ones include those that left the page.
+struct prefetch_expect {
+  uint64_t requests;
+  uint64_t dropped_at_least;
+  uint64_t issued_at_most;
+  int      used_equals_issued;
+  uint64_t used_at_least;
+};
+
+struct prefetch_counts {
+  uint64_t issued;
+  uint64_t dropped;
+  uint64_t used;
+};
+
+// The reference simulator has no prefetcher, so both routines return at once
+// when marchid is not zero, and the comparison leaves out their records (their
+// names start with native_setup, as in native.h). Registers they may leave
+// different on the two sides are cleared by the wrappers below.
+void native_setup_prefetch(uint64_t control);
+void native_setup_prefetch_check(const struct prefetch_expect *expect, int code);
+
+#define PREFETCH_CLEAR_TEMPORARIES()                                            \
+  asm volatile("li t0, 0\n li t1, 0\n li t2, 0\n li t3, 0\n li t4, 0\n"         \
+               "li t5, 0\n li t6, 0\n li a0, 0\n li a1, 0\n li a2, 0\n"         \
+               "li a3, 0\n li a4, 0\n li a5, 0\n li a6, 0\n li a7, 0\n"         \
+               ::: "t0", "t1", "t2", "t3", "t4", "t5", "t6", "a0", "a1", "a2", \
+               "a3", "a4", "a5", "a6", "a7", "memory")
+
+static inline void prefetch_on(uint64_t control)
+{
+  native_setup_prefetch(control);
+  PREFETCH_CLEAR_TEMPORARIES();
+}
+
+static inline void prefetch_check(const struct prefetch_expect *expect, int code)
+{
+  native_setup_prefetch_check(expect, code);
+  PREFETCH_CLEAR_TEMPORARIES();
+}
+
+#ifndef PREFETCH_NO_ROUTINES
+
+// The routines below may call nothing, because every record outside them is
+// compared with the reference. They print through the console register and
+// end a failing run through the exit register themselves.
+#define PREFETCH_INLINE static inline __attribute__((always_inline))
+
+PREFETCH_INLINE void prefetch_print(const char *text, uint64_t value, int last)
+{
+  char digits[24];
+  int count = 0;
+  for (const char *c = text; *c; c++) {
+    *(volatile uint8_t *)DEV_CONSOLE = (uint8_t)*c;
+  }
+  do {
+    digits[count++] = (char)('0' + value % 10);
+    value /= 10;
+  } while (value);
+  while (count) {
+    *(volatile uint8_t *)DEV_CONSOLE = (uint8_t)digits[--count];
+  }
+  *(volatile uint8_t *)DEV_CONSOLE = last ? '\n' : ' ';
+}
+
+PREFETCH_INLINE void prefetch_fail(const char *text, uint64_t value, int code)
+{
+  prefetch_print(text, value, 1);
+  *(volatile uint64_t *)DEV_EXIT = (uint64_t)code;
+  for (;;) {
+  }
+}
+
+struct prefetch_counts prefetch_last;
+
+// Sets the control register and clears the three counters
+void native_setup_prefetch(uint64_t control)
+{
+  if (csr_read(marchid) != 0) {
+    return;
+  }
+  lod_csr_write(LOD_CSR_DBTPFISSUED, 0);
+  lod_csr_write(LOD_CSR_DBTPFDROPPED, 0);
+  lod_csr_write(LOD_CSR_DBTPFUSED, 0);
+  lod_csr_write(LOD_CSR_DBTPREFETCH, control);
+}
+
+// Turns the prefetcher off, which drops the requests still waiting, so every
+// request has been counted by the time the counters are read. The CSR write
+// flushes the pipeline, so the reads come more than two cycles after it.
+void native_setup_prefetch_check(const struct prefetch_expect *expect, int code)
+{
+  if (csr_read(marchid) != 0) {
+    return;
+  }
+  lod_csr_clear(LOD_CSR_DBTPREFETCH, LOD_DBTPREFETCH_ENABLE);
+  prefetch_last.issued = lod_csr_read(LOD_CSR_DBTPFISSUED);
+  prefetch_last.dropped = lod_csr_read(LOD_CSR_DBTPFDROPPED);
+  prefetch_last.used = lod_csr_read(LOD_CSR_DBTPFUSED);
+  prefetch_print("prefetch: issued", prefetch_last.issued, 0);
+  prefetch_print("dropped", prefetch_last.dropped, 0);
+  prefetch_print("used", prefetch_last.used, 1);
+  if (expect == 0) {
+    return;
+  }
+  if (prefetch_last.issued + prefetch_last.dropped != expect->requests) {
+    prefetch_fail("prefetch: requests made", expect->requests, code);
+  }
+  if (prefetch_last.dropped < expect->dropped_at_least) {
+    prefetch_fail("prefetch: dropped at least", expect->dropped_at_least, code + 1);
+  }
+  if (prefetch_last.issued > expect->issued_at_most) {
+    prefetch_fail("prefetch: issued at most", expect->issued_at_most, code + 2);
+  }
+  if (expect->used_equals_issued && prefetch_last.used != prefetch_last.issued) {
+    prefetch_fail("prefetch: used is not issued, used", prefetch_last.used, code + 3);
+  }
+  if (prefetch_last.used < expect->used_at_least) {
+    prefetch_fail("prefetch: used at least", expect->used_at_least, code + 4);
+  }
+}
+
+#endif
+
+#endif
