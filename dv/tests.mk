@@ -616,6 +616,24 @@ NATIVE_EXPECT_fwckpt_rollback = --expect-rollback ckpt_alias_resume:32 --expect-
   --expect "runahead: native episodes [1-9]" --expect "monitor: [1-9][0-9]* interrupts taken that ended runahead"
 $(NATIVE_PROG)/fwckpt_rollback.tc.hex: $(TOP_CASES)/fwckpt_rollback.nat
 
+# Stride prefetcher. Each data page set sits between two pages that no
+# access touches (pf_guard_low and pf_guard_high), and a data refill there
+# fails the run; the data pages themselves are watched line by line.
+pf_guards = +forbid0_low=$(call native_symbol,$(1),pf_guard_low) +forbid0_high=$(call native_symbol,$(1),pf_guard_low_last) \
+  +forbid1_low=$(call native_symbol,$(1),pf_guard_high) +forbid1_high=$(call native_symbol,$(1),pf_guard_high_last) \
+  +watch_low=$(call native_symbol,$(1),pf_data) +watch_high=$(call native_symbol,$(1),pf_data_last)
+PF_HEADERS := $(TOP_CASES)/prefetch.h $(TOP_CASES)/prefetch_stream.h
+
+# Strided loops at 64 B, 256 B and 4 KB and downwards, against the reference,
+# with the counters checked by the program against the training rule
+PF_STRIDE_TESTS := pf_stride_64 pf_stride_256 pf_stride_4k pf_stride_negative
+NATIVE_SPIKE_TESTS += $(PF_STRIDE_TESTS)
+$(foreach t,$(PF_STRIDE_TESTS),$(eval NATIVE_ARGS_$(t) = $$(call pf_guards,$(t))))
+$(foreach t,$(PF_STRIDE_TESTS),$(eval NATIVE_EXPECT_$(t) := --min-native-commits 0 --expect "^console: prefetch: issued"))
+$(foreach t,$(PF_STRIDE_TESTS),$(eval $(NATIVE_PROG)/$(t).elf: $(PF_HEADERS) $(TOP_CASES)/prefetch_stride.h))
+NATIVE_EXPECT_pf_stride_4k := --min-native-commits 0 --expect "^console: prefetch: issued 0 dropped 0 used 0" \
+  --expect "^lines: 16 refills of 16 lines"
+
 native_program = $(or $(NATIVE_PROGRAM_$(1)),$(1))
 native_check = $(or $(NATIVE_CHECK_$(1)),$(if $(filter $(1),$(NATIVE_SELF_TESTS)),nself,nspike))
 native_sim_args = -f $(TOP_CORE_LIST) $(addprefix -f ,$(TOP_CHECKER_LIST)) -f $(TOP_TB_LIST) \

@@ -54,6 +54,68 @@ static inline void prefetch_check(const struct prefetch_expect *expect, int code
   PREFETCH_CLEAR_TEMPORARIES();
 }
 
+// One table entry under the training rule of the interface specification
+// (section "Stride prefetcher"), for the counts a run must show
+struct prefetch_entry {
+  int      valid;
+  uint64_t last;
+  int64_t  stride;
+  int      count;
+};
+
+// Trains the entry with one load; returns 1 when the load makes a request,
+// with *leaves set when that request leaves the load's page
+static inline int prefetch_train(struct prefetch_entry *entry, uint64_t address, uint64_t distance,
+                                 int *leaves)
+{
+  int64_t difference;
+  int64_t offset;
+
+  *leaves = 0;
+  if (!entry->valid) {
+    entry->valid = 1;
+    entry->last = address & 0xffff;
+    entry->stride = 0;
+    entry->count = 0;
+    return 0;
+  }
+  difference = (int16_t)(uint16_t)((address & 0xffff) - entry->last);
+  if (difference >= -4096 && difference <= 4095 && difference == entry->stride) {
+    entry->count += entry->count < 3;
+  } else {
+    entry->count = 0;
+    entry->stride = difference >= -4096 && difference <= 4095 ? difference : 0;
+  }
+  entry->last = address & 0xffff;
+  if (entry->count < 2 || entry->stride == 0) {
+    return 0;
+  }
+  offset = (int64_t)(address & 0xfff) + (int64_t)distance * entry->stride;
+  *leaves = offset < 0 || offset > 4095;
+  return 1;
+}
+
+// Requests and page drops of one load stepping count times by stride from a
+// fresh entry
+static inline void prefetch_expect_stream(struct prefetch_expect *expect, uint64_t address,
+                                          int64_t stride, uint64_t count, uint64_t distance)
+{
+  struct prefetch_entry entry = {0, 0, 0, 0};
+  int leaves;
+
+  expect->requests = 0;
+  expect->dropped_at_least = 0;
+  for (uint64_t i = 0; i < count; i++) {
+    if (prefetch_train(&entry, address + i * (uint64_t)stride, distance, &leaves)) {
+      expect->requests++;
+      expect->dropped_at_least += leaves;
+    }
+  }
+  expect->issued_at_most = expect->requests - expect->dropped_at_least;
+  expect->used_equals_issued = 1;
+  expect->used_at_least = 0;
+}
+
 #ifndef PREFETCH_NO_ROUTINES
 
 // The routines below may call nothing, because every record outside them is
