@@ -628,11 +628,67 @@ PF_HEADERS := $(TOP_CASES)/prefetch.h $(TOP_CASES)/prefetch_stream.h
 # with the counters checked by the program against the training rule
 PF_STRIDE_TESTS := pf_stride_64 pf_stride_256 pf_stride_4k pf_stride_negative
 NATIVE_SPIKE_TESTS += $(PF_STRIDE_TESTS)
-$(foreach t,$(PF_STRIDE_TESTS),$(eval NATIVE_ARGS_$(t) = $$(call pf_guards,$(t))))
+$(foreach t,$(PF_STRIDE_TESTS),$(eval NATIVE_ARGS_$(t) = $$(call pf_guards,$(t)) +page_rule=1 +prefetch_limit=4 \
+  +expect_prefetched_used=$(if $(filter pf_stride_4k,$(t)),0,1)))
 $(foreach t,$(PF_STRIDE_TESTS),$(eval NATIVE_EXPECT_$(t) := --min-native-commits 0 --expect "^console: prefetch: issued"))
 $(foreach t,$(PF_STRIDE_TESTS),$(eval $(NATIVE_PROG)/$(t).elf: $(PF_HEADERS) $(TOP_CASES)/prefetch_stride.h))
 NATIVE_EXPECT_pf_stride_4k := --min-native-commits 0 --expect "^console: prefetch: issued 0 dropped 0 used 0" \
   --expect "^lines: 16 refills of 16 lines"
+
+# Streams up to the end and down to the start of a page, and a byte stream:
+# nothing read outside the guard pages or ahead of the first load of a page
+NATIVE_SPIKE_TESTS += pf_page_end
+NATIVE_ARGS_pf_page_end = $(call pf_guards,pf_page_end) +page_rule=1 +prefetch_limit=4
+NATIVE_EXPECT_pf_page_end := --min-native-commits 0 --expect "^console: prefetch: issued [1-9]"
+$(NATIVE_PROG)/pf_page_end.elf: $(PF_HEADERS)
+
+# Strided loads over device memory: every request dropped, no data refill in
+# the device region, each of the 92 device loads performed once
+NATIVE_SELF_TESTS += pf_device
+NATIVE_ARGS_pf_device := +forbid2_low=40000000 +forbid2_high=40000fff
+NATIVE_MIN_COMMITS_pf_device := 0
+NATIVE_EXPECT_pf_device := --expect "^lines: 0 forbidden refills, 92 device reads" \
+  --expect "^console: prefetch: issued 0 dropped 57 used 0" --expect "^console: prefetch: issued 0 dropped 29 used 0"
+$(NATIVE_PROG)/pf_device.elf: $(PF_HEADERS)
+
+# Loads below a two-line translation cache range, guest loads into it and
+# native-class loads through the native range: no refill of a range line that
+# no load asked for
+NATIVE_SELF_TESTS += pf_tc_range
+NATIVE_XLATE_pf_tc_range := --native $(TOP_CASES)/pf_tc_range.nat
+NATIVE_ARGS_pf_tc_range = $(call pf_guards,pf_tc_range) +page_rule=1 +prefetch_limit=4 \
+  +forbid2_low=$(call native_symbol,pf_tc_range,pf_data) +forbid2_high=$(call native_symbol,pf_tc_range,pf_range_last) \
+  +forbid3_low=803f0400 +forbid3_high=803f0fff
+NATIVE_EXPECT_pf_tc_range := --expect "^console: pf_tc_range: 8 faults, 2 requests into the range"
+$(NATIVE_PROG)/pf_tc_range.elf: $(PF_HEADERS)
+$(NATIVE_PROG)/pf_tc_range.tc.hex: $(TOP_CASES)/pf_tc_range.nat
+
+# Bus errors on prefetch reads (design review row 22). The data pages answer
+# the first read of each line with SLVERR and later reads with data, so the
+# bench can tell from the bus whether a load met the failed read: it must
+# fault exactly when it sent or joined that read.
+pf_once_errors = +slverr_low=$(call native_symbol,$(1),pf_data) +slverr_high=$(call native_symbol,$(1),pf_data_last) \
+  +slverr_once=1 +error_rule=1
+PF_MEMORY_300 := +l2_latency=300 +dram_latency=300 +ready_percent=100 +valid_percent=100
+PF_ERROR_TESTS := pf_error_alone pf_join_error pf_join_error_runahead
+NATIVE_SELF_TESTS += $(PF_ERROR_TESTS)
+$(foreach t,$(PF_ERROR_TESTS),$(eval NATIVE_MIN_COMMITS_$(t) := 0))
+$(foreach t,$(PF_ERROR_TESTS),$(eval $(NATIVE_PROG)/$(t).elf: $(PF_HEADERS) $(TOP_CASES)/prefetch_error.h))
+NATIVE_ARGS_pf_error_alone = $(call pf_guards,pf_error_alone) $(call pf_once_errors,pf_error_alone) \
+  +decerr_low=81000000 +decerr_high=81003fff +expect_early_errors=1 +page_rule=1 +prefetch_limit=4
+NATIVE_ARGS_pf_join_error = $(call pf_guards,pf_join_error) $(call pf_once_errors,pf_join_error) $(PF_MEMORY_300) \
+  +expect_joined_errors=1 +page_rule=1 +prefetch_limit=4
+NATIVE_ARGS_pf_join_error_runahead = $(call pf_guards,pf_join_error_runahead) \
+  $(call pf_once_errors,pf_join_error_runahead) $(PF_MEMORY_150) +expect_runahead_joined=1
+NATIVE_EXPECT_pf_join_error_runahead := --expect "runahead: episodes [1-9]"
+
+# The same in a native loop: the joining load rolls the region back, and the
+# replay in guest mode gets the data, checked against the reference
+NATIVE_SPIKE_TESTS += pf_join_error_native
+NATIVE_ARGS_pf_join_error_native = $(call pf_guards,pf_join_error_native) $(call pf_once_errors,pf_join_error_native) \
+  $(PF_MEMORY_300) +expect_joined_errors=1 +prefetch_limit=4
+NATIVE_EXPECT_pf_join_error_native := --expect-rollback xlate_pf_loop:5
+$(NATIVE_PROG)/pf_join_error_native.elf: $(PF_HEADERS) $(TOP_CASES)/prefetch_native.h
 
 native_program = $(or $(NATIVE_PROGRAM_$(1)),$(1))
 native_check = $(or $(NATIVE_CHECK_$(1)),$(if $(filter $(1),$(NATIVE_SELF_TESTS)),nself,nspike))

@@ -34,6 +34,10 @@ package lod_tb_line_pkg;
   int unsigned expect_prefetched_used = 0;
   longint      pair_gap = 0;
   int unsigned expect_pairs = 0;
+  bit          page_rule = 0;
+  int          prefetch_limit = -1;
+  int unsigned expect_runahead_joined = 0;
+  int unsigned expect_pairs_at_limit = 0;
   bit          line_trace = 0;
 
   // Clock count, advanced by the bench on the falling edge so that every
@@ -48,6 +52,8 @@ package lod_tb_line_pkg;
   int unsigned joined_errors = 0;
   int unsigned early_errors = 0;
   int unsigned raced_errors = 0;
+  int unsigned runahead_joined = 0;
+  int unsigned pairs_at_limit = 0;
 
   function automatic void configure();
     for (int i = 0; i < NUM_FORBIDDEN; i++) begin
@@ -64,6 +70,10 @@ package lod_tb_line_pkg;
     void'($value$plusargs("expect_prefetched_used=%d", expect_prefetched_used));
     void'($value$plusargs("pair_gap=%d", pair_gap));
     void'($value$plusargs("expect_pairs=%d", expect_pairs));
+    void'($value$plusargs("page_rule=%d", page_rule));
+    void'($value$plusargs("prefetch_limit=%d", prefetch_limit));
+    void'($value$plusargs("expect_runahead_joined=%d", expect_runahead_joined));
+    void'($value$plusargs("expect_pairs_at_limit=%d", expect_pairs_at_limit));
     line_trace = $test$plusargs("line_trace");
   endfunction
 
@@ -208,6 +218,84 @@ package lod_tb_line_pkg;
     end
   endfunction
 
+  // A runahead load that misses in E3 while the first read of its line, which
+  // has an error, is still in flight joins that read
+  function automatic void runahead_load(logic [39:0] address);
+    bit [33:0] line = address[39:6];
+    if (!watched(address) || !lines.exists(line)) begin
+      return;
+    end
+    if (lines[line].reads != 0 && lines[line].first_read < now
+        && (!lines[line].responded || lines[line].first_response > now)) begin
+      if (line_trace) begin
+        $display("lines: cycle %0d runahead load %h meets the read in flight", now, address);
+      end
+      runahead_joined += 1;
+    end
+  endfunction
+
+  // Every line read must lie in a page that a demand load had reached by
+  // then, because a request never leaves the page of the load that made it
+  // (wrong-path and runahead loads aside, which these tests avoid)
+  function automatic void check_page_rule();
+    longint first_in_page [bit [27:0]];
+    foreach (lines[line]) begin
+      bit [27:0] page = line[33:6];
+      if (lines[line].demand_loads != 0
+          && (!first_in_page.exists(page) || lines[line].first_demand < first_in_page[page])) begin
+        first_in_page[page] = lines[line].first_demand;
+      end
+    end
+    foreach (lines[line]) begin
+      bit [27:0] page = line[33:6];
+      if (lines[line].reads == 0) begin
+        continue;
+      end
+      if (!first_in_page.exists(page)) begin
+        fail($sformatf("line %h read at %0d in a page that no load reached", {line, 6'd0},
+                       lines[line].first_read));
+      end else if (lines[line].first_read < first_in_page[page]) begin
+        fail($sformatf("line %h read at %0d, before the first load of its page at %0d", {line, 6'd0},
+                       lines[line].first_read, first_in_page[page]));
+      end
+    end
+  endfunction
+
+  // Reads ahead of their line's first demand load, in flight at one time. A
+  // demand load that joins one turns it into a demand miss, so it stops
+  // counting at the load's E3.
+  function automatic int unsigned ahead_in_flight(longint at);
+    int unsigned count = 0;
+    foreach (lines[line]) begin
+      longint ends;
+      if (lines[line].reads == 0 || lines[line].runahead_reads != 0 || lines[line].first_read > at
+          || (lines[line].demand_loads != 0 && lines[line].first_demand <= lines[line].first_read)) begin
+        continue;
+      end
+      ends = lines[line].responded ? lines[line].first_response : now;
+      if (lines[line].demand_loads != 0 && lines[line].first_demand < ends) begin
+        ends = lines[line].first_demand;
+      end
+      count += at < ends;
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned most_ahead_in_flight();
+    int unsigned most = 0;
+    foreach (lines[line]) begin
+      int unsigned count;
+      if (lines[line].reads == 0) begin
+        continue;
+      end
+      count = ahead_in_flight(lines[line].first_read);
+      if (count > most) begin
+        most = count;
+      end
+    end
+    return most;
+  endfunction
+
   // Lines first read before any demand load reached E3 for them, and then
   // used by one
   function automatic int unsigned prefetched_used();
@@ -233,7 +321,12 @@ package lod_tb_line_pkg;
           gap = -gap;
         end
         if (gap <= pair_gap) begin
+          longint second = lines[line + 1].first_read > lines[line].first_read ?
+              lines[line + 1].first_read : lines[line].first_read;
           close++;
+          if (prefetch_limit >= 0 && ahead_in_flight(second - 1) >= prefetch_limit) begin
+            pairs_at_limit++;
+          end
         end else begin
           fail($sformatf("lines %h and %h of one bundle read %0d cycles apart", {line, 6'd0},
                          {line + 34'd1, 6'd0}, gap));
@@ -270,6 +363,24 @@ package lod_tb_line_pkg;
       $display("lines: errors met %0d times by a joining load, %0d times ended before the load, %0d too close to call",
                joined_errors, early_errors, raced_errors);
     end
+    if (runahead_joined != 0 || expect_runahead_joined != 0) begin
+      $display("lines: %0d runahead loads met a read of their line in flight", runahead_joined);
+    end
+    if (runahead_joined < expect_runahead_joined) begin
+      fail($sformatf("%0d runahead loads met a read in flight, fewer than %0d", runahead_joined,
+                     expect_runahead_joined));
+    end
+    if (page_rule) begin
+      check_page_rule();
+    end
+    if (prefetch_limit >= 0) begin
+      int unsigned most = most_ahead_in_flight();
+      $display("lines: at most %0d reads ahead of their demand load in flight", most);
+      if (most > prefetch_limit) begin
+        fail($sformatf("%0d reads ahead of their demand load in flight, more than %0d", most,
+                       prefetch_limit));
+      end
+    end
     if (joined_errors < expect_joined_errors) begin
       fail($sformatf("%0d loads joined a read with an error, fewer than %0d", joined_errors,
                      expect_joined_errors));
@@ -284,9 +395,14 @@ package lod_tb_line_pkg;
     end
     if (pair_gap > 0) begin
       int unsigned pairs = pairs_within_gap();
-      $display("lines: %0d bundles with both lines read within %0d cycles", pairs, pair_gap);
+      $display("lines: %0d bundles with both lines read within %0d cycles, %0d of them with %0d reads ahead in flight",
+               pairs, pair_gap, pairs_at_limit, prefetch_limit);
       if (pairs < expect_pairs) begin
         fail($sformatf("%0d bundles with both lines read, fewer than %0d", pairs, expect_pairs));
+      end
+      if (pairs_at_limit < expect_pairs_at_limit) begin
+        fail($sformatf("%0d bundles read with the prefetches at their limit, fewer than %0d",
+                       pairs_at_limit, expect_pairs_at_limit));
       end
     end
   endfunction

@@ -43,6 +43,7 @@ module lod_tb_store_monitor
     bit                   pa_known;
     logic [REGION_W-1:0]  region;
     longint               e3_cycle;
+    bit                   base_invalid;
   } record_t;
 
   record_t     stage [NUM_STAGES][NUM_LS];
@@ -86,6 +87,7 @@ module lod_tb_store_monitor
     record.pa_known = 0;
     record.region = '0;
     record.e3_cycle = 0;
+    record.base_invalid = 0;
     return record;
   endfunction
 
@@ -176,6 +178,7 @@ module lod_tb_store_monitor
           record.native_class = issue_lsu_e1[p].uop.mem.native_class;
           record.va = issue_lsu_e1[p].base + {{32{issue_lsu_e1[p].uop.imm[31]}}, issue_lsu_e1[p].uop.imm};
           record.size = 1 << int'(issue_lsu_e1[p].uop.mem.size);
+          record.base_invalid = issue_lsu_e1[p].base_invalid;
           stage[ST_E1][p] = record;
         end
         if (lsu_issue_e3[p].valid && stage[ST_E3][p].valid && !stage[ST_E3][p].decided) begin
@@ -197,6 +200,11 @@ module lod_tb_store_monitor
             end else begin
               stage[ST_E3][p].pa_known = 0;
             end
+          end
+          if (runahead_ctrl.active && stage[ST_E3][p].pa_known && stage[ST_E3][p].op == MEM_LOAD
+              && !stage[ST_E3][p].base_invalid
+              && lsu_issue_e3[p].status != LS_DONE && !lsu_issue_e3[p].fault.valid) begin
+            lod_tb_line_pkg::runahead_load(stage[ST_E3][p].pa);
           end
         end
         if (issue_lsu_e5[p].valid && stage[ST_E5][p].valid) begin

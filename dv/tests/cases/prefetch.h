@@ -8,7 +8,7 @@
 // dbtprefetch values
 #define PREFETCH_CONTROL(distance, limit) \
   (LOD_DBTPREFETCH_ENABLE | ((uint64_t)(distance) << LOD_DBTPREFETCH_DISTANCE_SHIFT) | \
-   ((uint64_t)(limit) << LOD_DBTPREFETCH_MSHRLIMIT_SHIFT))
+   ((uint64_t)(limit) << LOD_DBTPREFETCH_LIMIT_SHIFT))
 #define PREFETCH_DEFAULT PREFETCH_CONTROL(4, 4)
 
 // What the specification says the counters must show after a run. Every

@@ -42,6 +42,24 @@ asm(
   "  .text\n");
 
 extern const uint64_t pf_data[];
+extern char pf_stream_load[];
+
+// The doublewords of the data pages as the assembler lays them out, for
+// expected sums that must not read the pages themselves
+static inline uint64_t pf_data_sum(uint64_t first, uint64_t count, uint64_t step)
+{
+  uint64_t words = PF_DATA_PAGES * 512;
+  uint64_t value = 0x2545f491;
+  uint64_t sum = 0;
+  for (uint64_t index = 0; index < words; index++) {
+    uint64_t word = index == words - 1 ? 0x0123456789abcdefull : value * 0x9e3779b1ull;
+    if (index >= first && (index - first) % step == 0 && (index - first) / step < count) {
+      sum += word;
+    }
+    value = (value * 1103515245ull + 12345) & 0x7fffffff;
+  }
+  return sum;
+}
 
 // a0 address, a1 count, a2 stride; returns the sum of the doublewords in a0.
 // The three dependent adds keep the load two bundles behind the branch, so
@@ -56,6 +74,8 @@ asm(
   "  addi t1, t1, 1\n"
   "  addi t1, t1, 1\n"
   "  addi t1, t1, 1\n"
+  "  .globl pf_stream_load\n"
+  "pf_stream_load:\n"
   "  ld t2, 0(a0)\n"
   "  add t0, t0, t2\n"
   "  add a0, a0, a2\n"
