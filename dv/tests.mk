@@ -690,6 +690,37 @@ NATIVE_ARGS_pf_join_error_native = $(call pf_guards,pf_join_error_native) $(call
 NATIVE_EXPECT_pf_join_error_native := --expect-rollback xlate_pf_loop:5
 $(NATIVE_PROG)/pf_join_error_native.elf: $(PF_HEADERS) $(TOP_CASES)/prefetch_native.h
 
+# The MSHR share of prefetches (design review row 23): six streams with
+# their requests in flight and a bundle of two misses each iteration, both
+# misses read within 40 cycles of each other, never more prefetches in
+# flight than MSHRLIMIT or, at 15, than the six that the rule of three free
+# MSHRs allows, and some pairs sent with that many in flight
+PF_MSHR_TESTS := pf_mshr_cap pf_mshr_cap_full pf_mshr_cap_native
+NATIVE_SPIKE_TESTS += $(PF_MSHR_TESTS)
+pf_pairs = +pair_low=$(call native_symbol,$(1),pf_pairs_begin) +pair_high=$(call native_symbol,$(1),pf_data_last) \
+  +pair_gap=40 +expect_pairs=64 +expect_pairs_at_limit=1 +prefetch_limit=$(2)
+NATIVE_ARGS_pf_mshr_cap = $(call pf_guards,pf_mshr_cap) $(call pf_pairs,pf_mshr_cap,4) $(PF_MEMORY_150) +page_rule=1
+NATIVE_ARGS_pf_mshr_cap_full = $(call pf_guards,pf_mshr_cap_full) $(call pf_pairs,pf_mshr_cap_full,6) $(PF_MEMORY_150) \
+  +page_rule=1
+NATIVE_ARGS_pf_mshr_cap_native = $(call pf_guards,pf_mshr_cap_native) $(call pf_pairs,pf_mshr_cap_native,6) \
+  $(PF_MEMORY_150)
+$(foreach t,$(PF_MSHR_TESTS),$(eval NATIVE_EXPECT_$(t) := --min-native-commits 0 --expect "^console: prefetch: issued [1-9]"))
+NATIVE_EXPECT_pf_mshr_cap_native := --expect "^console: prefetch: issued [1-9]"
+$(foreach t,$(PF_MSHR_TESTS),$(eval $(NATIVE_PROG)/$(t).elf: $(PF_HEADERS) $(TOP_CASES)/prefetch_pairs.h))
+
+# SFENCE.VMA and a satp write in mid-stream: the stream without a clear must
+# read line 4 of its second page, and the two after a clear nothing of
+# theirs beyond line 0
+NATIVE_SPIKE_TESTS += pf_clear
+NATIVE_ARGS_pf_clear = $(call pf_guards,pf_clear) +page_rule=1 +prefetch_limit=4 \
+  +expect_read0=$(call native_symbol,pf_clear,pf_clear_expected) \
+  +forbid2_low=$(call native_symbol,pf_clear,pf_clear_sfence_low) \
+  +forbid2_high=$(call native_symbol,pf_clear,pf_clear_sfence_high) \
+  +forbid3_low=$(call native_symbol,pf_clear,pf_clear_satp_low) \
+  +forbid3_high=$(call native_symbol,pf_clear,pf_clear_satp_high)
+NATIVE_EXPECT_pf_clear := --min-native-commits 0 --expect "^console: prefetch: issued [1-9]"
+$(NATIVE_PROG)/pf_clear.elf: $(PF_HEADERS)
+
 native_program = $(or $(NATIVE_PROGRAM_$(1)),$(1))
 native_check = $(or $(NATIVE_CHECK_$(1)),$(if $(filter $(1),$(NATIVE_SELF_TESTS)),nself,nspike))
 native_sim_args = -f $(TOP_CORE_LIST) $(addprefix -f ,$(TOP_CHECKER_LIST)) -f $(TOP_TB_LIST) \

@@ -28,11 +28,14 @@ package lod_tb_line_pkg;
   logic [39:0] watch_high = '0;
   logic [39:0] forbid_low [NUM_FORBIDDEN];
   logic [39:0] forbid_high [NUM_FORBIDDEN];
+  logic [39:0] expect_read [NUM_FORBIDDEN];
   bit          error_rule = 0;
   int unsigned expect_joined_errors = 0;
   int unsigned expect_early_errors = 0;
   int unsigned expect_prefetched_used = 0;
   longint      pair_gap = 0;
+  logic [39:0] pair_low = '1;
+  logic [39:0] pair_high = '0;
   int unsigned expect_pairs = 0;
   bit          page_rule = 0;
   int          prefetch_limit = -1;
@@ -61,6 +64,8 @@ package lod_tb_line_pkg;
       forbid_high[i] = '0;
       void'($value$plusargs($sformatf("forbid%0d_low=%%h", i), forbid_low[i]));
       void'($value$plusargs($sformatf("forbid%0d_high=%%h", i), forbid_high[i]));
+      expect_read[i] = '1;
+      void'($value$plusargs($sformatf("expect_read%0d=%%h", i), expect_read[i]));
     end
     void'($value$plusargs("watch_low=%h", watch_low));
     void'($value$plusargs("watch_high=%h", watch_high));
@@ -69,6 +74,8 @@ package lod_tb_line_pkg;
     void'($value$plusargs("expect_early_errors=%d", expect_early_errors));
     void'($value$plusargs("expect_prefetched_used=%d", expect_prefetched_used));
     void'($value$plusargs("pair_gap=%d", pair_gap));
+    void'($value$plusargs("pair_low=%h", pair_low));
+    void'($value$plusargs("pair_high=%h", pair_high));
     void'($value$plusargs("expect_pairs=%d", expect_pairs));
     void'($value$plusargs("page_rule=%d", page_rule));
     void'($value$plusargs("prefetch_limit=%d", prefetch_limit));
@@ -309,12 +316,13 @@ package lod_tb_line_pkg;
     return count;
   endfunction
 
-  // The two lines of each paired bundle, 128 bytes apart in the watched
-  // range, must both be read within the gap
+  // The two lines of each paired bundle, an even line and the next one in
+  // the pair range, must both be read within the gap
   function automatic int unsigned pairs_within_gap();
     int unsigned close = 0;
     foreach (lines[line]) begin
-      if (line[0] == 1'b0 && lines.exists(line + 1) && lines[line].reads != 0
+      if (line[0] == 1'b0 && {line, 6'd0} >= pair_low && {line, 6'd0} <= pair_high
+          && lines.exists(line + 1) && lines[line].reads != 0
           && lines[line + 1].reads != 0) begin
         longint gap = lines[line + 1].first_read - lines[line].first_read;
         if (gap < 0) begin
@@ -372,6 +380,11 @@ package lod_tb_line_pkg;
     end
     if (page_rule) begin
       check_page_rule();
+    end
+    for (int i = 0; i < NUM_FORBIDDEN; i++) begin
+      if (expect_read[i] != '1 && !(lines.exists(expect_read[i][39:6]) && lines[expect_read[i][39:6]].reads != 0)) begin
+        fail($sformatf("line %h was never read", expect_read[i]));
+      end
     end
     if (prefetch_limit >= 0) begin
       int unsigned most = most_ahead_in_flight();
