@@ -85,6 +85,33 @@ TOP_CHECK_pf_figure_runahead := prefetch-kernel
 TOP_CHECK_pf_figure_prefetch := prefetch-kernel-used
 TOP_CHECK_pf_figure_both := prefetch-kernel-used
 
+# Runahead over a list at a 256-byte stride, where each load's address comes
+# from the previous node: with the prefetcher the episodes request the
+# predicted lines (the runahead prefetch figure, at least 4 in one episode),
+# without it no line of the list is read in runahead
+TOP_FIGURE_TESTS += pf_runahead_chase
+TOP_SELF_TESTS += pf_runahead_chase_off
+TOP_CHECK_pf_runahead_chase := prefetch
+TOP_ARGS_pf_runahead_chase := $(PF_MEMORY_150)
+TOP_ARGS_pf_runahead_chase_off := $(PF_MEMORY_150)
+TOP_EXPECT_pf_runahead_chase_off := lines: [0-9]* refills of [0-9]* lines in the watched range, 0 in runahead
+
+# Reset of the core and the memory while prefetches are outstanding, with the
+# memory's readies high through reset and the interrupt lines raised just
+# after it
+TOP_SELF_TESTS += pf_reset
+TOP_ARGS_pf_reset := $(PF_MEMORY_150) +reset_pulse_at=20000 +reset_pulse_refills=5 +irq_after_reset=1
+TOP_EXPECT_pf_reset := reset pulse at cycle
+
+# The guest IPC and runahead figures with the prefetcher on
+TOP_FIGURE_TESTS += pf_ipc pf_runahead_64 pf_runahead_4k
+TOP_CHECK_pf_ipc := ipc
+TOP_ARGS_pf_ipc := $(TOP_ARGS_ipc)
+TOP_CHECK_pf_runahead_64 := runahead
+TOP_CHECK_pf_runahead_4k := runahead
+TOP_ARGS_pf_runahead_64 := $(TOP_ARGS_runahead_64)
+TOP_ARGS_pf_runahead_4k := $(TOP_ARGS_runahead_64)
+
 TOP_TESTS := $(TOP_SPIKE_TESTS) $(TOP_SELF_TESTS) $(TOP_FIGURE_TESTS)
 
 TOP_PROGRAM_sort_slow_memory := sort
@@ -201,6 +228,22 @@ $(TOP_PROG)/runahead_4k.elf: $(TOP_CASES)/runahead.S $(TOP_RUNTIME) | $(TOP_PROG
 $(TOP_PROG)/pf_figure_%.elf: $(TOP_CASES)/prefetch_kernel.c $(TOP_CASES)/prefetch.h $(TOP_RUNTIME) | $(TOP_PROG)
 	$(RISCV_CC) $(RISCV_CFLAGS) $(PF_FIGURE_FLAGS_$*) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
 
+$(TOP_PROG)/pf_runahead_chase.elf: $(TOP_CASES)/prefetch_chase.S $(TOP_RUNTIME) | $(TOP_PROG)
+	$(RISCV_CC) $(RISCV_CFLAGS) -DPREFETCH=1 $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
+
+$(TOP_PROG)/pf_runahead_chase_off.elf: $(TOP_CASES)/prefetch_chase.S $(TOP_RUNTIME) | $(TOP_PROG)
+	$(RISCV_CC) $(RISCV_CFLAGS) -DPREFETCH=0 $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
+
+$(TOP_PROG)/pf_reset.elf: $(TOP_CASES)/prefetch.h $(TOP_CASES)/prefetch_stream.h
+
+$(TOP_PROG)/pf_runahead_64.elf: $(TOP_CASES)/runahead.S $(TOP_RUNTIME) | $(TOP_PROG)
+	$(RISCV_CC) $(RISCV_CFLAGS) -DSTRIDE=64 -DPREFETCH=1 $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
+
+$(TOP_PROG)/pf_runahead_4k.elf: $(TOP_CASES)/runahead.S $(TOP_RUNTIME) | $(TOP_PROG)
+	$(RISCV_CC) $(RISCV_CFLAGS) -DSTRIDE=4096 -DPREFETCH=1 $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
+
+$(TOP_PROG)/pf_ipc.elf: $(TOP_CASES)/ipc.S
+
 $(TOP_PROG)/random_%.S: $(TOP_CASES)/random_program.py | $(TOP_PROG)
 	$(PYTHON) $< --seed $* $@
 
@@ -212,7 +255,9 @@ $(TOP_PROG)/%.hex: $(TOP_PROG)/%.elf $(TOP_SCRIPTS)/elf2hex.py
 	$(RISCV_NM) $< | awk '$$3 == "window_begin" { printf "+window_begin=%s ", $$1 } \
 	  $$3 == "window_end" { printf "+window_end=%s ", $$1 } \
 	  $$3 == "returns_low" { printf "+returns_low=%s ", $$1 } \
-	  $$3 == "returns_high" { printf "+returns_high=%s ", $$1 }' > $(TOP_PROG)/$*.window
+	  $$3 == "returns_high" { printf "+returns_high=%s ", $$1 } \
+	  $$3 == "watch_low" { printf "+watch_low=%s ", $$1 } \
+	  $$3 == "watch_high" { printf "+watch_high=%s ", $$1 }' > $(TOP_PROG)/$*.window
 
 # Reference runs; the status file keeps the program's exit code
 $(TOP_PROG)/%.spike: $(TOP_PROG)/%.elf $(TOP_SCRIPTS)/spike_run.py
@@ -280,12 +325,13 @@ test-top: $(TOP_RESULTS)
 	failed=$$(cat $^ | grep '^TEST FAILED' | sed 's/TEST FAILED //' | tr '\n' ' '); \
 	if [ -n "$$failed" ]; then echo "top-level tests failed: $$failed"; exit 1; fi
 
-ipc: $(addprefix $(TOP_RUN)/,ipc.result branch_nfp.result branch_btb.result)
-	@grep -h '^figure' $^
+ipc: $(addprefix $(TOP_RUN)/,ipc.result branch_nfp.result branch_btb.result pf_ipc.result)
+	@grep -H '^figure' $^ | sed 's#^$(TOP_RUN)/##; s#\.result:# #'
 
 runahead-figure: $(addprefix $(TOP_RUN)/,runahead_64.result runahead_4k.result \
-  runahead_native_64.result runahead_native_4k.result)
-	@grep -h '^figure' $^
+  runahead_native_64.result runahead_native_4k.result pf_runahead_64.result pf_runahead_4k.result \
+  pf_runahead_native_64.result pf_runahead_native_4k.result)
+	@grep -H '^figure' $^ | sed 's#^$(TOP_RUN)/##; s#\.result:# #'
 
 prefetch-figure: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(PF_FIGURE_TESTS)))
 	@$(PYTHON) $(TOP_SCRIPTS)/prefetch_table.py $(addprefix $(TOP_RUN)/,$(addsuffix .log,$(PF_FIGURE_TESTS)))
@@ -399,11 +445,28 @@ NATIVE_ARGS_exit_to_native_btb = +ready_percent=100 +valid_percent=100 +window_s
 NATIVE_CHECK_exit_to_native_btb := exit-native-btb
 $(NATIVE_PROG)/exit_to_native_btb.tc.hex: $(TOP_CASES)/exit_btb.nat
 
-native-figure: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(addprefix native_loop_a,$(NATIVE_LOOP_ALIGNMENTS))))
-	@grep -h '^figure: micro' $^
+# The micro-ops, lookup and native runahead figures with the prefetcher on
+PF_NATIVE_LOOP_TESTS := $(addprefix pf_native_loop_a,$(NATIVE_LOOP_ALIGNMENTS))
+NATIVE_FIGURE_TESTS += $(PF_NATIVE_LOOP_TESTS) pf_native_lookup pf_runahead_native_64 pf_runahead_native_4k
+$(foreach a,$(NATIVE_LOOP_ALIGNMENTS),$(eval NATIVE_PROGRAM_pf_native_loop_a$(a) := pf_native_loop))
+$(foreach a,$(NATIVE_LOOP_ALIGNMENTS),$(eval NATIVE_XLATE_pf_native_loop_a$(a) := --prologue-words xlate_figure_loop=$(a)))
+$(foreach a,$(NATIVE_LOOP_ALIGNMENTS),$(eval NATIVE_CHECK_pf_native_loop_a$(a) := native-uops))
+$(foreach a,$(NATIVE_LOOP_ALIGNMENTS),$(eval NATIVE_ARGS_pf_native_loop_a$(a) := +ready_percent=100 +valid_percent=100))
+NATIVE_CHECK_pf_native_lookup := lookup-bubbles
+NATIVE_ARGS_pf_native_lookup := $(NATIVE_ARGS_native_lookup)
+$(foreach t,pf_runahead_native_64 pf_runahead_native_4k,$(eval NATIVE_CHECK_$(t) := runahead-native))
+$(foreach t,pf_runahead_native_64 pf_runahead_native_4k,$(eval NATIVE_ARGS_$(t) := $(TOP_ARGS_runahead_64)))
+$(NATIVE_PROG)/pf_native_loop.elf: $(TOP_CASES)/native_loop.c $(TOP_CASES)/prefetch.h
+$(NATIVE_PROG)/pf_native_lookup.elf: $(TOP_CASES)/native_lookup.c $(TOP_CASES)/prefetch.h
+$(NATIVE_PROG)/pf_runahead_native_64.elf $(NATIVE_PROG)/pf_runahead_native_4k.elf: \
+  $(TOP_CASES)/runahead_native_kernel.h $(TOP_CASES)/prefetch.h
 
-lookup-figure: $(TOP_RUN)/native_lookup.result
-	@grep -h '^figure' $^
+native-figure: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(addprefix native_loop_a,$(NATIVE_LOOP_ALIGNMENTS)) \
+  $(PF_NATIVE_LOOP_TESTS)))
+	@grep -H '^figure: micro' $^ | sed 's#^$(TOP_RUN)/##; s#\.result:# #'
+
+lookup-figure: $(TOP_RUN)/native_lookup.result $(TOP_RUN)/pf_native_lookup.result
+	@grep -H '^figure' $^ | sed 's#^$(TOP_RUN)/##; s#\.result:# #'
 
 exit-native-figure: $(TOP_RUN)/exit_to_native.result
 	@grep -h '^figure' $^
@@ -720,6 +783,33 @@ NATIVE_ARGS_pf_clear = $(call pf_guards,pf_clear) +page_rule=1 +prefetch_limit=4
   +forbid3_high=$(call native_symbol,pf_clear,pf_clear_satp_high)
 NATIVE_EXPECT_pf_clear := --min-native-commits 0 --expect "^console: prefetch: issued [1-9]"
 $(NATIVE_PROG)/pf_clear.elf: $(PF_HEADERS)
+
+# Stores racing the prefetches of their lines, and prefetch fills with dirty
+# victims, against the reference
+NATIVE_SPIKE_TESTS += pf_store_race pf_dirty_victim
+NATIVE_ARGS_pf_store_race = $(call pf_guards,pf_store_race) +prefetch_limit=4 +expect_prefetched_used=1
+NATIVE_ARGS_pf_dirty_victim = $(call pf_guards,pf_dirty_victim) +page_rule=1 +prefetch_limit=4 \
+  +expect_prefetched_used=1
+NATIVE_EXPECT_pf_store_race := --min-native-commits 0 --expect "^console: prefetch: issued [1-9]"
+NATIVE_EXPECT_pf_dirty_victim := $(NATIVE_EXPECT_pf_store_race)
+$(NATIVE_PROG)/pf_store_race.elf $(NATIVE_PROG)/pf_dirty_victim.elf: $(PF_HEADERS)
+
+# The prefetcher and runahead together, in guest and in native mode
+NATIVE_SPIKE_TESTS += pf_runahead_guest pf_runahead_native
+NATIVE_ARGS_pf_runahead_guest = $(call pf_guards,pf_runahead_guest) $(PF_MEMORY_150)
+NATIVE_ARGS_pf_runahead_native = $(call pf_guards,pf_runahead_native) $(PF_MEMORY_150)
+NATIVE_EXPECT_pf_runahead_guest := --min-native-commits 0 --expect "runahead: episodes [1-9]" \
+  --expect "^console: prefetch: issued [1-9]"
+NATIVE_EXPECT_pf_runahead_native := --expect "runahead: native episodes [1-9]" --expect "^console: prefetch: issued [1-9]"
+$(NATIVE_PROG)/pf_runahead_guest.elf: $(PF_HEADERS)
+$(NATIVE_PROG)/pf_runahead_native.elf: $(PF_HEADERS) $(TOP_CASES)/prefetch_native.h
+
+# Drops for a duplicate line, a full queue, a cached line, a line in flight
+# and a clear, with exact counts, against the reference
+NATIVE_SPIKE_TESTS += pf_drop_reasons
+NATIVE_ARGS_pf_drop_reasons = $(call pf_guards,pf_drop_reasons) +page_rule=1 +prefetch_limit=4
+NATIVE_EXPECT_pf_drop_reasons := --min-native-commits 0 --expect "^console: prefetch: issued 0 dropped [1-9]"
+$(NATIVE_PROG)/pf_drop_reasons.elf: $(PF_HEADERS)
 
 native_program = $(or $(NATIVE_PROGRAM_$(1)),$(1))
 native_check = $(or $(NATIVE_CHECK_$(1)),$(if $(filter $(1),$(NATIVE_SELF_TESTS)),nself,nspike))

@@ -6,6 +6,11 @@
 main:
   addi sp, sp, -16
   sd ra, 0(sp)
+#ifdef PREFETCH
+  # dbtprefetch: on, distance 4, four MSHRs
+  li t0, 0x441
+  csrw 0x7cd, t0
+#endif
   la s0, data
   li a0, 0
   li a1, 0

@@ -2,6 +2,9 @@
 // the lookup hits
 #include "lib.h"
 #include "native.h"
+#ifdef PREFETCH
+#include "prefetch.h"
+#endif
 
 uint64_t xlate_lookup_target(uint64_t a);
 
@@ -28,6 +31,9 @@ int main(void)
 {
   uint64_t value;
   native_setup();
+#ifdef PREFETCH
+  prefetch_on(PREFETCH_DEFAULT);
+#endif
   value = lookup_loop(0, 300);
   native_off();
   return value == 300 ? 0 : 1;

@@ -4,6 +4,9 @@
 // last bundle with five of them
 #include "lib.h"
 #include "native.h"
+#ifdef PREFETCH
+#include "prefetch.h"
+#endif
 
 void figure_loop(uint64_t *buffer, uint64_t count);
 
@@ -139,6 +142,9 @@ asm(
 int main(void)
 {
   native_setup();
+#ifdef PREFETCH
+  prefetch_on(PREFETCH_DEFAULT);
+#endif
   figure_loop(buffer, 400);
   native_off();
   return 0;

@@ -10,10 +10,13 @@
   (LOD_DBTPREFETCH_ENABLE | ((uint64_t)(distance) << LOD_DBTPREFETCH_DISTANCE_SHIFT) | \
    ((uint64_t)(limit) << LOD_DBTPREFETCH_LIMIT_SHIFT))
 #define PREFETCH_DEFAULT PREFETCH_CONTROL(4, 4)
+#define PREFETCH_ANY     (~0ull)
 
 // What the specification says the counters must show after a run. Every
 // request is counted once, as issued or dropped, so their sum is known from
-// the loads alone; the dropped ones include those that left the page.
+// the loads alone; the dropped ones include those that left the page. Runs
+// with runahead retrain on replayed loads, so there the sum is not known
+// (PREFETCH_ANY).
 struct prefetch_expect {
   uint64_t requests;
   uint64_t dropped_at_least;
@@ -34,6 +37,7 @@ struct prefetch_counts {
 // different on the two sides are cleared by the wrappers below.
 void native_setup_prefetch(uint64_t control);
 void native_setup_prefetch_check(const struct prefetch_expect *expect, int code);
+void native_setup_runahead(void);
 
 #define PREFETCH_CLEAR_TEMPORARIES()                                            \
   asm volatile("li t0, 0\n li t1, 0\n li t2, 0\n li t3, 0\n li t4, 0\n"         \
@@ -162,6 +166,16 @@ void native_setup_prefetch(uint64_t control)
   lod_csr_write(LOD_CSR_DBTPREFETCH, control);
 }
 
+// Runahead on with a miss timer of 16 cycles
+void native_setup_runahead(void)
+{
+  if (csr_read(marchid) != 0) {
+    return;
+  }
+  lod_csr_write(LOD_CSR_DBTMISSTIMER, 16);
+  lod_csr_set(LOD_CSR_DBTCTRL, LOD_DBTCTRL_RUNAHEAD);
+}
+
 // Turns the prefetcher off, which drops the requests still waiting, so every
 // request has been counted by the time the counters are read. The CSR write
 // flushes the pipeline, so the reads come more than two cycles after it.
@@ -180,13 +194,14 @@ void native_setup_prefetch_check(const struct prefetch_expect *expect, int code)
   if (expect == 0) {
     return;
   }
-  if (prefetch_last.issued + prefetch_last.dropped != expect->requests) {
+  if (expect->requests != PREFETCH_ANY
+      && prefetch_last.issued + prefetch_last.dropped != expect->requests) {
     prefetch_fail("prefetch: requests made", expect->requests, code);
   }
   if (prefetch_last.dropped < expect->dropped_at_least) {
     prefetch_fail("prefetch: dropped at least", expect->dropped_at_least, code + 1);
   }
-  if (prefetch_last.issued > expect->issued_at_most) {
+  if (expect->requests != PREFETCH_ANY && prefetch_last.issued > expect->issued_at_most) {
     prefetch_fail("prefetch: issued at most", expect->issued_at_most, code + 2);
   }
   if (expect->used_equals_issued && prefetch_last.used != prefetch_last.issued) {

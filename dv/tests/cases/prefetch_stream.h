@@ -50,11 +50,13 @@ static inline uint64_t pf_data_sum(uint64_t first, uint64_t count, uint64_t step
 {
   uint64_t words = PF_DATA_PAGES * 512;
   uint64_t value = 0x2545f491;
+  uint64_t next = first;
   uint64_t sum = 0;
-  for (uint64_t index = 0; index < words; index++) {
-    uint64_t word = index == words - 1 ? 0x0123456789abcdefull : value * 0x9e3779b1ull;
-    if (index >= first && (index - first) % step == 0 && (index - first) / step < count) {
-      sum += word;
+  for (uint64_t index = 0; index < words && count != 0; index++) {
+    if (index == next) {
+      sum += index == words - 1 ? 0x0123456789abcdefull : value * 0x9e3779b1ull;
+      next += step;
+      count--;
     }
     value = (value * 1103515245ull + 12345) & 0x7fffffff;
   }

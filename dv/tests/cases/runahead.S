@@ -12,6 +12,11 @@
   .text
   .globl main
 main:
+#ifdef PREFETCH
+  # dbtprefetch: on, distance 4, four MSHRs
+  li t0, 0x441
+  csrw 0x7cd, t0
+#endif
   # runahead on, with a short miss timer
   li t0, 4
   csrs 0x7c0, t0

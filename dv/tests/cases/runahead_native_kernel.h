@@ -5,6 +5,9 @@
 
 #include "lib.h"
 #include "native.h"
+#ifdef PREFETCH
+#include "prefetch.h"
+#endif
 
 #define ARRAY_BASE 0x81000000ul
 #define WARM_BASE  0x81800000ul
@@ -41,6 +44,9 @@ int main(void)
   native_setup();
   csr_write(0x7c3, 16);
   csr_set(0x7c0, 4);
+#ifdef PREFETCH
+  prefetch_on(PREFETCH_DEFAULT);
+#endif
 
   // One-iteration calls install the lookup entry; the first runs in guest
   // mode, and the pauses give the one-bucket refill time to land

@@ -1,0 +1,3 @@
+# The guest IPC figure with the prefetcher on
+#define PREFETCH 1
+#include "ipc.S"
