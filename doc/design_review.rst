@@ -290,8 +290,9 @@ test is not yet in the suite says so.
        bit is still set when the error arrives installs and raises nothing.
      - ``top.pf_join_error`` (guest), ``top.pf_join_error_native`` and
        ``top.pf_join_error_runahead``: a prefetched line that a load joins
-       returns ``SLVERR``; ``top.pf_error_alone``: the same error with no
-       load joined raises nothing. Not yet in the suite
+       returns ``SLVERR``, and the bench checks at the bus that each load
+       faults exactly when it met the failed read; ``top.pf_error_alone``:
+       the same error with no load joined raises nothing
    * - 23
      - A stream fills the MSHRs with prefetches while two are free, down to one
        free. The next bundle's two misses find one MSHR, and in runahead the
@@ -302,7 +303,10 @@ test is not yet in the suite says so.
        allocate only while at least three of the eight are free at the start
        of the cycle, on an allocation port served after both pipes and the
        fill engine, so the last two free MSHRs always go to demand misses.
-     - ``top.pf_mshr_cap``: a stream with prefetches outstanding, then a
+     - ``top.pf_mshr_cap``: streams with prefetches outstanding, then a
        bundle with two misses, neither waiting for an MSHR, and never more
-       than ``MSHRLIMIT`` prefetches in flight; ``make runahead-figure`` with
-       the prefetcher on. Not yet in the suite
+       than ``MSHRLIMIT`` prefetches in flight; ``top.pf_mshr_cap_full`` and
+       ``top.pf_mshr_cap_native`` the same at ``MSHRLIMIT`` 15 in guest and
+       native mode; ``make runahead-figure`` with the prefetcher on
+       (``top.pf_runahead_64``, ``_4k``, ``top.pf_runahead_native_64``,
+       ``_4k``)

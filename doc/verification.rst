@@ -287,6 +287,24 @@ Settings
    * - ``+read_trace``
      - off
      - one log line per accepted read address: cycle, ID, address and the cycle the data is due
+   * - ``+slverr_once=1``
+     - off
+     - the SLVERR range answers only the first read of each line with an error, and later reads with data
+   * - ``+reset_pulse_refills=N``
+     - 0
+     - the mid-run reset waits from ``+reset_pulse_at`` until N data refills are outstanding
+   * - ``+watch_low/high=HEX``
+     - none
+     - physical range whose data refills and demand loads are recorded line by line (below)
+   * - ``+forbidN_low/high=HEX``
+     - none
+     - N from 0 to 3: a data refill of a line in the range fails the test
+   * - ``+expect_readN=HEX``
+     - none
+     - N from 0 to 3: the test fails unless this line is read
+   * - ``+line_trace``
+     - off
+     - one log line per read, response and demand load in the watched range
 
 Commit log and the reference
 ----------------------------
@@ -1077,6 +1095,139 @@ the stale walk of that page is in flight, so the other walk has to come from
 fetch. The Verilator coverage model run on this test alone counted
 ``c_walk_handover`` 7 times, once in every round after the first.
 
+Stride prefetcher tests
+-----------------------
+
+The prefetcher is checked at the bus and through its counters, both from the
+interface specification, section "Stride prefetcher". Its requests use the
+data refill IDs of demand misses, so the bench cannot tell them apart on AR.
+Instead it keeps a record per line of the watched range (``lod_tb_line_pkg``):
+when the line was first read and answered, whether that answer was an error,
+and when the first demand load of the line reached E3. A demand load here is a
+load that leaves W outside runahead, or faults there, as the store monitor
+sees it. A line read before its first demand load was read ahead of it, by a
+prefetch when runahead is off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Plusarg
+     - Rule
+   * - forbidden lines
+     - ``+forbidN_low/high``
+     - no data refill of a line in the range; the tests put a guard page on each side of their data pages, which no access of the program touches
+   * - page rule
+     - ``+page_rule=1``
+     - no line is read before the first demand load of its page, because a request never leaves the page of the load that made it
+   * - MSHR share
+     - ``+prefetch_limit=N``
+     - at no time are more than N lines read ahead of their demand load still in flight; a demand load that joins one ends its count
+   * - error rule
+     - ``+error_rule=1``
+     - with ``+slverr_once=1``, a demand load of a line faults exactly when its first read, which failed, was still unanswered at the load's E3 (the load sent it or joined it); within 4 cycles of the answer either outcome is accepted and counted apart
+   * - pairs
+     - ``+pair_low/high``, ``+pair_gap``
+     - in the range, an even line and the next one (the two misses of one bundle) are read no more than the gap apart
+   * - covers
+     - ``+expect_joined_errors``, ``+expect_early_errors``, ``+expect_runahead_joined``, ``+expect_prefetched_used``, ``+expect_pairs``, ``+expect_pairs_at_limit``
+     - the run must show at least so many loads that joined a failing read, failing reads answered before their load, runahead loads that met a read of their line in flight, lines read ahead and then used, close pairs, and pairs sent with the prefetches at their limit
+   * - device loads
+     - none
+     - every device read on AR is counted, and a test names the count it expects
+
+The programs read the counters themselves. Every request is counted once, as
+issued or dropped, so after the prefetcher is turned off, which drops what
+still waits, ``dbtpfissued + dbtpfdropped`` equals the number of requests
+made. ``prefetch.h`` holds a model of the training rule that gives that
+number, and the number that leave their page, from the addresses a load steps
+through. For example, 256 loads 64 bytes apart from the start of a page make
+253 requests, and the 4 of each page that point past its end are dropped.
+Where every line that a request can name is loaded later in the loop and
+nothing is evicted, ``dbtpfused`` must equal ``dbtpfissued``. The routines
+that write and read the prefetcher's CSRs are named ``native_setup_*``, so the
+comparison with Spike leaves them out as it leaves out the DBT CSR setup. They
+print through the console and end a failing run through the exit register,
+because any call would add records that Spike does not have.
+
+Each loop keeps its load two bundles behind its loop branch (three dependent
+adds in guest code, empty bundles in native code). A load of the wrong path
+after the last iteration would otherwise reach E3, train the entry and make
+one more request than the program counts, into a page the program never
+reaches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Check
+     - What it covers
+   * - ``pf_stride_64``, ``pf_stride_256``, ``pf_stride_negative``
+     - Spike, counters, bus
+     - a load stepping 64 or 256 bytes up through four pages, or 64 bytes down; exact request count, page drops, used equal to issued, page rule, at most four read ahead, guard pages untouched
+   * - ``pf_stride_4k``
+     - Spike, counters, bus
+     - a 4 KB step is outside the strides an entry holds, so no request is made: all three counters 0 and exactly 16 refills
+   * - ``pf_page_end``
+     - Spike, counters, bus
+     - streams that end at the last line of a page and at the first, 15 strides ahead, and a byte stream 65 bytes apart; nothing read outside each stream's page
+   * - ``pf_device``
+     - self, counters, bus
+     - 60 device loads a line apart and 32 a doubleword apart; every request dropped, no data refill in the device region, exactly 92 device reads
+   * - ``pf_tc_range``
+     - self, counters, bus
+     - guest loads stepping down towards a translation cache range of two lines (the requests into it dropped), guest loads into it (they fault and train nothing), and native-class loads of a translation through the native range (every request dropped); no refill of a range line that no load asked for
+   * - ``pf_error_alone``
+     - self, error rule
+     - prefetches 15 strides ahead whose reads fail with nobody waiting: no fault, no ``BUSERR``, no interrupt 16; each later load faults only on its own failed read and gets the data on the retry. In a range that always fails every load faults
+   * - ``pf_join_error``
+     - self, error rule
+     - design review row 22 in guest mode: one stride ahead with 300-cycle memory, loads join the failing prefetch of their line and fault precisely at the load
+   * - ``pf_join_error_native``
+     - Spike, error rule
+     - row 22 in native mode: the joining load rolls the region back (cause 5), and the replay in guest mode gets the data
+   * - ``pf_join_error_runahead``
+     - self, error rule
+     - row 22 in runahead: runahead loads meet failing prefetches in flight, the episodes end, and the loads after them fault or get the data by the rule
+   * - ``pf_mshr_cap``, ``pf_mshr_cap_full``, ``pf_mshr_cap_native``
+     - Spike, bus
+     - row 23: six streams make six requests each iteration, then a bundle of two loads misses; both misses are read within 40 cycles, with MSHRLIMIT 4 never more than four read ahead in flight and with 15 never more than the six that the rule of three free MSHRs allows, and some pairs go out with that many in flight. The last runs as a native loop
+   * - ``pf_clear``
+     - Spike, counters, bus
+     - streams over the last eight lines of a page into the first line of the next: without a clear that load asks for line 4, which must be read; after SFENCE.VMA or a ``satp`` write before it nothing beyond line 0 may be read
+   * - ``pf_store_race``
+     - Spike, counters
+     - each iteration stores into the line four on, whose request its load has just made, and into the line two on, whose prefetch is in flight or has arrived; every load reads the value stored before it
+   * - ``pf_dirty_victim``
+     - Spike, counters, bus
+     - every way of the sets of the stream's page holds a dirty line, so prefetch fills write lines back; everything read back
+   * - ``pf_drop_reasons``
+     - Spike, counters
+     - two loads of one line in one bundle (duplicate), MSHRLIMIT 0 (full, then cleared), a cached page (cached) and distance 0 (in flight), each with its exact count and none issued where none can be
+   * - ``pf_runahead_guest``, ``pf_runahead_native``
+     - Spike
+     - the prefetcher and runahead together on a stream that misses, with 150-cycle memory
+   * - ``pf_runahead_chase``
+     - figure
+     - runahead over a list whose nodes lie 256 bytes apart, each load's address read by the one before: the episodes must request the predicted lines, at least 4 used in one episode (the runahead prefetch figure)
+   * - ``pf_runahead_chase_off``
+     - self
+     - the same without the prefetcher: no line of the list is read in runahead
+   * - ``pf_reset``
+     - self
+     - reset of the core and the memory once 5 refills are outstanding, with the memory's readies high through reset and the interrupt lines raised after it; each start of the program finds ``dbtprefetch`` at 0x440 and the counters at 0, and the stream's sum is right
+   * - ``pf_figure_base``, ``_prefetch``, ``_runahead``, ``_both``
+     - figure
+     - the prefetch figure (below)
+   * - ``pf_ipc``, ``pf_native_loop_a0`` to ``_a7``, ``pf_native_lookup``, ``pf_runahead_64``, ``_4k``, ``pf_runahead_native_64``, ``_4k``
+     - figure
+     - the four figures of the targets with the prefetcher on, set by a CSR write at the start of the program
+
+The data pages of these tests hold pseudo-random words laid out by the
+assembler in the image, so no line is cached before the test and Spike checks
+every value loaded. ``pf_data_sum`` gives their sums without reading them,
+for the self-checked tests.
+
 Cover points
 ------------
 
@@ -1177,6 +1328,9 @@ Figures
    * - native runahead misses
      - ``runahead_native_64`` and ``runahead_native_4k``: the same sum translated into a native loop with a commit point each iteration; only episodes that start while ``csr_cfg.native_mode`` is set count
      - at least 4
+   * - prefetch figure
+     - ``pf_figure_base``, ``_prefetch``, ``_runahead`` and ``_both``: a sum over 512 lines 64 bytes apart that all miss, 150-cycle memory, the prefetcher (distance 4, four MSHRs) and runahead off and on; cycles per iteration, demand loads that waited for a refill, and the prefetch counters
+     - none; with the prefetcher on, at least one line it brought in must be used by a demand load
 
 Every block in the branch loops holds two instructions, one decode cycle, so
 fetch rather than decode sets the pace and a fetch bubble shows up in the cycle
@@ -1211,13 +1365,15 @@ the simulator only through the macros in ``tools/``.
    * - ``test-top``
      - every test above; each prints ``TEST PASSED`` or ``TEST FAILED`` and its name
    * - ``ipc``
-     - the IPC and branch bubble figures
+     - the IPC and branch bubble figures, and the IPC with the prefetcher on
    * - ``runahead-figure``
-     - the runahead figure at both strides, in guest and in native mode
+     - the runahead figure at both strides, in guest and in native mode, without and with the prefetcher
    * - ``native-figure``
-     - the micro-ops per cycle at the eight alignments
+     - the micro-ops per cycle at the eight alignments, without and with the prefetcher
    * - ``lookup-figure``
-     - the lookup-hit bubbles
+     - the lookup-hit bubbles, also with the prefetcher on
+   * - ``prefetch-figure``
+     - the four runs of the prefetch figure and their table
    * - ``test-native``
      - the native tests alone
    * - ``spike-logs``
