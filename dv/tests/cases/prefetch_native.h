@@ -10,12 +10,17 @@
 
 // a0 address, a1 count, a2 stride, a3 sum. The translated routine has a code
 // page of its own, which the translated-page bitmap marks, so no guest store
-// of the program writes it.
+// of the program writes it. The three dependent adds become three bundles
+// ahead of the load, so the load of the wrong path after the last iteration
+// never reaches E3.
 asm(
   "  .section .text.translated, \"ax\"\n"
   "  .balign 4096\n"
   "  .globl xlate_pf_loop\n"
   "xlate_pf_loop:\n"
+  "  addi t1, t1, 1\n"
+  "  addi t1, t1, 1\n"
+  "  addi t1, t1, 1\n"
   "  ld t2, 0(a0)\n"
   "  add a3, a3, t2\n"
   "  add a0, a0, a2\n"
@@ -31,7 +36,8 @@ static inline uint64_t pf_native_stream(uint64_t address, uint64_t count, int64_
   register uint64_t a1 asm("a1") = count;
   register int64_t a2 asm("a2") = stride;
   register uint64_t a3 asm("a3") = 0;
-  asm volatile("call xlate_pf_loop" : "+r"(a0), "+r"(a1), "+r"(a3) : "r"(a2) : "ra", "t2", "memory");
+  asm volatile("li t1, 0\n call xlate_pf_loop" : "+r"(a0), "+r"(a1), "+r"(a3) : "r"(a2)
+               : "ra", "t1", "t2", "memory");
   return a3;
 }
 
