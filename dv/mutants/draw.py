@@ -430,6 +430,18 @@ def shipped_files(root, file_list):
     return files
 
 
+def added_lines(root, revision, relative):
+    """Line numbers of the file that are new since the revision."""
+    result = subprocess.run(["git", "-C", root, "diff", "-U0", revision, "--", relative],
+                            capture_output=True, text=True, check=True)
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.MULTILINE):
+        start = int(match.group(1))
+        count = int(match.group(2)) if match.group(2) is not None else 1
+        lines.update(range(start, start + count))
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--root", default=".", help="repository root")
@@ -445,6 +457,7 @@ def main():
                         help="UNIT=TARGET, the make target that must kill the unit's mutants")
     parser.add_argument("--work", default="build/mutants", help="folder for the random source")
     parser.add_argument("--list", action="store_true", help="print the candidate lines only")
+    parser.add_argument("--since", help="draw only from lines added since this git revision")
     options = parser.parse_args()
 
     if options.seed_file:
@@ -462,8 +475,10 @@ def main():
     for relative, unit in shipped_files(options.root, options.file_list):
         if unit not in units:
             continue
+        fresh = added_lines(options.root, options.since, relative) if options.since else None
         for candidate in candidates(os.path.join(options.root, relative), relative, unit):
-            pool["%s:%d" % (relative, candidate["line"])] = candidate
+            if fresh is None or candidate["line"] in fresh:
+                pool["%s:%d" % (relative, candidate["line"])] = candidate
     if options.list:
         for key, candidate in pool.items():
             print("%-8s %-40s %s" % (candidate["kind"], key, candidate["raw"].strip()))

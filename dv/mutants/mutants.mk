@@ -10,12 +10,18 @@ MUTANT_UNITS ?=
 MUTANT_TESTS ?= fpu=test-unit-fpu ndec=test-unit-ndec
 MUTANT_FLAGS ?=
 
-.PHONY: mutants mutants-draw
+.PHONY: mutants mutants-draw mutants-draw-prefetch
 
 # Draws once and then only adds rows, so it never runs in CI
 mutants-draw:
 	python3 dv/mutants/draw.py --table $(MUTANT_TABLE) --seed $(MUTANT_SEED) --work $(MUTANT_WORK) \
-	  $(addprefix --test ,$(MUTANT_TESTS))
+	  $(addprefix --test ,$(MUTANT_TESTS)) $(MUTANT_DRAW_FLAGS)
+
+# The prefetcher's draw: six more rows, half of them control, from the lines
+# that the prefetcher added to the RTL since release 1.0
+MUTANT_PREFETCH_BASE ?= 38c2107
+mutants-draw-prefetch:
+	$(MAKE) mutants-draw MUTANT_DRAW_FLAGS="--since $(MUTANT_PREFETCH_BASE) --control 18 --data 18 --per-unit 40"
 
 mutants:
 	python3 dv/mutants/run.py --table $(MUTANT_TABLE) --work $(MUTANT_WORK) -j $(MUTANT_JOBS) \
