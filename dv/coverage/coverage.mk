@@ -4,6 +4,10 @@ COVERAGE_BUILD ?= build/cov
 COVERAGE_SCRIPTS := dv/coverage
 COVERAGE_MINIMUM ?= 90
 COVERAGE_BUILD_JOBS ?= 8
+# Lines added since release 1.0 (the prefetcher) are reported on their own,
+# and the prefetch checker's cover points must be hit like the bench's
+COVERAGE_SINCE ?= 38c2107
+COVERAGE_CHECKER_COVERS ?= $(wildcard rtl/lod_lsu_prefetch_checker.sv)
 VERILATOR ?= verilator
 VERILATOR_COVERAGE ?= verilator_coverage
 
@@ -113,4 +117,6 @@ $(COVERAGE_BUILD)/report.txt: $(COVERAGE_BUILD)/merged.dat $(COVERAGE_SCRIPTS)/c
   $(COVERAGE_SCRIPTS)/exclusions.txt
 	@python3 $(COVERAGE_SCRIPTS)/coverage_report.py $< \
 	  --exclusions $(COVERAGE_SCRIPTS)/exclusions.txt --minimum $(COVERAGE_MINIMUM) \
+	  $(if $(COVERAGE_SINCE),--since $(COVERAGE_SINCE)) \
+	  $(if $(COVERAGE_CHECKER_COVERS),--checker-covers $(COVERAGE_CHECKER_COVERS)) \
 	  --verdicts $(COVERAGE_RUNS:.dat=.verdict) > $@

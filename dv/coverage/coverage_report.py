@@ -4,6 +4,7 @@
 import argparse
 import collections
 import re
+import subprocess
 import sys
 
 RTL_FILE = re.compile(r"^rtl/lod_([a-z0-9]+)[a-z0-9_]*\.sv$")
@@ -67,6 +68,20 @@ def unit_of(file_name):
     return match.group(1)
 
 
+def added_lines(revision, file_name):
+    """Line numbers of the file that are new since the revision."""
+    result = subprocess.run(["git", "diff", "-U0", revision, "--", file_name], capture_output=True,
+                            text=True)
+    if result.returncode != 0:
+        sys.exit(f"coverage: git diff against {revision} failed for {file_name}")
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.MULTILINE):
+        start = int(match.group(1))
+        count = int(match.group(2)) if match.group(2) is not None else 1
+        lines.update(range(start, start + count))
+    return lines
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -78,6 +93,9 @@ def main():
     parser.add_argument("--minimum", type=float, default=90.0, help="required percentage")
     parser.add_argument("--verdicts", nargs="*", default=[], help="verdict file of each run")
     parser.add_argument("--by-file", action="store_true", help="also list every file")
+    parser.add_argument("--since", help="also report the lines added since this git revision")
+    parser.add_argument("--checker-covers", nargs="*", default=[],
+                        help="checker files whose cover points must be hit as well")
     args = parser.parse_args()
 
     points = read_points(args.coverage)
@@ -104,7 +122,7 @@ def main():
         file_name = point.get("f", "")
         kind = point.get("t", "")
         if kind == "user":
-            if BENCH_FILE.match(file_name):
+            if BENCH_FILE.match(file_name) or file_name in args.checker_covers:
                 name = point.get("h", point.get("o", "?"))
                 name = name.split(".u_commit_monitor.")[-1].split(".u_memory.")[-1]
                 name = name.replace("__BRA__", "[").replace("__KET__", "]").replace("__DOT__", ".")
@@ -159,6 +177,25 @@ def main():
     if args.by_file:
         print()
         print_table("file", tally(line_hits, by_file), tally(branch_hits, by_file))
+    # Lines added since a revision, with every one that never ran
+    if args.since:
+        fresh = {name: added_lines(args.since, name)
+                 for name in sorted({key[0] for key in line_hits} | {key[0] for key in branch_hits})}
+        new_lines = {key: count for key, count in line_hits.items() if key[1] in fresh[key[0]]}
+        new_branches = {key: count for key, count in branch_hits.items() if key[1] in fresh[key[0]]}
+        print()
+        print_table(f"added since {args.since}", tally(new_lines, by_file), tally(new_branches, by_file))
+        hit = sum(1 for count in new_lines.values() if count > 0)
+        branch_hit = sum(1 for count in new_branches.values() if count > 0)
+        print(f"{'total added':<28} {hit:>6}/{len(new_lines):<6} {percent(hit, len(new_lines)):>7.1f}"
+              f" {branch_hit:>6}/{len(new_branches):<6} {percent(branch_hit, len(new_branches)):>9.1f}")
+        missed = sorted(key for key, count in new_lines.items() if count == 0)
+        missed_arms = sorted({key[:2] for key, count in new_branches.items() if count == 0})
+        for file_name, line in missed:
+            print(f"  line never run: {file_name}:{line}")
+        for file_name, line in missed_arms:
+            print(f"  branch arm never taken: {file_name}:{line}")
+
     if line_percent < args.minimum:
         failures.append(f"line coverage {line_percent:.1f} % is below {args.minimum:g} %")
     if branch_percent < args.minimum:
