@@ -127,6 +127,9 @@ static inline void prefetch_expect_stream(struct prefetch_expect *expect, uint64
 // end a failing run through the exit register themselves.
 #define PREFETCH_INLINE static inline __attribute__((always_inline))
 
+// Kept whole and under their own names, so the comparison can leave them out
+#define PREFETCH_ROUTINE __attribute__((noinline, noclone))
+
 PREFETCH_INLINE void prefetch_print(const char *text, uint64_t value, int last)
 {
   char digits[24];
@@ -134,6 +137,7 @@ PREFETCH_INLINE void prefetch_print(const char *text, uint64_t value, int last)
   for (const char *c = text; *c; c++) {
     *(volatile uint8_t *)DEV_CONSOLE = (uint8_t)*c;
   }
+  *(volatile uint8_t *)DEV_CONSOLE = ' ';
   do {
     digits[count++] = (char)('0' + value % 10);
     value /= 10;
@@ -155,7 +159,7 @@ PREFETCH_INLINE void prefetch_fail(const char *text, uint64_t value, int code)
 struct prefetch_counts prefetch_last;
 
 // Sets the control register and clears the three counters
-void native_setup_prefetch(uint64_t control)
+PREFETCH_ROUTINE void native_setup_prefetch(uint64_t control)
 {
   if (csr_read(marchid) != 0) {
     return;
@@ -167,7 +171,7 @@ void native_setup_prefetch(uint64_t control)
 }
 
 // Runahead on with a miss timer of 16 cycles
-void native_setup_runahead(void)
+PREFETCH_ROUTINE void native_setup_runahead(void)
 {
   if (csr_read(marchid) != 0) {
     return;
@@ -179,7 +183,7 @@ void native_setup_runahead(void)
 // Turns the prefetcher off, which drops the requests still waiting, so every
 // request has been counted by the time the counters are read. The CSR write
 // flushes the pipeline, so the reads come more than two cycles after it.
-void native_setup_prefetch_check(const struct prefetch_expect *expect, int code)
+PREFETCH_ROUTINE void native_setup_prefetch_check(const struct prefetch_expect *expect, int code)
 {
   if (csr_read(marchid) != 0) {
     return;

@@ -12,11 +12,6 @@
 
 int main(void)
 {
-  register uint64_t address asm("a0") = ARRAY_BASE;
-  register uint64_t count asm("a1") = COUNT;
-  register uint64_t sum asm("a2") = 0;
-  register uint64_t stride asm("a3") = STRIDE;
-
 #if RUNAHEAD
   lod_csr_write(LOD_CSR_DBTMISSTIMER, 16);
   lod_csr_set(LOD_CSR_DBTCTRL, LOD_DBTCTRL_RUNAHEAD);
@@ -24,6 +19,11 @@ int main(void)
 #if PREFETCH
   prefetch_on(PREFETCH_DEFAULT);
 #endif
+
+  register uint64_t address asm("a0") = ARRAY_BASE;
+  register uint64_t count asm("a1") = COUNT;
+  register uint64_t sum asm("a2") = 0;
+  register uint64_t stride asm("a3") = STRIDE;
 
   // The three dependent adds keep the loop's load two bundles behind its
   // branch, so the load of the wrong path after the last iteration never
