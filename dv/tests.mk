@@ -81,6 +81,49 @@ PF_MODEL_TESTS := pf_model_error_silent pf_model_join_error pf_model_join_runahe
   pf_model_stale_check pf_model_drain_race pf_model_dirty_victim pf_model_synonym \
   pf_model_reset pf_model_cap
 TOP_SELF_TESTS += $(PF_MODEL_TESTS)
+
+# Prefetch figure: the strided kernel with the prefetcher off and on, and
+# runahead off and on, 150-cycle memory, the array watched line by line
+PF_FIGURE_TESTS := pf_figure_base pf_figure_prefetch pf_figure_runahead pf_figure_both
+TOP_FIGURE_TESTS += $(PF_FIGURE_TESTS)
+PF_FIGURE_FLAGS_base := -DPREFETCH=0 -DRUNAHEAD=0
+PF_FIGURE_FLAGS_prefetch := -DPREFETCH=1 -DRUNAHEAD=0
+PF_FIGURE_FLAGS_runahead := -DPREFETCH=0 -DRUNAHEAD=1
+PF_FIGURE_FLAGS_both := -DPREFETCH=1 -DRUNAHEAD=1
+PF_MEMORY_150 := +l2_latency=150 +dram_latency=150 +ready_percent=100 +valid_percent=100
+$(foreach t,$(PF_FIGURE_TESTS),$(eval TOP_ARGS_$(t) := $(PF_MEMORY_150) +watch_low=81000000 +watch_high=81007fff))
+TOP_CHECK_pf_figure_base := prefetch-kernel
+TOP_CHECK_pf_figure_runahead := prefetch-kernel
+TOP_CHECK_pf_figure_prefetch := prefetch-kernel-used
+TOP_CHECK_pf_figure_both := prefetch-kernel-used
+
+# Runahead over a list at a 256-byte stride, where each load's address comes
+# from the previous node: with the prefetcher the episodes request the
+# predicted lines (the runahead prefetch figure, at least 4 in one episode),
+# without it no line of the list is read in runahead
+TOP_FIGURE_TESTS += pf_runahead_chase
+TOP_SELF_TESTS += pf_runahead_chase_off
+TOP_CHECK_pf_runahead_chase := prefetch
+TOP_ARGS_pf_runahead_chase := $(PF_MEMORY_150)
+TOP_ARGS_pf_runahead_chase_off := $(PF_MEMORY_150)
+TOP_EXPECT_pf_runahead_chase_off := lines: [0-9]* refills of [0-9]* lines in the watched range, 0 in runahead
+
+# Reset of the core and the memory while prefetches are outstanding, with the
+# memory's readies high through reset and the interrupt lines raised just
+# after it
+TOP_SELF_TESTS += pf_reset
+TOP_ARGS_pf_reset := $(PF_MEMORY_150) +reset_pulse_at=20000 +reset_pulse_refills=5 +irq_after_reset=1
+TOP_EXPECT_pf_reset := reset pulse at cycle
+
+# The guest IPC and runahead figures with the prefetcher on
+TOP_FIGURE_TESTS += pf_ipc pf_runahead_64 pf_runahead_4k
+TOP_CHECK_pf_ipc := ipc
+TOP_ARGS_pf_ipc := $(TOP_ARGS_ipc)
+TOP_CHECK_pf_runahead_64 := runahead
+TOP_CHECK_pf_runahead_4k := runahead
+TOP_ARGS_pf_runahead_64 := $(TOP_ARGS_runahead_64)
+TOP_ARGS_pf_runahead_4k := $(TOP_ARGS_runahead_64)
+
 TOP_TESTS := $(TOP_SPIKE_TESTS) $(TOP_SELF_TESTS) $(TOP_FIGURE_TESTS)
 
 TOP_PROGRAM_sort_slow_memory := sort
@@ -188,7 +231,7 @@ top_simulate = $(if $(filter random,$(TOP_START_$(1))),\
   $(call sim_run_random,$(call top_sim_args,$(1)),lod_tb_top,$(call top_seed,$(1)),lod_core),\
   $(call sim_run,$(call top_sim_args,$(1)),lod_tb_top,$(call top_seed,$(1))))
 
-.PHONY: test-top ipc runahead-figure spike-logs mem-selftest compare-selftest top-programs
+.PHONY: test-top ipc runahead-figure prefetch-figure spike-logs mem-selftest compare-selftest top-programs
 
 # Programs
 $(TOP_PROG) $(TOP_RUN):
@@ -206,6 +249,25 @@ $(TOP_PROG)/runahead_64.elf: $(TOP_CASES)/runahead.S $(TOP_RUNTIME) | $(TOP_PROG
 $(TOP_PROG)/runahead_4k.elf: $(TOP_CASES)/runahead.S $(TOP_RUNTIME) | $(TOP_PROG)
 	$(RISCV_CC) $(RISCV_CFLAGS) -DSTRIDE=4096 $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
 
+$(TOP_PROG)/pf_figure_%.elf: $(TOP_CASES)/prefetch_kernel.c $(TOP_CASES)/prefetch.h $(TOP_RUNTIME) | $(TOP_PROG)
+	$(RISCV_CC) $(RISCV_CFLAGS) $(PF_FIGURE_FLAGS_$*) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
+
+$(TOP_PROG)/pf_runahead_chase.elf: $(TOP_CASES)/prefetch_chase.S $(TOP_RUNTIME) | $(TOP_PROG)
+	$(RISCV_CC) $(RISCV_CFLAGS) -DPREFETCH=1 $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
+
+$(TOP_PROG)/pf_runahead_chase_off.elf: $(TOP_CASES)/prefetch_chase.S $(TOP_RUNTIME) | $(TOP_PROG)
+	$(RISCV_CC) $(RISCV_CFLAGS) -DPREFETCH=0 $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
+
+$(TOP_PROG)/pf_reset.elf: $(TOP_CASES)/prefetch.h $(TOP_CASES)/prefetch_stream.h
+
+$(TOP_PROG)/pf_runahead_64.elf: $(TOP_CASES)/runahead.S $(TOP_RUNTIME) | $(TOP_PROG)
+	$(RISCV_CC) $(RISCV_CFLAGS) -DSTRIDE=64 -DPREFETCH=1 $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
+
+$(TOP_PROG)/pf_runahead_4k.elf: $(TOP_CASES)/runahead.S $(TOP_RUNTIME) | $(TOP_PROG)
+	$(RISCV_CC) $(RISCV_CFLAGS) -DSTRIDE=4096 -DPREFETCH=1 $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
+
+$(TOP_PROG)/pf_ipc.elf: $(TOP_CASES)/ipc.S
+
 $(TOP_PROG)/random_%.S: $(TOP_CASES)/random_program.py | $(TOP_PROG)
 	$(PYTHON) $< --seed $* $@
 
@@ -217,7 +279,9 @@ $(TOP_PROG)/%.hex: $(TOP_PROG)/%.elf $(TOP_SCRIPTS)/elf2hex.py
 	$(RISCV_NM) $< | awk '$$3 == "window_begin" { printf "+window_begin=%s ", $$1 } \
 	  $$3 == "window_end" { printf "+window_end=%s ", $$1 } \
 	  $$3 == "returns_low" { printf "+returns_low=%s ", $$1 } \
-	  $$3 == "returns_high" { printf "+returns_high=%s ", $$1 }' > $(TOP_PROG)/$*.window
+	  $$3 == "returns_high" { printf "+returns_high=%s ", $$1 } \
+	  $$3 == "watch_low" { printf "+watch_low=%s ", $$1 } \
+	  $$3 == "watch_high" { printf "+watch_high=%s ", $$1 }' > $(TOP_PROG)/$*.window
 
 # Reference runs; the status file keeps the program's exit code
 $(TOP_PROG)/%.spike: $(TOP_PROG)/%.elf $(TOP_SCRIPTS)/spike_run.py
@@ -285,12 +349,16 @@ test-top: $(TOP_RESULTS)
 	failed=$$(cat $^ | grep '^TEST FAILED' | sed 's/TEST FAILED //' | tr '\n' ' '); \
 	if [ -n "$$failed" ]; then echo "top-level tests failed: $$failed"; exit 1; fi
 
-ipc: $(addprefix $(TOP_RUN)/,ipc.result branch_nfp.result branch_btb.result)
-	@grep -h '^figure' $^
+ipc: $(addprefix $(TOP_RUN)/,ipc.result branch_nfp.result branch_btb.result pf_ipc.result)
+	@grep -H '^figure' $^ | sed 's#^$(TOP_RUN)/##; s#\.result:# #'
 
 runahead-figure: $(addprefix $(TOP_RUN)/,runahead_64.result runahead_4k.result \
-  runahead_native_64.result runahead_native_4k.result)
-	@grep -h '^figure' $^
+  runahead_native_64.result runahead_native_4k.result pf_runahead_64.result pf_runahead_4k.result \
+  pf_runahead_native_64.result pf_runahead_native_4k.result)
+	@grep -H '^figure' $^ | sed 's#^$(TOP_RUN)/##; s#\.result:# #'
+
+prefetch-figure: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(PF_FIGURE_TESTS)))
+	@$(PYTHON) $(TOP_SCRIPTS)/prefetch_table.py $(addprefix $(TOP_RUN)/,$(addsuffix .log,$(PF_FIGURE_TESTS)))
 
 top-programs: $(foreach test,$(TOP_TESTS),$(TOP_PROG)/$(call top_program,$(test)).hex)
 
@@ -408,11 +476,28 @@ NATIVE_ARGS_exit_to_native_btb = +ready_percent=100 +valid_percent=100 +window_s
 NATIVE_CHECK_exit_to_native_btb := exit-native-btb
 $(NATIVE_PROG)/exit_to_native_btb.tc.hex: $(TOP_CASES)/exit_btb.nat
 
-native-figure: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(addprefix native_loop_a,$(NATIVE_LOOP_ALIGNMENTS))))
-	@grep -h '^figure: micro' $^
+# The micro-ops, lookup and native runahead figures with the prefetcher on
+PF_NATIVE_LOOP_TESTS := $(addprefix pf_native_loop_a,$(NATIVE_LOOP_ALIGNMENTS))
+NATIVE_FIGURE_TESTS += $(PF_NATIVE_LOOP_TESTS) pf_native_lookup pf_runahead_native_64 pf_runahead_native_4k
+$(foreach a,$(NATIVE_LOOP_ALIGNMENTS),$(eval NATIVE_PROGRAM_pf_native_loop_a$(a) := pf_native_loop))
+$(foreach a,$(NATIVE_LOOP_ALIGNMENTS),$(eval NATIVE_XLATE_pf_native_loop_a$(a) := --prologue-words xlate_figure_loop=$(a)))
+$(foreach a,$(NATIVE_LOOP_ALIGNMENTS),$(eval NATIVE_CHECK_pf_native_loop_a$(a) := native-uops))
+$(foreach a,$(NATIVE_LOOP_ALIGNMENTS),$(eval NATIVE_ARGS_pf_native_loop_a$(a) := +ready_percent=100 +valid_percent=100))
+NATIVE_CHECK_pf_native_lookup := lookup-bubbles
+NATIVE_ARGS_pf_native_lookup := $(NATIVE_ARGS_native_lookup)
+$(foreach t,pf_runahead_native_64 pf_runahead_native_4k,$(eval NATIVE_CHECK_$(t) := runahead-native))
+$(foreach t,pf_runahead_native_64 pf_runahead_native_4k,$(eval NATIVE_ARGS_$(t) := $(TOP_ARGS_runahead_64)))
+$(NATIVE_PROG)/pf_native_loop.elf: $(TOP_CASES)/native_loop.c $(TOP_CASES)/prefetch.h
+$(NATIVE_PROG)/pf_native_lookup.elf: $(TOP_CASES)/native_lookup.c $(TOP_CASES)/prefetch.h
+$(NATIVE_PROG)/pf_runahead_native_64.elf $(NATIVE_PROG)/pf_runahead_native_4k.elf: \
+  $(TOP_CASES)/runahead_native_kernel.h $(TOP_CASES)/prefetch.h
 
-lookup-figure: $(TOP_RUN)/native_lookup.result
-	@grep -h '^figure' $^
+native-figure: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(addprefix native_loop_a,$(NATIVE_LOOP_ALIGNMENTS)) \
+  $(PF_NATIVE_LOOP_TESTS)))
+	@grep -H '^figure: micro' $^ | sed 's#^$(TOP_RUN)/##; s#\.result:# #'
+
+lookup-figure: $(TOP_RUN)/native_lookup.result $(TOP_RUN)/pf_native_lookup.result
+	@grep -H '^figure' $^ | sed 's#^$(TOP_RUN)/##; s#\.result:# #'
 
 exit-native-figure: $(TOP_RUN)/exit_to_native.result
 	@grep -h '^figure' $^
@@ -639,6 +724,138 @@ NATIVE_EXPECT_fwckpt_rollback = --expect-rollback ckpt_alias_resume:32 --expect-
   --expect "rollback to 0x$(call native_symbol,fwckpt_rollback,ckpt_runahead_resume) cause" \
   --expect "runahead: native episodes [1-9]" --expect "monitor: [1-9][0-9]* interrupts taken that ended runahead"
 $(NATIVE_PROG)/fwckpt_rollback.tc.hex: $(TOP_CASES)/fwckpt_rollback.nat
+
+# Stride prefetcher. Each data page set sits between two pages that no
+# access touches (pf_guard_low and pf_guard_high), and a data refill there
+# fails the run; the data pages themselves are watched line by line.
+pf_guards = +forbid0_low=$(call native_symbol,$(1),pf_guard_low) +forbid0_high=$(call native_symbol,$(1),pf_guard_low_last) \
+  +forbid1_low=$(call native_symbol,$(1),pf_guard_high) +forbid1_high=$(call native_symbol,$(1),pf_guard_high_last) \
+  +watch_low=$(call native_symbol,$(1),pf_data) +watch_high=$(call native_symbol,$(1),pf_data_last)
+PF_HEADERS := $(TOP_CASES)/prefetch.h $(TOP_CASES)/prefetch_stream.h
+
+# Strided loops at 64 B, 256 B and 4 KB and downwards, against the reference,
+# with the counters checked by the program against the training rule
+PF_STRIDE_TESTS := pf_stride_64 pf_stride_256 pf_stride_4k pf_stride_negative
+NATIVE_SPIKE_TESTS += $(PF_STRIDE_TESTS)
+$(foreach t,$(PF_STRIDE_TESTS),$(eval NATIVE_ARGS_$(t) = $$(call pf_guards,$(t)) +page_rule=1 +prefetch_limit=4 \
+  +expect_prefetched_used=$(if $(filter pf_stride_4k,$(t)),0,1)))
+$(foreach t,$(PF_STRIDE_TESTS),$(eval NATIVE_EXPECT_$(t) := --min-native-commits 0 --expect "^console: prefetch: issued"))
+$(foreach t,$(PF_STRIDE_TESTS),$(eval $(NATIVE_PROG)/$(t).elf: $(PF_HEADERS) $(TOP_CASES)/prefetch_stride.h))
+NATIVE_EXPECT_pf_stride_4k := --min-native-commits 0 --expect "^console: prefetch: issued 0 dropped 0 used 0" \
+  --expect "^lines: 16 refills of 16 lines"
+
+# Streams up to the end and down to the start of a page, and a byte stream:
+# nothing read outside the guard pages or ahead of the first load of a page
+NATIVE_SPIKE_TESTS += pf_page_end
+NATIVE_ARGS_pf_page_end = $(call pf_guards,pf_page_end) +page_rule=1 +prefetch_limit=4
+NATIVE_EXPECT_pf_page_end := --min-native-commits 0 --expect "^console: prefetch: issued [1-9]"
+$(NATIVE_PROG)/pf_page_end.elf: $(PF_HEADERS)
+
+# Strided loads over device memory: every request dropped, no data refill in
+# the device region, each of the 92 device loads performed once
+NATIVE_SELF_TESTS += pf_device
+NATIVE_ARGS_pf_device := +forbid2_low=40000000 +forbid2_high=40000fff
+NATIVE_MIN_COMMITS_pf_device := 0
+NATIVE_EXPECT_pf_device := --expect "^lines: 0 forbidden refills, 92 device reads" \
+  --expect "^console: prefetch: issued 0 dropped 57 used 0" --expect "^console: prefetch: issued 0 dropped 29 used 0"
+$(NATIVE_PROG)/pf_device.elf: $(PF_HEADERS)
+
+# Loads below a two-line translation cache range, guest loads into it and
+# native-class loads through the native range: no refill of a range line that
+# no load asked for
+NATIVE_SELF_TESTS += pf_tc_range
+NATIVE_XLATE_pf_tc_range := --native $(TOP_CASES)/pf_tc_range.nat
+NATIVE_ARGS_pf_tc_range = $(call pf_guards,pf_tc_range) +page_rule=1 +prefetch_limit=4 \
+  +forbid2_low=$(call native_symbol,pf_tc_range,pf_data) +forbid2_high=$(call native_symbol,pf_tc_range,pf_range_last) \
+  +forbid3_low=803f0400 +forbid3_high=803f0fff
+NATIVE_EXPECT_pf_tc_range := --expect "^console: pf_tc_range: 8 faults, 2 requests into the range"
+$(NATIVE_PROG)/pf_tc_range.elf: $(PF_HEADERS)
+$(NATIVE_PROG)/pf_tc_range.tc.hex: $(TOP_CASES)/pf_tc_range.nat
+
+# Bus errors on prefetch reads (design review row 22). The data pages answer
+# the first read of each line with SLVERR and later reads with data, so the
+# bench can tell from the bus whether a load met the failed read: it must
+# fault exactly when it sent or joined that read.
+pf_once_errors = +slverr_low=$(call native_symbol,$(1),pf_data) +slverr_high=$(call native_symbol,$(1),pf_data_last) \
+  +slverr_once=1 +error_rule=1
+PF_MEMORY_300 := +l2_latency=300 +dram_latency=300 +ready_percent=100 +valid_percent=100
+PF_ERROR_TESTS := pf_error_alone pf_join_error pf_join_error_runahead
+NATIVE_SELF_TESTS += $(PF_ERROR_TESTS)
+$(foreach t,$(PF_ERROR_TESTS),$(eval NATIVE_MIN_COMMITS_$(t) := 0))
+$(foreach t,$(PF_ERROR_TESTS),$(eval $(NATIVE_PROG)/$(t).elf: $(PF_HEADERS) $(TOP_CASES)/prefetch_error.h))
+NATIVE_ARGS_pf_error_alone = $(call pf_guards,pf_error_alone) $(call pf_once_errors,pf_error_alone) \
+  +decerr_low=81000000 +decerr_high=81003fff +expect_early_errors=1 +page_rule=1 +prefetch_limit=4
+NATIVE_ARGS_pf_join_error = $(call pf_guards,pf_join_error) $(call pf_once_errors,pf_join_error) $(PF_MEMORY_300) \
+  +expect_joined_errors=1 +page_rule=1 +prefetch_limit=4
+NATIVE_ARGS_pf_join_error_runahead = $(call pf_guards,pf_join_error_runahead) \
+  $(call pf_once_errors,pf_join_error_runahead) $(PF_MEMORY_150) +expect_runahead_joined=1
+NATIVE_EXPECT_pf_join_error_runahead := --expect "runahead: episodes [1-9]"
+
+# The same in a native loop: the joining load rolls the region back, and the
+# replay in guest mode gets the data, checked against the reference
+NATIVE_SPIKE_TESTS += pf_join_error_native
+NATIVE_ARGS_pf_join_error_native = $(call pf_guards,pf_join_error_native) $(call pf_once_errors,pf_join_error_native) \
+  $(PF_MEMORY_300) +expect_joined_errors=1 +prefetch_limit=4
+NATIVE_EXPECT_pf_join_error_native := --expect-rollback xlate_pf_loop:5
+$(NATIVE_PROG)/pf_join_error_native.elf: $(PF_HEADERS) $(TOP_CASES)/prefetch_native.h
+
+# The MSHR share of prefetches (design review row 23): six streams with
+# their requests in flight and a bundle of two misses each iteration, both
+# misses read within 40 cycles of each other, never more prefetches in
+# flight than MSHRLIMIT or, at 15, than the six that the rule of three free
+# MSHRs allows, and some pairs sent with that many in flight
+PF_MSHR_TESTS := pf_mshr_cap pf_mshr_cap_full pf_mshr_cap_native
+NATIVE_SPIKE_TESTS += $(PF_MSHR_TESTS)
+pf_pairs = +pair_low=$(call native_symbol,$(1),pf_pairs_begin) +pair_high=$(call native_symbol,$(1),pf_data_last) \
+  +pair_gap=40 +expect_pairs=64 +expect_pairs_at_limit=1 +prefetch_limit=$(2)
+NATIVE_ARGS_pf_mshr_cap = $(call pf_guards,pf_mshr_cap) $(call pf_pairs,pf_mshr_cap,4) $(PF_MEMORY_150) +page_rule=1
+NATIVE_ARGS_pf_mshr_cap_full = $(call pf_guards,pf_mshr_cap_full) $(call pf_pairs,pf_mshr_cap_full,6) $(PF_MEMORY_150) \
+  +page_rule=1
+NATIVE_ARGS_pf_mshr_cap_native = $(call pf_guards,pf_mshr_cap_native) $(call pf_pairs,pf_mshr_cap_native,6) \
+  $(PF_MEMORY_150)
+$(foreach t,$(PF_MSHR_TESTS),$(eval NATIVE_EXPECT_$(t) := --min-native-commits 0 --expect "^console: prefetch: issued [1-9]"))
+NATIVE_EXPECT_pf_mshr_cap_native := --expect "^console: prefetch: issued [1-9]"
+$(foreach t,$(PF_MSHR_TESTS),$(eval $(NATIVE_PROG)/$(t).elf: $(PF_HEADERS) $(TOP_CASES)/prefetch_pairs.h))
+
+# SFENCE.VMA and a satp write in mid-stream: the stream without a clear must
+# read line 4 of its second page, and the two after a clear nothing of
+# theirs beyond line 0
+NATIVE_SPIKE_TESTS += pf_clear
+NATIVE_ARGS_pf_clear = $(call pf_guards,pf_clear) +page_rule=1 +prefetch_limit=4 \
+  +expect_read0=$(call native_symbol,pf_clear,pf_clear_expected) \
+  +forbid2_low=$(call native_symbol,pf_clear,pf_clear_sfence_low) \
+  +forbid2_high=$(call native_symbol,pf_clear,pf_clear_sfence_high) \
+  +forbid3_low=$(call native_symbol,pf_clear,pf_clear_satp_low) \
+  +forbid3_high=$(call native_symbol,pf_clear,pf_clear_satp_high)
+NATIVE_EXPECT_pf_clear := --min-native-commits 0 --expect "^console: prefetch: issued [1-9]"
+$(NATIVE_PROG)/pf_clear.elf: $(PF_HEADERS)
+
+# Stores racing the prefetches of their lines, and prefetch fills with dirty
+# victims, against the reference
+NATIVE_SPIKE_TESTS += pf_store_race pf_dirty_victim
+NATIVE_ARGS_pf_store_race = $(call pf_guards,pf_store_race) +prefetch_limit=4 +expect_prefetched_used=1
+NATIVE_ARGS_pf_dirty_victim = $(call pf_guards,pf_dirty_victim) +page_rule=1 +prefetch_limit=4 \
+  +expect_prefetched_used=1
+NATIVE_EXPECT_pf_store_race := --min-native-commits 0 --expect "^console: prefetch: issued [1-9]"
+NATIVE_EXPECT_pf_dirty_victim := $(NATIVE_EXPECT_pf_store_race)
+$(NATIVE_PROG)/pf_store_race.elf $(NATIVE_PROG)/pf_dirty_victim.elf: $(PF_HEADERS)
+
+# The prefetcher and runahead together, in guest and in native mode
+NATIVE_SPIKE_TESTS += pf_runahead_guest pf_runahead_native
+NATIVE_ARGS_pf_runahead_guest = $(call pf_guards,pf_runahead_guest) $(PF_MEMORY_150)
+NATIVE_ARGS_pf_runahead_native = $(call pf_guards,pf_runahead_native) $(PF_MEMORY_150)
+NATIVE_EXPECT_pf_runahead_guest := --min-native-commits 0 --expect "runahead: episodes [1-9]" \
+  --expect "^console: prefetch: issued [1-9]"
+NATIVE_EXPECT_pf_runahead_native := --expect "runahead: native episodes [1-9]" --expect "^console: prefetch: issued [1-9]"
+$(NATIVE_PROG)/pf_runahead_guest.elf: $(PF_HEADERS)
+$(NATIVE_PROG)/pf_runahead_native.elf: $(PF_HEADERS) $(TOP_CASES)/prefetch_native.h
+
+# Drops for a duplicate line, a full queue, a cached line, a line in flight
+# and a clear, with exact counts, against the reference
+NATIVE_SPIKE_TESTS += pf_drop_reasons
+NATIVE_ARGS_pf_drop_reasons = $(call pf_guards,pf_drop_reasons) +page_rule=1 +prefetch_limit=4
+NATIVE_EXPECT_pf_drop_reasons := --min-native-commits 0 --expect "^console: prefetch: issued 0 dropped [1-9]"
+$(NATIVE_PROG)/pf_drop_reasons.elf: $(PF_HEADERS)
 
 native_program = $(or $(NATIVE_PROGRAM_$(1)),$(1))
 native_check = $(or $(NATIVE_CHECK_$(1)),$(if $(filter $(1),$(NATIVE_SELF_TESTS)),nself,nspike))

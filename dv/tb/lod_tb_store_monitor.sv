@@ -42,6 +42,8 @@ module lod_tb_store_monitor
     logic [39:0]          pa;
     bit                   pa_known;
     logic [REGION_W-1:0]  region;
+    longint               e3_cycle;
+    bit                   base_invalid;
   } record_t;
 
   record_t     stage [NUM_STAGES][NUM_LS];
@@ -84,6 +86,8 @@ module lod_tb_store_monitor
     record.pa = '0;
     record.pa_known = 0;
     record.region = '0;
+    record.e3_cycle = 0;
+    record.base_invalid = 0;
     return record;
   endfunction
 
@@ -174,12 +178,14 @@ module lod_tb_store_monitor
           record.native_class = issue_lsu_e1[p].uop.mem.native_class;
           record.va = issue_lsu_e1[p].base + {{32{issue_lsu_e1[p].uop.imm[31]}}, issue_lsu_e1[p].uop.imm};
           record.size = 1 << int'(issue_lsu_e1[p].uop.mem.size);
+          record.base_invalid = issue_lsu_e1[p].base_invalid;
           stage[ST_E1][p] = record;
         end
         if (lsu_issue_e3[p].valid && stage[ST_E3][p].valid && !stage[ST_E3][p].decided) begin
           stage[ST_E3][p].decided = 1;
           stage[ST_E3][p].faulted = lsu_issue_e3[p].fault.valid;
           stage[ST_E3][p].pending = lsu_issue_e3[p].status == LS_PENDING;
+          stage[ST_E3][p].e3_cycle = lod_tb_line_pkg::now;
 
           // Physical address from the DTLB fills; native-class accesses carry
           // physical addresses already
@@ -194,6 +200,11 @@ module lod_tb_store_monitor
             end else begin
               stage[ST_E3][p].pa_known = 0;
             end
+          end
+          if (runahead_ctrl.active && stage[ST_E3][p].pa_known && stage[ST_E3][p].op == MEM_LOAD
+              && !stage[ST_E3][p].base_invalid
+              && lsu_issue_e3[p].status != LS_DONE && !lsu_issue_e3[p].fault.valid) begin
+            lod_tb_line_pkg::runahead_load(stage[ST_E3][p].pa);
           end
         end
         if (issue_lsu_e5[p].valid && stage[ST_E5][p].valid) begin
@@ -248,6 +259,12 @@ module lod_tb_store_monitor
 
       // Records leave W: gated until their region commits, dropped in runahead
       for (int p = 0; p < NUM_LS; p++) begin
+        if (stage[ST_W][p].valid && stage[ST_W][p].op == MEM_LOAD && stage[ST_W][p].pa_known
+            && issue_pipe.valid[ST_W] && !issue_pipe.hold[ST_W]
+            && (!issue_pipe.kill[ST_W] || stage[ST_W][p].faulted) && !runahead_ctrl.active) begin
+          lod_tb_line_pkg::demand_load(stage[ST_W][p].pa, stage[ST_W][p].e3_cycle,
+                                       stage[ST_W][p].pending, stage[ST_W][p].faulted);
+        end
         if (stage[ST_W][p].valid && !stage[ST_W][p].faulted && stage[ST_W][p].pa_known
             && issue_pipe.valid[ST_W] && !issue_pipe.hold[ST_W] && !issue_pipe.kill[ST_W]
             && !runahead_ctrl.active) begin
