@@ -69,6 +69,21 @@ TOP_SELF_TESTS += return_cold_call
 # A direct call and a register jump with one target share a fetch block and
 # the history before it, and neither may mispredict
 TOP_SELF_TESTS += call_indirect_alias
+# Late register read: producers and consumers of every read stage swept over
+# 0 to 15 filler instructions (review row 19), two writes of one register
+# read behind them (the same register number in both files included), and
+# the sweep again with missing loads dropped among the fillers and random
+# memory timing, so that stages hold while their producers drain (row 20)
+LATE_READ_TESTS := late_read_distance late_read_rewrite late_read_hold late_read_hold_slow
+TOP_SPIKE_TESTS += $(LATE_READ_TESTS)
+LATE_READ_OPTIONS_late_read_distance := --kind distance
+LATE_READ_OPTIONS_late_read_rewrite := --kind rewrite --distances 12
+LATE_READ_OPTIONS_late_read_hold := --kind hold --distances 13 --seed 3
+TOP_ARGS_late_read_hold := +l2_latency=40 +dram_latency=90 +ready_percent=50 +valid_percent=60
+TOP_PROGRAM_late_read_hold_slow := late_read_hold
+TOP_ARGS_late_read_hold_slow := +l2_latency=120 +dram_latency=200 +ready_percent=25 +valid_percent=30
+TOP_SEED_late_read_hold_slow := 7
+
 TOP_TESTS := $(TOP_SPIKE_TESTS) $(TOP_SELF_TESTS) $(TOP_FIGURE_TESTS)
 
 TOP_PROGRAM_sort_slow_memory := sort
@@ -188,6 +203,12 @@ $(TOP_PROG)/random_%.S: $(TOP_CASES)/random_program.py | $(TOP_PROG)
 $(TOP_PROG)/random_%.elf: $(TOP_PROG)/random_%.S $(TOP_RUNTIME)
 	$(RISCV_CC) $(RISCV_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
 
+$(TOP_PROG)/late_read_%.S: $(TOP_CASES)/late_read.py | $(TOP_PROG)
+	$(PYTHON) $< $@ --mode guest $(LATE_READ_OPTIONS_late_read_$*)
+
+$(TOP_PROG)/late_read_%.elf: $(TOP_PROG)/late_read_%.S $(TOP_RUNTIME)
+	$(RISCV_CC) $(RISCV_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
+
 $(TOP_PROG)/%.hex: $(TOP_PROG)/%.elf $(TOP_SCRIPTS)/elf2hex.py
 	$(PYTHON) $(TOP_SCRIPTS)/elf2hex.py --objcopy $(RISCV_PREFIX)objcopy $< $@
 	$(RISCV_NM) $< | awk '$$3 == "window_begin" { printf "+window_begin=%s ", $$1 } \
@@ -199,7 +220,7 @@ $(TOP_PROG)/%.hex: $(TOP_PROG)/%.elf $(TOP_SCRIPTS)/elf2hex.py
 $(TOP_PROG)/%.spike: $(TOP_PROG)/%.elf $(TOP_SCRIPTS)/spike_run.py
 	$(PYTHON) $(TOP_SCRIPTS)/spike_run.py $< $@ > $@.out 2>&1; echo $$? > $@.status
 
-.PRECIOUS: $(TOP_PROG)/%.elf $(TOP_PROG)/%.hex $(TOP_PROG)/%.spike $(TOP_PROG)/random_%.S
+.PRECIOUS: $(TOP_PROG)/%.elf $(TOP_PROG)/%.hex $(TOP_PROG)/%.spike $(TOP_PROG)/random_%.S $(TOP_PROG)/late_read_%.S
 
 # Simulations
 define top_test_rule
@@ -444,6 +465,67 @@ NATIVE_EXPECT_exit_call_site := --expect "^branches: branch .* return 0/[1-9][0-
   --expect "^exits: 0 to native code with 0 bubbles, 96 to guest code"
 $(NATIVE_PROG)/exit_call_site.tc.hex: $(TOP_CASES)/exit_call_site.nat
 
+# The late register read sweeps in native mode, one guest instruction a bundle
+# so that the filler count is the bundle distance, with a commit point every
+# 16 instructions. No instruction of the routines may retire in guest mode in
+# the checked rounds, so every checked call ran its translation.
+LATE_READ_NATIVE_TESTS := late_read_distance_native late_read_rewrite_native late_read_hold_native
+NATIVE_SPIKE_TESTS += $(LATE_READ_NATIVE_TESTS)
+LATE_READ_OPTIONS_late_read_distance_native := $(LATE_READ_OPTIONS_late_read_distance)
+LATE_READ_OPTIONS_late_read_rewrite_native := $(LATE_READ_OPTIONS_late_read_rewrite)
+LATE_READ_OPTIONS_late_read_hold_native := $(LATE_READ_OPTIONS_late_read_hold)
+NATIVE_ARGS_late_read_hold_native := $(TOP_ARGS_late_read_hold)
+$(foreach t,$(LATE_READ_NATIVE_TESTS),$(eval NATIVE_XLATE_$(t) := --mode single --commit-every 16))
+$(foreach t,$(LATE_READ_NATIVE_TESTS),$(eval NATIVE_EXPECT_$(t) := --checked checked_begin:checked_end \
+  --checked-native lr_routines_begin:lr_routines_end))
+
+# Stages that hold while a producer drains (review row 20), in hand-laid
+# bundles that the generator writes beside their guest code
+NATIVE_SPIKE_TESTS += late_read_held_native
+LATE_READ_OPTIONS_late_read_held_native := --kind held --rounds 3 --nat $(NATIVE_PROG)/late_read_held_native.nat
+NATIVE_XLATE_late_read_held_native := --native $(NATIVE_PROG)/late_read_held_native.nat
+NATIVE_ARGS_late_read_held_native := +l2_latency=60 +dram_latency=120
+NATIVE_EXPECT_late_read_held_native := --checked checked_begin:checked_end \
+  --checked-native lr_routines_begin:lr_routines_end
+$(NATIVE_PROG)/late_read_held_native.nat: $(NATIVE_PROG)/late_read_held_native.S ;
+$(NATIVE_PROG)/late_read_held_native.tc.hex: $(NATIVE_PROG)/late_read_held_native.nat
+
+# Writes in the bundle before a commit bundle and in the commit bundle, then
+# a rollback in the next region (review row 21): an alias fault, an illegal
+# bundle, a device access and an access fault against the reference, a
+# runahead episode swept over the miss timer against the reference, and
+# interrupts swept over the region against a run in guest mode
+LATE_READ_COMMIT_TESTS := late_read_commit_native late_read_commit_runahead late_read_commit_interrupt
+NATIVE_SPIKE_TESTS += late_read_commit_native late_read_commit_runahead
+NATIVE_SELF_TESTS += late_read_commit_interrupt
+LATE_READ_CAUSES_late_read_commit_native := alias,illegal,device,fault
+LATE_READ_CAUSES_late_read_commit_runahead := miss
+LATE_READ_CAUSES_late_read_commit_interrupt := none
+LATE_READ_ROUNDS_late_read_commit_native := 4
+LATE_READ_ROUNDS_late_read_commit_runahead := 16
+LATE_READ_ROUNDS_late_read_commit_interrupt := 24
+NATIVE_ARGS_late_read_commit_runahead := $(TOP_ARGS_runahead_64)
+$(foreach t,$(LATE_READ_COMMIT_TESTS),$(eval NATIVE_XLATE_$(t) := --native $(NATIVE_PROG)/$(t).nat))
+$(foreach t,$(LATE_READ_COMMIT_TESTS),$(eval NATIVE_EXPECT_$(t) := @$(NATIVE_PROG)/$(t).expect))
+$(foreach t,$(LATE_READ_COMMIT_TESTS),$(eval $(NATIVE_PROG)/$(t).nat $(NATIVE_PROG)/$(t).expect: $(NATIVE_PROG)/$(t).c ;))
+$(foreach t,$(LATE_READ_COMMIT_TESTS),$(eval $(NATIVE_PROG)/$(t).tc.hex: $(NATIVE_PROG)/$(t).nat))
+$(foreach t,$(LATE_READ_COMMIT_TESTS),$(eval $(TOP_RUN)/$(t).result: $(NATIVE_PROG)/$(t).expect))
+
+$(NATIVE_PROG)/late_read_commit_%.c: $(TOP_CASES)/late_read.py | $(NATIVE_PROG)
+	$(PYTHON) $< $@ --kind commit --causes $(LATE_READ_CAUSES_late_read_commit_$*) --distances 3 \
+	  --rounds $(LATE_READ_ROUNDS_late_read_commit_$*) --nat $(NATIVE_PROG)/late_read_commit_$*.nat \
+	  --expect $(NATIVE_PROG)/late_read_commit_$*.expect
+
+$(NATIVE_PROG)/late_read_commit_%.elf: $(NATIVE_PROG)/late_read_commit_%.c $(TOP_RUNTIME) $(TOP_CASES)/native.h \
+  $(TOP_CASES)/native_runahead.h $(TOP_CASES)/native_link.ld
+	$(RISCV_CC) $(NATIVE_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(NATIVE_LDFLAGS)
+
+$(NATIVE_PROG)/late_read_%.S: $(TOP_CASES)/late_read.py | $(NATIVE_PROG)
+	$(PYTHON) $< $@ --mode native $(LATE_READ_OPTIONS_late_read_$*)
+
+$(NATIVE_PROG)/late_read_%.elf: $(NATIVE_PROG)/late_read_%.S $(TOP_RUNTIME) $(TOP_CASES)/native.h $(TOP_CASES)/native_link.ld
+	$(RISCV_CC) $(NATIVE_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(NATIVE_LDFLAGS)
+
 # A reused translation cache slot puts a direct JAL where the old routine's
 # EXIT was predicted, with the JAL's native target equal to the exit's guest
 # target. The new routine must run, no native JAL may mispredict at
@@ -648,7 +730,7 @@ $(TOP_RUN)/$(1).result: $(NATIVE_PROG)/$(call native_program,$(1)).hex $(NATIVE_
 endef
 $(foreach test,$(NATIVE_TESTS),$(eval $(call native_test_rule,$(test))))
 
-.PRECIOUS: $(NATIVE_PROG)/%.c $(NATIVE_PROG)/%.elf $(NATIVE_PROG)/%.hex $(NATIVE_PROG)/%.spike $(NATIVE_PROG)/%.skip $(NATIVE_PROG)/%.syms \
+.PRECIOUS: $(NATIVE_PROG)/%.c $(NATIVE_PROG)/late_read_%.S $(NATIVE_PROG)/%.nat $(NATIVE_PROG)/%.expect $(NATIVE_PROG)/%.elf $(NATIVE_PROG)/%.hex $(NATIVE_PROG)/%.spike $(NATIVE_PROG)/%.skip $(NATIVE_PROG)/%.syms \
   $(NATIVE_PROG)/%.tc.hex
 
 .PHONY: test-native native-figure lookup-figure exit-native-figure exit-guest-figure exit-btb-figure

@@ -17,6 +17,7 @@ EXCEPTION = re.compile(r"core\s+\d+:\s+exception\s+(\S+), epc 0x([0-9a-fA-F]+)")
 COMMIT = re.compile(r"# native commit 0x([0-9a-f]+) guest count (\d+)")
 STATE = re.compile(r"# state pc 0x([0-9a-f]+)(.*)$")
 ROLLBACK = re.compile(r"# rollback to 0x([0-9a-f]+) cause (\d+)")
+TRAP = re.compile(r"# trap pc 0x([0-9a-f]+) cause (\d+) interrupt 0")
 
 
 def writes_of(text):
@@ -85,6 +86,10 @@ def core_events(path, entry, skip):
                     continue
                 events.append(("guest", int(match.group(1)), pc, tuple(writes_of(match.group(4))), number))
                 continue
+            match = TRAP.match(line)
+            if match and started:
+                events.append(("trap", int(match.group(1), 16)))
+                continue
             match = COMMIT.match(line)
             if match and started:
                 pending_commit = (int(match.group(1), 16), int(match.group(2)), number)
@@ -99,9 +104,10 @@ def core_events(path, entry, skip):
     return events
 
 
-def checked_counts(path, begin, end):
-    """Native commits and rollbacks from the first guest record at begin to the next at end."""
-    commits = rollbacks = 0
+def checked_counts(path, begin, end, native_range=None):
+    """Native commits, rollbacks and guest records inside native_range from the
+    first guest record at begin to the next at end."""
+    commits = rollbacks = guest_inside = 0
     state = "before"
     with open(path, errors="replace") as log:
         for line in log:
@@ -112,7 +118,9 @@ def checked_counts(path, begin, end):
                 if state == "before" and pc == begin:
                     state = "inside"
                 elif state == "inside" and pc == end:
-                    return commits, rollbacks
+                    return commits, rollbacks, guest_inside
+                elif state == "inside" and native_range and native_range[0] <= pc < native_range[1]:
+                    guest_inside += 1
                 continue
             if state == "inside":
                 commits += bool(COMMIT.match(line))
@@ -121,7 +129,7 @@ def checked_counts(path, begin, end):
 
 
 def main():
-    parser = argparse.ArgumentParser()
+    parser = argparse.ArgumentParser(fromfile_prefix_chars="@")
     parser.add_argument("core_log")
     parser.add_argument("reference_log")
     parser.add_argument("--entry", default="0x80000000")
@@ -140,6 +148,8 @@ def main():
                         help="native commits the checked part must hold at least")
     parser.add_argument("--checked-rollbacks", type=int, default=0,
                         help="rollbacks the checked part must hold at least")
+    parser.add_argument("--checked-native", help="BEGIN:END, symbols around translated code that must not "
+                        "retire in guest mode in the checked part")
     parser.add_argument("--self-checked", action="store_true",
                         help="the program judges itself; count native commits only")
     parser.add_argument("--name", default="")
@@ -171,7 +181,7 @@ def main():
         if "TEST PASSED" not in sim_text:
             problems.append("the simulation did not end with TEST PASSED")
     symbols = {}
-    if args.expect_rollback or args.checked:
+    if args.expect_rollback or args.checked or args.checked_native:
         try:
             with open(args.symbols or "", errors="replace") as table:
                 for line in table:
@@ -197,8 +207,17 @@ def main():
             if not re.search(pattern, core_text, re.MULTILINE) and not re.search(pattern, sim_text, re.MULTILINE):
                 problems.append(f"no line matches '{pattern}'")
 
+    if args.checked_native and not args.checked:
+        problems.append("--checked-native needs --checked")
     if args.checked:
         names = args.checked.split(":")
+        native_range = None
+        if args.checked_native:
+            range_names = args.checked_native.split(":")
+            if len(range_names) != 2 or any(name not in symbols for name in range_names):
+                problems.append(f"--checked-native {args.checked_native} does not name two symbols")
+            else:
+                native_range = (symbols[range_names[0]], symbols[range_names[1]])
         missing = [name for name in names if name not in symbols]
         counts = None
         if len(names) != 2:
@@ -207,7 +226,7 @@ def main():
             problems.append(f"no symbol {' '.join(missing)}")
         else:
             try:
-                counts = checked_counts(args.core_log, symbols[names[0]], symbols[names[1]])
+                counts = checked_counts(args.core_log, symbols[names[0]], symbols[names[1]], native_range)
             except OSError as error:
                 problems.append(f"cannot read a log: {error}")
             if counts is None:
@@ -218,12 +237,17 @@ def main():
                 problems.append(f"{counts[0]} native commits in the checked part, fewer than {args.checked_commits}")
             if counts[1] < args.checked_rollbacks:
                 problems.append(f"{counts[1]} rollbacks in the checked part, fewer than {args.checked_rollbacks}")
+            if counts[2]:
+                problems.append(f"{counts[2]} instructions of {args.checked_native} retired in guest mode "
+                                f"in the checked part")
 
     index = 0
     commits = 0
     guest = 0
     native_instructions = 0
-    for event in core:
+    for position, event in enumerate(core):
+        if event[0] == "trap":
+            continue
         if event[0] == "guest":
             _, priv, pc, writes, number = event
             if index >= len(reference):
@@ -252,7 +276,10 @@ def main():
         expected_state = reference[index - 1][3] if index else None
         expected_pc = reference[index][1] if index < len(reference) else None
         wrong = []
-        if expected_pc is not None and guest_pc != expected_pc:
+        # An exception at the checkpoint's guest PC retires nothing in either
+        # log, so the reference goes on at the trap vector
+        trapped = position + 1 < len(core) and core[position + 1] == ("trap", guest_pc)
+        if expected_pc is not None and guest_pc != expected_pc and not trapped:
             wrong.append(f"guest pc 0x{guest_pc:x}, reference 0x{expected_pc:x}")
         if expected_state:
             for name, value in state.items():
