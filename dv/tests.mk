@@ -398,6 +398,16 @@ NATIVE_ARGS_exit_to_native_btb = +ready_percent=100 +valid_percent=100 +window_s
 NATIVE_CHECK_exit_to_native_btb := exit-native-btb
 $(NATIVE_PROG)/exit_to_native_btb.tc.hex: $(TOP_CASES)/exit_btb.nat
 
+# The same exit with the fetch queue forced empty: a CSR write before each
+# call flushes and refetches it, so the exit's bubbles reach W (review row D1)
+NATIVE_FIGURE_TESTS += exit_to_native_btb_empty
+NATIVE_XLATE_exit_to_native_btb_empty := --native $(TOP_CASES)/exit_btb.nat
+NATIVE_ARGS_exit_to_native_btb_empty = +ready_percent=100 +valid_percent=100 +window_skip=64 \
+  +window_begin=$(call native_symbol,exit_to_native_btb_empty,window_begin) \
+  +window_end=$(call native_symbol,exit_to_native_btb_empty,window_end)
+NATIVE_CHECK_exit_to_native_btb_empty := exit-native-btb-empty
+$(NATIVE_PROG)/exit_to_native_btb_empty.tc.hex: $(TOP_CASES)/exit_btb.nat
+
 native-figure: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(addprefix native_loop_a,$(NATIVE_LOOP_ALIGNMENTS))))
 	@grep -h '^figure: micro' $^
 
@@ -411,6 +421,9 @@ exit-guest-figure: $(TOP_RUN)/exit_to_guest.result
 	@grep -h '^figure' $^
 
 exit-btb-figure: $(TOP_RUN)/exit_to_native_btb.result
+	@grep -h '^figure' $^
+
+exit-btb-empty-figure: $(TOP_RUN)/exit_to_native_btb_empty.result
 	@grep -h '^figure' $^
 
 $(NATIVE_PROG)/native_random_irq_%.c: $(TOP_CASES)/native_random.py | $(NATIVE_PROG)
@@ -733,7 +746,8 @@ $(foreach test,$(NATIVE_TESTS),$(eval $(call native_test_rule,$(test))))
 .PRECIOUS: $(NATIVE_PROG)/%.c $(NATIVE_PROG)/late_read_%.S $(NATIVE_PROG)/%.nat $(NATIVE_PROG)/%.expect $(NATIVE_PROG)/%.elf $(NATIVE_PROG)/%.hex $(NATIVE_PROG)/%.spike $(NATIVE_PROG)/%.skip $(NATIVE_PROG)/%.syms \
   $(NATIVE_PROG)/%.tc.hex
 
-.PHONY: test-native native-figure lookup-figure exit-native-figure exit-guest-figure exit-btb-figure
+.PHONY: test-native native-figure lookup-figure exit-native-figure exit-guest-figure exit-btb-figure \
+  exit-btb-empty-figure
 test-top: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(NATIVE_TESTS)))
 
 test-native: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(NATIVE_TESTS)))

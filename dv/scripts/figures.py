@@ -18,6 +18,11 @@ TARGETS = {
     "exit-native": ("bubbles on a predicted EXIT into another translation", "<=", 2),
     "exit-guest": ("bubbles on a predicted EXIT x1 back to guest code", "<=", 0.1),
     "exit-native-btb": ("bubbles on a predicted EXIT into another translation, BTB hit only", "<=", 2),
+    # The microarchitecture's figure for this case (design review row D1),
+    # which misses the lookup-hit target of 2; fewer would mean that the
+    # queue still hid bubbles, so the case was not measured
+    "exit-native-btb-empty": ("bubbles on a predicted EXIT into another translation, BTB hit only, "
+                              "fetch queue empty", "==", 3),
 }
 
 
@@ -78,7 +83,7 @@ def main():
         if match:
             value = int(match.group(2))
             print(f"figure: {match.group(1)} native runahead episodes")
-    elif args.kind in ("exit-native", "exit-guest", "exit-native-btb"):
+    elif args.kind in ("exit-native", "exit-guest", "exit-native-btb", "exit-native-btb-empty"):
         match = re.search(r"exits: (\d+) to native code with (\d+) bubbles, (\d+) to guest code with (\d+) bubbles",
                           text)
         if match:
@@ -107,7 +112,7 @@ def main():
     if value is None:
         problems.append("the log holds no measurement")
     else:
-        met = value >= target if relation == ">=" else value <= target
+        met = {">=": value >= target, "<=": value <= target, "==": abs(value - target) < 0.005}[relation]
         print(f"figure: {label}: {value:.2f} (target {relation} {target})")
         if not met:
             problems.append("target missed")

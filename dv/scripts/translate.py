@@ -569,7 +569,9 @@ def translate_block(name, entry, code, priv, options, offset=0):
 #   bundle [commit xN COUNT] [label NAME] [illegal]
 #   SLOT OPERATION OPERANDS        (slot: ls0 ls1 alu0 alu1 md fp0 fp1)
 #   a load or store takes .n for native class, a load .pN for a protected
-#   load with alias entry N and a store .cMASK for a checking store
+#   load with alias entry N and a store .cMASK for a checking store; fp0 and
+#   fp1 take the arithmetic and fused forms, fcvt.D.l(u) and fmv.x.D, with
+#   D the format (s or d), rounding from frm
 SLOT_NAMES = {"ls0": LS0, "ls1": LS1, "alu0": ALU0, "alu1": ALU1, "md": MD, "fp0": FP0, "fp1": FP1}
 LOADS = {"lb": (0, 0), "lh": (1, 0), "lw": (2, 0), "ld": (3, 0), "lbu": (0, 1), "lhu": (1, 1), "lwu": (2, 1)}
 STORES = {"sb": 0, "sh": 1, "sw": 2, "sd": 3}
@@ -655,6 +657,8 @@ def native_op(slot_name, operation, operands, symbols):
     if operation == "mv":
         return Op("alu", ALU["pass"], rd=register(args[0]), rs1=register(args[1]),
                   reads=[("x", register(args[1]))], writes=[("x", register(args[0]))])
+    if slot_name in ("fp0", "fp1"):
+        return native_fp_op(operation, [register(a) for a in args])
     name = operation[:-1] if operation.endswith("i") and operation[:-1] in ALU else operation
     if name.endswith("iw") and name[:-2] + "w" in ALU:
         name = name[:-2] + "w"
@@ -663,6 +667,39 @@ def native_op(slot_name, operation, operands, symbols):
             return alu_reg(name, register(args[0]), register(args[1]), register(args[2]))
         return alu_imm(name, register(args[0]), register(args[1]), sext(number(args[2], symbols), 32))
     raise ValueError(f"unknown native operation {operation}")
+
+
+FP_ARITH = {"fadd": "add", "fsub": "sub", "fmul": "mul", "fdiv": "div"}
+FP_FUSED = {"fmadd": 0, "fmsub": 1, "fnmsub": 2, "fnmadd": 3}
+FP_DYNAMIC_ROUNDING = 7
+
+
+def native_fp_op(operation, regs):
+    """FP micro-ops of a hand-written bundle, double format, rounding from frm."""
+    if operation.startswith("fcvt."):
+        # fcvt.FMT.L or fcvt.FMT.LU: the result format comes first
+        _, fmt_text, integer = operation.split(".")
+        name = f"fcvt.d.{integer}"
+    else:
+        name, _, fmt_text = operation.rpartition(".")
+    fmt = {"s": 0, "d": 1}[fmt_text]
+    if name in FP_ARITH:
+        return Op("fp", (fmt << 5) | FP[FP_ARITH[name]], rd=regs[0], rs1=regs[1], rs2=regs[2],
+                  f=FP_DYNAMIC_ROUNDING, reads=[("f", regs[1]), ("f", regs[2])], writes=[("f", regs[0])],
+                  divsqrt=name == "fdiv")
+    if name in FP_FUSED:
+        return Op("fp", (FP_DYNAMIC_ROUNDING << 3) | (fmt << 2) | FP_FUSED[name], rd=regs[0], rs1=regs[1],
+                  rs2=regs[2], f=regs[3], m=1, reads=[("f", regs[1]), ("f", regs[2]), ("f", regs[3])],
+                  writes=[("f", regs[0])])
+    if name in ("fcvt.d.l", "fcvt.d.lu"):
+        unsigned = name.endswith("u")
+        return Op("fp", (fmt << 5) | FP["cvt_fi"], rd=regs[0], rs1=regs[1],
+                  f=(1 << 5) | (unsigned << 4) | (fmt << 3) | FP_DYNAMIC_ROUNDING,
+                  reads=[("x", regs[1])], writes=[("f", regs[0])])
+    if name == "fmv.x":
+        return Op("fp", (fmt << 5) | FP["mv_xf"], rd=regs[0], rs1=regs[1], f=fmt << 3,
+                  reads=[("f", regs[1])], writes=[("x", regs[0])])
+    raise ValueError(f"unknown native FP operation {operation}")
 
 
 def read_native(path, symbols):

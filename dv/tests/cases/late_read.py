@@ -255,7 +255,7 @@ class Program:
 # 20). Each routine is written twice, as guest code and as native bundles, and
 # the translation's state must equal the guest code's at its exit. Registers
 # by number: a0 x10, a1 x11, a2 x12, a3 x13, a4 x14, a5 x15, a6 x16, a7 x17,
-# t0 x5, t1 x6, t2 x7, t3 x28, t4 x29, t5 x30, s10 x26.
+# t0 x5, t1 x6, t2 x7, t3 x28, t4 x29, t5 x30, s10 x26, fa0 to fa6 f10 to f16.
 HELD_BASE = 0x80380000
 HELD_STEP = 0x100
 
@@ -311,6 +311,19 @@ def held_routines():
                         [("ls0", "sd x6, 8(x12)", "sd t1, 8(a2)")], [("ls0", "ld x30, 8(x12)", "ld t5, 8(a2)")]]
             bundles += [folds["t0"], folds["t3"], folds["t4"], folds["t5"]]
             routines.append((f"held_miss_wait_{gap}_{after}", bundles))
+    # The worked example of a held read stage: B1 waits in E4 for an FMA
+    # result while its ALU operand's producer, issued three or more cycles
+    # before the FMA, goes through W and the write register into the file
+    for gap in range(4):
+        bundles = [[("fp0", "fcvt.d.lu f15, x14", "fcvt.d.lu fa5, a4")],
+                   [("alu0", "add x5, x11, x14", "add t0, a1, a4")]]
+        bundles += [filler] * gap
+        bundles += [[("fp0", "fmadd.d f10, f15, f11, f12", "fmadd.d fa0, fa5, fa1, fa2")],
+                    [("fp0", "fadd.d f16, f10, f13", "fadd.d fa6, fa0, fa3"),
+                     ("alu1", "add x6, x5, x7", "add t1, t0, t2")],
+                    [("fp0", "fmv.x.d x28, f16", "fmv.x.d t3, fa6")]]
+        bundles += [folds["t3"], [("alu0", "xor x10, x10, x6", "xor a0, a0, t1")]]
+        routines.append((f"held_fma_{gap}", bundles))
     return routines
 
 
@@ -321,7 +334,8 @@ def held_text(options):
              '#include "native.h"', "", "  .text", "  .globl main", "main:", "  addi sp, sp, -48",
              "  sd s7, 32(sp)", "  sd s8, 0(sp)", "  sd s9, 40(sp)", "  sd s10, 8(sp)", "  sd s11, 16(sp)",
              "  sd ra, 24(sp)", "  la a1, lr_data", "  la a2, lr_scratch", "  li a3, 3", "  li a4, 8",
-             "  la s10, lr_miss", "  li s11, 64", "  li s8, 0", "  call native_setup"]
+             "  la s10, lr_miss", "  li s11, 64", "  li s8, 0", "  la t0, lr_constants", "  fld fa1, 0(t0)",
+             "  fld fa2, 8(t0)", "  fld fa3, 16(t0)", "  call native_setup"]
     # a4 moves on every call, so a stale read of anything derived from it
     # differs, and every call's missing load reads a line of its own
     lines += table_calls(options.warm_calls, options.rounds, True, "s9",
@@ -343,7 +357,8 @@ def held_text(options):
         nat += [f"bundle commit x1 {len(guest)}", "alu0 exit x1"]
     lines += ["  .globl lr_routines_end", "lr_routines_end:", "  nop", ""]
     lines += ["  .data", "  .balign 64", "lr_table:"] + [f"  .dword {name}" for name, _ in routines]
-    lines += ["lr_table_end:", "  .balign 64", "lr_data:"]
+    lines += ["lr_table_end:", "  .balign 64", "lr_constants:", "  .double 1.5, 0.25, 1.0", "  .balign 64",
+              "lr_data:"]
     lines += [f"  .dword lr_data + {8 * ((7 * i + 5) % 64)}" for i in range(64)]
     lines += ["  .balign 64", "lr_scratch:", "  .zero 256", "  .balign 64", "lr_miss:"]
     calls = len(routines) * (options.warm_calls + options.rounds)
