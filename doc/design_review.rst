@@ -6,7 +6,9 @@ it and got only the requirements and the plan. They worked concrete cases
 through it and reported only faults they could show. A second reading of the
 plan added the cases from B1 on, and a review of the later changes to the
 return stack, store forwarding and runahead exit added those from C1 on. The
-rows from D1 on come from a review of EXIT prediction. Every row below is fixed
+rows from D1 on come from a review of EXIT prediction, and rows 19 to 21 from a
+review of the late register read, which continues the numbering of the first
+reading. Every row below is fixed
 in the current design unless its fix column gives the reason why not, and the
 last column names the test or run that would fail on the old plan. A row whose
 test is not yet in the suite says so.
@@ -221,7 +223,7 @@ test is not yet in the suite says so.
        jumps pay as well. Keeping the native address of the last hit in the
        predictor would skip the lookup's F2 check on the way into F1 and needs
        a new array path there. The case is listed in the known issues.
-     - ``top.exit_to_native_btb``: an ``EXIT x1`` from a function called from two translated return sites, so only the BTB and return stack predict it. It measures no bubble, because the fetch queue hides them in that loop, so it does not yet tell two bubbles from three
+     - ``top.exit_to_native_btb_empty`` (``make exit-btb-empty-figure``): an ``EXIT x1`` from a function called from two translated return sites, so only the BTB and return stack predict it, with a CSR write before each call so that the fetch queue is empty ahead of the exit. It measures 3 bubbles, the figure of the microarchitecture description, against the lookup-hit target of 2. ``top.exit_to_native_btb`` runs the same loop without the CSR writes and measures none, because the queue hides the bubbles there
    * - D2
      - A translated function returns with ``EXIT x1`` to an untranslated
        return site and the next-fetch predictor hits. The native decoder
@@ -275,3 +277,34 @@ test is not yet in the suite says so.
        redirected bundle carries no ``pred.exit``. The native decoder's
        checker asserts the latter.
      - ``top.exit_stale_jal``: a reused slot with a JAL under the old exit's entry, no native JAL mispredicted at resolution; the native decoder's checker runs in every native top-level test
+   * - 19
+     - With the late register read, ``add x5`` is in the write register in
+       cycle 9 and the file takes it at the end of that cycle.
+       ``add x6,x5,x3``, issued six bundles later, reads the file in E3 in
+       cycle 9 and gets the old ``x5``, and in cycle 10 its producer is in
+       neither W nor the write register. An address at a distance of nine and
+       store data at a distance of five fall into the same hole.
+     - data corruption
+     - Every read port is write-through from the write register.
+     - ``top.late_read_distance`` and ``_native``: every integer and FP producer kind against every read stage over 0 to 15 fillers, with ``top.late_read_distance_cover`` and ``_native_cover`` showing that each pair of producer kind and port stage had a consumer leave W 6, 9 or 5 cycles after its producer, the timing of the hole; ``top.late_read_rewrite`` and ``_native``: two writes of one register in consecutive bundles read behind them, and ``x5`` written beside ``f5``. None has been run on a design without write-through
+   * - 20
+     - Native B0 holds ``add a5`` and ``mul a6``. B2 reads ``a6`` and holds in
+       E4 until the product reaches E7, and B3 reads ``a5``. A select fixed at
+       IS would point at E7/ALU0 after B0 has moved on, and a held read stage
+       that kept what it read from the file before the producer got there
+       would use the old value.
+     - data corruption, if selects were fixed at IS
+     - A select moves with its producer every cycle, through W and the write
+       register, and a held read stage takes the write register's entry for
+       its register.
+     - ``top.late_read_held_native``: the B0 to B3 case with B2 held two, one or no cycles and ``a5`` read as an ALU operand, an address or store data, the FMA example of the microarchitecture description, and missing loads that hold E4 or W while another operand's producer drains; ``top.late_read_hold``, ``_hold_slow`` and ``_hold_native``: the distance sweep with missing loads at random places and random memory latency and backpressure. None has been run on a design with fixed selects
+   * - 21
+     - B0 writes ``x5`` and is in W in cycle t, and the commit bundle C0 is in
+       W in cycle t+1 while ``x5`` sits in the write register. A checkpoint
+       copied from the file in that cycle keeps the old ``x5``, and a rollback
+       in the next region loses B0's write.
+     - data corruption
+     - The checkpoint is copied one cycle after the commit bundle's W from the
+       file merged with the write register, and a rollback or runahead entry
+       in that cycle restores from the same view.
+     - ``top.late_read_commit_native``: ``x5`` written in the bundle before the commit bundle, in the commit bundle and two bundles before it, then an alias fault, an illegal bundle, a device access or an access fault 0 to 2 bundles into the next region, with the replay checked against Spike and the restored shadow copy checked by the monitor; ``top.late_read_commit_runahead``: a runahead episode there, miss timer 1 to 16; ``top.late_read_commit_interrupt``: interrupts swept over the region. None has been run on a design that copies the checkpoint in the commit bundle's W cycle

@@ -287,6 +287,9 @@ Settings
    * - ``+read_trace``
      - off
      - one log line per accepted read address: cycle, ID, address and the cycle the data is due
+   * - ``+w_trace=FILE``
+     - none
+     - the cycle in which each retired guest instruction or native bundle left W, and its PC
 
 Commit log and the reference
 ----------------------------
@@ -546,6 +549,15 @@ at ``0x8000_0000``.
    * - ``return_cold_call``
      - self
      - 32 call sites fetched once, so that only the decoder finds their calls (below)
+   * - ``late_read_distance``
+     - Spike
+     - every producer kind against every read stage, 0 to 15 fillers between them (review row 19, section "Late register read")
+   * - ``late_read_rewrite``
+     - Spike
+     - two writes of one register in consecutive bundles, then a reader at 0 to 11 fillers, and ``x5`` and ``f5`` written in one bundle
+   * - ``late_read_hold``, ``late_read_hold_slow``
+     - Spike
+     - the distance sweep with missing loads placed at random among the fillers, at 40/90 and 120/200-cycle memory with 50 and 25 percent ready (review row 20)
 
 ``random_program.py`` writes the random programs: ALU and M operations on all
 registers but the stack, globals and data base, loads and stores of every width
@@ -755,6 +767,24 @@ Tests
    * - ``native_fetch_invalidate``
      - self
      - lookup hits, then a bucket entry changed by the firmware and a TLC invalidate of that address, then of everything. The probe returns 1 in guest mode and 2 or 3 from its first and second translation, so the value shows which code ran. The probe is called until the expected translation answers, because a lookup misses while its refill is in flight
+   * - ``exit_to_native_btb_empty``
+     - figure
+     - row D1 measured: the loop of ``exit_to_native_btb`` with a CSR write before each call, so the fetch queue is empty ahead of each exit; exactly 3 bubbles, the figure of the microarchitecture description (below)
+   * - ``late_read_distance_native``, ``late_read_rewrite_native``, ``late_read_hold_native``
+     - Spike
+     - the guest sweeps translated one guest instruction a bundle with a commit point every 16 instructions; no translated routine may retire in guest mode in the checked rounds (rows 19 and 20)
+   * - ``late_read_held_native``
+     - Spike
+     - hand-laid bundles whose read stages hold while a producer drains: the worked examples of the microarchitecture description and a missing load that holds E4 or W (row 20)
+   * - ``late_read_commit_native``
+     - Spike
+     - writes in the bundle before a commit bundle, in the commit bundle and two bundles before it, then an alias fault, an illegal bundle, a device access or an access fault 0 to 2 bundles into the next region (row 21)
+   * - ``late_read_commit_runahead``
+     - Spike
+     - the same writes, then a missing load that starts a native runahead episode, the miss timer swept from 1 to 16 cycles (row 21)
+   * - ``late_read_commit_interrupt``
+     - self
+     - the same writes, then a software interrupt raised 0 to 63 cycles after each call is armed, against a run in guest mode (row 21)
 
 Interrupts, the DBT CSRs, bus errors and firmware are outside Spike, so those
 tests judge themselves, and the model still checks every native bundle.
@@ -799,6 +829,17 @@ them, and in these loops, where each exit follows the lookup hit that entered
 its routine, it does. Neither figure therefore tells the two rows of the
 table apart.
 
+``exit_to_native_btb_empty`` (``exit_to_native_btb_empty.c``, the same
+routines) does. Each call is preceded by ``csrw fflags, zero``, a CSR write
+that retires with a flush and a refetch of the call, so fetch starts again
+from an empty queue behind a drained pipeline. The call's lookup hit then
+brings the callee's EXIT to decode with nothing queued behind it, and the
+bubbles of the exit show at W. The check is the description's figure for a
+BTB hit without a next-fetch hit, exactly 3 over the 64 exits into a return
+site in the measured rounds, and fewer would mean the queue still hid part of
+them. On the release RTL every one of the 64 exits costs 3 bubbles. This
+misses the lookup-hit target of 2, which row D1 leaves unfixed.
+
 ``exit_call_site`` checks the native code contract for a region that reaches
 a guest call (row D4). The region at ``call_region`` ends with an EXIT through
 a scratch register to ``call_site``, the guest ``JAL`` then pushes, the
@@ -831,6 +872,127 @@ against Spike, and the native decoder's checker asserts that the redirected
 bundle carries no ``pred.exit``. The bench's native model takes the words
 that firmware stores write into the translation cache, so it decodes the new
 routine.
+
+Late register read
+^^^^^^^^^^^^^^^^^^
+
+The register files are read in the stage before each operand's read stage (IS
+for addresses, E3 for ALU, multiply and FP operands, E4 for store data) and
+written one cycle after W from the write register. These tests place a
+consumer at every distance from its producer, so that some case has the
+consumer's read port meet the producer in the write register. With the
+producer in IS in cycle 0, it is in W in cycle 8 and in the write register in
+cycle 9, so that case is a distance of 6 bundles for an ALU, multiply or FP
+operand, 9 for an address and 5 for store data (microarchitecture
+description, section "Issue and bypass", the write-through example). A
+design without write-through reads the old value there and shows it at the
+consumer's own W write.
+
+``late_read.py`` writes every program. A case sets up an address that moves on
+by 8 every case, so a stale value always differs, then the producer, then a
+chain of ``addi a7, a7, 1`` fillers that go one to a bundle, then the consumer,
+which folds what it read into ``a0``. Stores are read back, so a wrong store
+address or store data also reaches a register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Producers
+     - Consumers
+   * - integer: ALU, load, multiply, divide, ``fmv.x.d``, ``fcvt.lu.d``
+     - load address, store address, ALU, multiply, ``fmv.d.x`` (integer source of an FP operation), store data
+   * - FP: ``fmadd.d``, ``fld``, ``fmv.d.x``, ``fcvt.d.lu``, ``fdiv.d``
+     - ``fadd.d``, third source of ``fmadd.d``, ``fmv.x.d``, ``fsd`` data
+
+Each producer and consumer pair is one routine with 16 cases, 0 to 15
+fillers. In native mode every guest instruction is a bundle of its own, so
+the bundle distance is the filler count plus one, and the critical distances
+are the cases with 5, 8 and 4 fillers. In guest mode the set-up, the producer
+and the consumer can pair with their neighbours, which moves the distance by
+a bundle either way. A divide or FP divide waits in W, and the bundles behind
+it wait where they are, so the same filler counts meet the write register
+when the divide leaves. The fillers depend on each other only through the
+ALU, so they issue one a cycle.
+
+The distance and rewrite sweeps have a distance check each
+(``top.late_read_distance_cover``, ``top.late_read_rewrite_cover`` and their
+``_native`` forms) that shows the critical case was reached rather than
+assuming it. With ``+w_trace`` the
+commit monitor writes the cycle in which every retired guest instruction, or
+every native bundle, left W. ``late_read_cover.py`` takes the cases that the
+generator lists and the labels it puts in front of each producer and
+consumer, and measures how many cycles after its producer each consumer left
+W. A consumer whose read port met the producer in the write register, and
+that did not stall after its port stage, leaves W 6 cycles after the producer
+for an E3 port, 9 for an IS port and 5 for an E4 port. The check fails when
+any pair of producer kind and port stage has no case at that gap. On the
+release RTL every pair has one in both modes. The hold sweeps have no such
+check, because their missing loads move the gaps on purpose, and on the
+release RTL several of their pairs have no case at the critical gap.
+
+``late_read_rewrite`` writes one register twice in consecutive bundles from
+two addresses, for every ordered pair of producers of one file, and reads it
+after 0 to 11 fillers in three read stages, so that the second write is in W
+while the first is in the write register and the other way round. Two
+writes of one register in one bundle are illegal in native code and never
+paired in guest code, so the closest legal case is ``x5`` and ``f5`` written
+by one bundle, each read after it, which checks that the write register
+compares the file along with the number.
+
+``late_read_hold`` drops a load from a line that was never read at a random
+place among the fillers of 70 percent of the cases, or in front of the
+producer in 30 percent. The load waits in W, and the stages behind it hold
+with the consumer in every position, while the memory model's latency and
+backpressure vary the length of each hold. ``late_read_held_native`` lays its
+bundles by hand (the generator writes the ``.nat`` file beside the guest
+code):
+
+* the row 20 example: B0 with ``add a5`` and ``mul a6``, 0 to 2 fillers, B2
+  reading ``a6``, which holds in E4 for two, one or no cycles, 0 to 2 fillers,
+  and a bundle reading ``a5`` as an ALU operand, an address or store data;
+* a missing load in LS0 whose ALU consumer and an LS1 store share its bundle,
+  so the bundle holds in E4, while their other operand comes from a bundle 0
+  to 3 bundles older that drains into the file meanwhile;
+* a missing load alone in its bundle, which waits in W, with readers of an
+  older bundle's result 0 to 2 bundles behind it in each read stage;
+* the held read stage example: ``fadd.d`` waiting in E4 for ``fmadd.d`` beside
+  an ALU operation whose operand was written 1 to 4 bundles before the FMA.
+
+``late_read_commit_*`` cover row 21. Each routine writes ``x5`` and ``x16``
+around a commit point in one of three ways (``x5`` in the bundle before the
+commit bundle, in the commit bundle itself, or two bundles before it), with
+the guest PC register ``x60`` written one or two bundles before the commit
+bundle, so the W read of the guest PC meets the write register too. The next
+region rolls back 0 to 2 bundles in, and the replay in guest mode reads both
+registers from the restored checkpoint. Spike checks the replay, and the
+monitor compares the shadow copy with the last commit's state at every
+rollback. The alias routines overlap their protected load and checking store
+on odd rounds only, so they also commit on the even ones. In
+``late_read_commit_runahead`` the region's first load misses, the episode
+ends in a rollback to the commit point in native mode, and the region runs
+again natively. The miss timer moves from 1 to 16 cycles between calls, which
+moves the entry against the commit point's copy cycle. In
+``late_read_commit_interrupt`` the device raises the software interrupt 0 to
+63 cycles after each call is armed, and the result must equal a run of the
+same calls in guest mode.
+
+The hand-written routine reader takes FP operations for these cases: the
+arithmetic and fused forms, ``fcvt.d.l`` and ``fcvt.d.lu``, and ``fmv.x.d``,
+always with the rounding mode from ``frm``. Their encodings equal the
+translator's encodings of the same guest instructions.
+
+The native runs call every routine four times before the checked rounds,
+through one register jump, so the lookup cache holds the routines and a
+single return site. ``--checked-native`` of the comparison then fails the test
+if any instruction of the routines retires in guest mode between
+``checked_begin`` and ``checked_end``. A commit point whose next guest
+instruction traps is accepted with the guest PC of that instruction, as
+neither log retires it and the reference continues at the trap vector.
+
+None of these tests has been run on a design without write-through, without
+moving selects or with the checkpoint taken in the commit bundle's W cycle,
+because no such copy of the RTL exists to run, so that they fail there is
+shown by the timing above and not by a run.
 
 Feature tests
 ^^^^^^^^^^^^^
@@ -1218,6 +1380,8 @@ the simulator only through the macros in ``tools/``.
      - the micro-ops per cycle at the eight alignments
    * - ``lookup-figure``
      - the lookup-hit bubbles
+   * - ``exit-btb-empty-figure``
+     - the exit bubbles with the fetch queue empty (row D1)
    * - ``test-native``
      - the native tests alone
    * - ``spike-logs``
@@ -1249,10 +1413,12 @@ them: a page fault in firmware context (row 8 is tested with an illegal bundle
 and an access fault). The alias, code-modification, profiling and
 runahead feature tests use the same bench.
 
-Reset in mid-traffic is run once, at one cycle. Random hold injection inside the pipeline
-(review row 1) is not in the suite, because the top level can only hold the
-pipeline through memory backpressure and the issue unit has no testbench of its
-own.
+Reset in mid-traffic is run once, at one cycle. Holds are injected only
+through memory: missing loads placed at random among the cases of
+``late_read_hold``, with random latency and backpressure. Holds that start
+inside the issue unit at a random cycle are not in the suite, because the top
+level can only hold the pipeline through memory and the issue unit has no
+testbench of its own.
 
 Runs of release 1.0
 ^^^^^^^^^^^^^^^^^^^

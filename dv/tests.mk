@@ -203,8 +203,12 @@ $(TOP_PROG)/random_%.S: $(TOP_CASES)/random_program.py | $(TOP_PROG)
 $(TOP_PROG)/random_%.elf: $(TOP_PROG)/random_%.S $(TOP_RUNTIME)
 	$(RISCV_CC) $(RISCV_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
 
-$(TOP_PROG)/late_read_%.S: $(TOP_CASES)/late_read.py | $(TOP_PROG)
-	$(PYTHON) $< $@ --mode guest $(LATE_READ_OPTIONS_late_read_$*)
+$(TOP_PROG)/late_read_%.S $(TOP_PROG)/late_read_%.cases: $(TOP_CASES)/late_read.py | $(TOP_PROG)
+	$(PYTHON) $< $(TOP_PROG)/late_read_$*.S --mode guest $(LATE_READ_OPTIONS_late_read_$*) \
+	  --cases $(TOP_PROG)/late_read_$*.cases
+
+$(TOP_PROG)/late_read_%.syms: $(TOP_PROG)/late_read_%.elf
+	$(RISCV_NM) $< > $@
 
 $(TOP_PROG)/late_read_%.elf: $(TOP_PROG)/late_read_%.S $(TOP_RUNTIME)
 	$(RISCV_CC) $(RISCV_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
@@ -220,7 +224,8 @@ $(TOP_PROG)/%.hex: $(TOP_PROG)/%.elf $(TOP_SCRIPTS)/elf2hex.py
 $(TOP_PROG)/%.spike: $(TOP_PROG)/%.elf $(TOP_SCRIPTS)/spike_run.py
 	$(PYTHON) $(TOP_SCRIPTS)/spike_run.py $< $@ > $@.out 2>&1; echo $$? > $@.status
 
-.PRECIOUS: $(TOP_PROG)/%.elf $(TOP_PROG)/%.hex $(TOP_PROG)/%.spike $(TOP_PROG)/random_%.S $(TOP_PROG)/late_read_%.S
+.PRECIOUS: $(TOP_PROG)/%.elf $(TOP_PROG)/%.hex $(TOP_PROG)/%.spike $(TOP_PROG)/random_%.S $(TOP_PROG)/late_read_%.S \
+  $(TOP_PROG)/late_read_%.elf $(TOP_PROG)/late_read_%.cases $(TOP_PROG)/late_read_%.syms
 
 # Simulations
 define top_test_rule
@@ -272,7 +277,8 @@ $(TOP_RUN)/compare_selftest.result: $(TOP_PROG)/sort.spike $(TOP_SCRIPTS)/compar
 
 # The longest runs, by their time in the coverage model, start first in a
 # parallel run, so that the run does not end on one of them
-TOP_LONG_TESTS := walk_handover sfence_walk synonym pte_store_walk walk_asid_restart runahead_bundles \
+TOP_LONG_TESTS := late_read_rewrite_native late_read_rewrite late_read_distance_native \
+  walk_handover sfence_walk synonym pte_store_walk walk_asid_restart runahead_bundles \
   profile_hot native_commit_regions tc_guest_paths vm asid_walk native_interrupt
 TOP_RESULTS := $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(TOP_LONG_TESTS) \
   $(filter-out $(TOP_LONG_TESTS),$(TOP_TESTS)) mem_selftest compare_selftest))
@@ -533,8 +539,25 @@ $(NATIVE_PROG)/late_read_commit_%.elf: $(NATIVE_PROG)/late_read_commit_%.c $(TOP
   $(TOP_CASES)/native_runahead.h $(TOP_CASES)/native_link.ld
 	$(RISCV_CC) $(NATIVE_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(NATIVE_LDFLAGS)
 
-$(NATIVE_PROG)/late_read_%.S: $(TOP_CASES)/late_read.py | $(NATIVE_PROG)
-	$(PYTHON) $< $@ --mode native $(LATE_READ_OPTIONS_late_read_$*)
+$(NATIVE_PROG)/late_read_%.S $(NATIVE_PROG)/late_read_%.cases: $(TOP_CASES)/late_read.py | $(NATIVE_PROG)
+	$(PYTHON) $< $(NATIVE_PROG)/late_read_$*.S --mode native $(LATE_READ_OPTIONS_late_read_$*) \
+	  --cases $(NATIVE_PROG)/late_read_$*.cases
+
+# Distance check of the sweeps without missing loads: from the cycles in
+# which bundles leave W, some case of every producer and port pair must have
+# had its consumer's read port meet the producer in the write register
+LATE_READ_COVER_GUEST := late_read_distance late_read_rewrite
+LATE_READ_COVER_NATIVE := late_read_distance_native late_read_rewrite_native
+$(foreach t,$(LATE_READ_COVER_GUEST),$(eval TOP_ARGS_$(t) += +w_trace=$(TOP_RUN)/$(t).wtrace))
+$(foreach t,$(LATE_READ_COVER_NATIVE),$(eval NATIVE_ARGS_$(t) += +w_trace=$(TOP_RUN)/$(t).wtrace))
+define late_read_cover_rule
+$(TOP_RUN)/$(1)_cover.result: $(TOP_RUN)/$(1).result $(2).syms $(2).cases $(TOP_SCRIPTS)/late_read_cover.py
+	@$(PYTHON) $(TOP_SCRIPTS)/late_read_cover.py $(TOP_RUN)/$(1).wtrace --symbols $(2).syms --cases $(2).cases \
+	  $(3) --name top.$(1)_cover > $$@; cat $$@; tail -n 1 $$@ | grep -q "^TEST PASSED"
+endef
+$(foreach t,$(LATE_READ_COVER_GUEST),$(eval $(call late_read_cover_rule,$(t),$(TOP_PROG)/$(t))))
+$(foreach t,$(LATE_READ_COVER_NATIVE),$(eval $(call late_read_cover_rule,$(t),$(NATIVE_PROG)/$(t),--map $(NATIVE_PROG)/$(t).map)))
+test-top: $(addprefix $(TOP_RUN)/,$(addsuffix _cover.result,$(LATE_READ_COVER_GUEST) $(LATE_READ_COVER_NATIVE)))
 
 $(NATIVE_PROG)/late_read_%.elf: $(NATIVE_PROG)/late_read_%.S $(TOP_RUNTIME) $(TOP_CASES)/native.h $(TOP_CASES)/native_link.ld
 	$(RISCV_CC) $(NATIVE_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(NATIVE_LDFLAGS)
@@ -743,7 +766,7 @@ $(TOP_RUN)/$(1).result: $(NATIVE_PROG)/$(call native_program,$(1)).hex $(NATIVE_
 endef
 $(foreach test,$(NATIVE_TESTS),$(eval $(call native_test_rule,$(test))))
 
-.PRECIOUS: $(NATIVE_PROG)/%.c $(NATIVE_PROG)/late_read_%.S $(NATIVE_PROG)/%.nat $(NATIVE_PROG)/%.expect $(NATIVE_PROG)/%.elf $(NATIVE_PROG)/%.hex $(NATIVE_PROG)/%.spike $(NATIVE_PROG)/%.skip $(NATIVE_PROG)/%.syms \
+.PRECIOUS: $(NATIVE_PROG)/%.c $(NATIVE_PROG)/late_read_%.S $(NATIVE_PROG)/late_read_%.cases $(NATIVE_PROG)/%.nat $(NATIVE_PROG)/%.expect $(NATIVE_PROG)/%.elf $(NATIVE_PROG)/%.hex $(NATIVE_PROG)/%.spike $(NATIVE_PROG)/%.skip $(NATIVE_PROG)/%.syms \
   $(NATIVE_PROG)/%.tc.hex
 
 .PHONY: test-native native-figure lookup-figure exit-native-figure exit-guest-figure exit-btb-figure \

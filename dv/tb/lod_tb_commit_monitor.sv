@@ -38,11 +38,14 @@ module lod_tb_commit_monitor
     logic             taken;
     logic             exit;
     bit               applied;
+    longint           w_cycle;
     reg_write_t [NUM_SLOTS-1:0] writes;
   } written_t;
 
   int          log_file = 0;
   string       log_name;
+  int          w_trace_file = 0;
+  string       w_trace_name;
   logic [63:0] window_begin_pc = '1;
   logic [63:0] window_end_pc = '1;
   bit          window_open = 0;
@@ -119,6 +122,9 @@ module lod_tb_commit_monitor
   initial begin
     if ($value$plusargs("commit_log=%s", log_name)) begin
       log_file = $fopen(log_name, "w");
+    end
+    if ($value$plusargs("w_trace=%s", w_trace_name)) begin
+      w_trace_file = $fopen(w_trace_name, "w");
     end
     void'($value$plusargs("window_begin=%h", window_begin_pc));
     void'($value$plusargs("window_end=%h", window_end_pc));
@@ -478,6 +484,7 @@ module lod_tb_commit_monitor
     result.exit = issue_commit_w.native && issue_commit_w.ctrl_exit;
     result.next_pc = result.taken ? issue_commit_w.ctrl_target : issue_commit_w.pc_next;
     result.applied = 0;
+    result.w_cycle = cycle;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       result.writes[s] = issue_commit_w.writes[s];
       result.writes[s].valid = issue_commit_w.writes[s].valid && commit_issue_ctrl.write_mask[s];
@@ -531,6 +538,10 @@ module lod_tb_commit_monitor
         end
         if (current.native) begin
           native_bundles++;
+          // Cycle in which each bundle leaves W, for the distance checks
+          if (w_trace_file != 0) begin
+            $fdisplay(w_trace_file, "%0d %h", cycle, current.pc);
+          end
           if (native_trace && log_file != 0) begin
             $fdisplay(log_file, "# native bundle 0x%016h%s%s", current.pc, write_text(current, 1'b0),
                       issue_commit_w.fault.valid ? $sformatf(" fault %0d", issue_commit_w.fault.cause) : "");
@@ -677,6 +688,12 @@ module lod_tb_commit_monitor
                           bundle.pc_second, write_text(bundle, 1'b1));
               end
             end
+            if (w_trace_file != 0) begin
+              $fdisplay(w_trace_file, "%0d %h", bundle.w_cycle, bundle.pc);
+              if (commit_retire.guest_count == 2'd2) begin
+                $fdisplay(w_trace_file, "%0d %h", bundle.w_cycle, bundle.pc_second);
+              end
+            end
 
             // Measurement window, opened at the visit of its first PC after
             // +window_skip earlier ones
@@ -800,6 +817,9 @@ module lod_tb_commit_monitor
   final begin
     if (log_file != 0) begin
       $fclose(log_file);
+    end
+    if (w_trace_file != 0) begin
+      $fclose(w_trace_file);
     end
   end
 

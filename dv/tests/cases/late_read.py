@@ -76,6 +76,10 @@ native_off:
   .text
 """.splitlines()
 
+# Stage whose register read port each consumer uses
+PORT_STAGES = {"address": "IS", "store_address": "IS", "alu": "E3", "mul": "E3", "fmvdx": "E3", "fadd": "E3",
+               "fmadd": "E3", "fmvxd": "E3", "store_data": "E4"}
+
 FILLER = "addi a7, a7, 1"
 MISS = "ld a1, {offset}(s10)"
 
@@ -125,6 +129,13 @@ class Program:
         self.rng = random.Random(options.seed)
         self.functions = []
         self.misses = 0
+        self.cases = []
+
+    def labels(self, producer, consumer):
+        """Labels in front of a case's producer and consumer, for the distance check."""
+        index = len(self.cases)
+        self.cases.append(f"{index} {producer} {consumer} {PORT_STAGES[consumer]}")
+        return f"lr_p_{index}:", f"lr_c_{index}:"
 
     def miss_line(self):
         # Each load of a call gets a line of its own, so every one misses
@@ -145,9 +156,10 @@ class Program:
         if self.options.kind == "hold" and self.rng.random() < 0.3:
             body.append(self.miss_line())
         setup, operation = producer_lines(producer, register, "a4", "a3")
-        body += setup + [operation]
+        producer_label, consumer_label = self.labels(producer, consumer)
+        body += setup + [producer_label, operation]
         body += self.fillers(distance)
-        body += consumer_lines(consumer, floating, register)
+        body += [consumer_label] + consumer_lines(consumer, floating, register)
         return body + ["addi a6, a6, 8"]
 
     def rewrite_case(self, first, second, consumer, distance):
@@ -158,18 +170,22 @@ class Program:
         body = ["add a4, s0, a6", "addi a5, a4, 64", "add a2, s2, a6"]
         first_setup, first_operation = producer_lines(first, register, "a5", "a3", "fa4")
         second_setup, second_operation = producer_lines(second, register, "a4", "t2", "fa3")
-        body += first_setup + second_setup + [first_operation, second_operation]
+        producer_label, consumer_label = self.labels(second, consumer)
+        body += first_setup + second_setup + [first_operation, producer_label, second_operation]
         body += [FILLER] * distance
-        body += consumer_lines(consumer, floating, register)
+        body += [consumer_label] + consumer_lines(consumer, floating, register)
         return body + ["addi a6, a6, 8"]
 
     def files_case(self, int_first, consumer_floating, distance):
         # x5 and f5 written in one bundle: a read of one must not see the other
         body = ["add a4, s0, a6", "add a2, s2, a6"]
+        producer_label, consumer_label = self.labels("fcvtdl" if consumer_floating else "alu",
+                                                     "fadd" if consumer_floating else "alu")
         integer = "addi t0, a4, 256"
         floating = "fcvt.d.lu f5, a4"
-        body += [integer, floating] if int_first else [floating, integer]
-        body += [FILLER] * distance
+        writes = [integer, floating] if int_first else [floating, integer]
+        writes.insert(writes.index(floating if consumer_floating else integer), producer_label)
+        body += writes + [FILLER] * distance + [consumer_label]
         if consumer_floating:
             body += consumer_lines("fadd", True, "f5") + consumer_lines("store_data", True, "f5")
         else:
@@ -514,6 +530,7 @@ def main():
     parser.add_argument("--rounds", type=int, default=2)
     parser.add_argument("--warm-calls", type=int, default=4)
     parser.add_argument("--nat", help="native routines of --kind held and commit")
+    parser.add_argument("--cases", help="case list for the distance check: index, producer, consumer, port stage")
     parser.add_argument("--causes", default="alias,illegal,device,fault",
                         help="rollback causes of --kind commit: alias illegal device fault miss none")
     parser.add_argument("--expect", help="comparison options of --kind commit")
@@ -535,6 +552,9 @@ def main():
     program.build()
     with open(options.output, "w") as output:
         output.write(program.text())
+    if options.cases:
+        with open(options.cases, "w") as output:
+            output.write("\n".join(program.cases) + "\n")
 
 
 if __name__ == "__main__":

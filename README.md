@@ -113,6 +113,7 @@ models the program.
 | micro-ops per cycle, seven-slot bundle loop, 0 to 7 words of padding ahead of the loop (the loop head starts its fetch block, as the native code contract requires of a branch target) | at least 6.0 | 6.58 in every variant | `make native-figure` (`top.native_loop_a0` to `_a7`) |
 | bubbles on a translation lookup hit | at most 2 | 2.00 | `make lookup-figure` (`top.native_lookup`) |
 | bubbles on a predicted EXIT into another translation | at most 2 | 0.00 with a next-fetch hit, 0.00 with the BTB only | `make exit-native-figure` (`top.exit_to_native`), `make exit-btb-figure` (`top.exit_to_native_btb`) |
+| bubbles on a predicted EXIT into another translation, BTB only, fetch queue empty | at most 2 | 3.00 (missed, design review row D1; the microarchitecture description gives 3) | `make exit-btb-empty-figure` (`top.exit_to_native_btb_empty`) |
 | bubbles on a predicted `EXIT x1` back to guest code | 0, as a predicted guest return | 2.00 (missed) | `make exit-guest-figure` (`top.exit_to_guest`) |
 | line and branch coverage of the RTL (procedural code) over every top-level test that runs the core, guest and native, and the FPU, native-decoder and page walker benches | 90 %, every cover point | 98.3 % of lines and 97.2 % of branches; every cover point hit but `c_r_stalled`, excluded with its reason | `make coverage` |
 | mutants: 30 one-line faults, each killed by its test or proved equivalent, at most two waived | 30 | 25 killed, 4 proved equivalent in the same run (M09, M15, M16, M17), 1 waived by reading (M31) | `make mutants`, `make mutants-prove` |
@@ -151,7 +152,7 @@ detailed routing. Closing it needs RTL work in the issue unit (a registered
 bypass select or a split register file write), which this release does not
 contain. An earlier attempt on a loaded machine stopped in global placement.
 
-The test suite (`make test`) holds 140 top-level tests and figures (guest
+The test suite (`make test`) holds 156 top-level tests and figures (guest
 programs against Spike, native programs against Spike at every commit point
 and against the reference model at every bundle, directed and random, and
 self-checking feature tests) and 13 unit testbench runs (FPU against
@@ -173,11 +174,11 @@ release are below.
   enters decode needs the guest decoder emptied on a native decode redirect,
   a change to the guest decoder and the issue unit that this release does not
   make.
-- An EXIT into another translation that only the BTB predicts is given three
-  bubbles by the microarchitecture description (design review row D1), but
-  `top.exit_to_native_btb` measures none, because the fetch queue hides the
-  bubbles in that loop. No test forces the fetch queue empty ahead of such an
-  exit.
+- An EXIT into another translation that only the BTB predicts costs three
+  bubbles when the fetch queue is empty ahead of it, one more than the
+  lookup-hit target (design review row D1, `top.exit_to_native_btb_empty`).
+  In a loop the queue often hides them, and `top.exit_to_native_btb`
+  measures none.
 - Mutant M31 survives its test and is waived as equivalent by reading, the
   only waived row (`dv/mutants/README.rst`).
 - The lookup refill engine serves one refill and one pending miss at a time,
