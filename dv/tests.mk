@@ -123,6 +123,20 @@ TOP_CHECK_pf_runahead_64 := runahead
 TOP_CHECK_pf_runahead_4k := runahead
 TOP_ARGS_pf_runahead_64 := $(TOP_ARGS_runahead_64)
 TOP_ARGS_pf_runahead_4k := $(TOP_ARGS_runahead_64)
+# Late register read: producers and consumers of every read stage swept over
+# 0 to 15 filler instructions (review row 19), two writes of one register
+# read behind them (the same register number in both files included), and
+# the sweep again with missing loads dropped among the fillers and random
+# memory timing, so that stages hold while their producers drain (row 20)
+LATE_READ_TESTS := late_read_distance late_read_rewrite late_read_hold late_read_hold_slow
+TOP_SPIKE_TESTS += $(LATE_READ_TESTS)
+LATE_READ_OPTIONS_late_read_distance := --kind distance
+LATE_READ_OPTIONS_late_read_rewrite := --kind rewrite --distances 12
+LATE_READ_OPTIONS_late_read_hold := --kind hold --distances 13 --seed 3
+TOP_ARGS_late_read_hold := +l2_latency=40 +dram_latency=90 +ready_percent=50 +valid_percent=60
+TOP_PROGRAM_late_read_hold_slow := late_read_hold
+TOP_ARGS_late_read_hold_slow := +l2_latency=120 +dram_latency=200 +ready_percent=25 +valid_percent=30
+TOP_SEED_late_read_hold_slow := 7
 
 TOP_TESTS := $(TOP_SPIKE_TESTS) $(TOP_SELF_TESTS) $(TOP_FIGURE_TESTS)
 
@@ -274,6 +288,16 @@ $(TOP_PROG)/random_%.S: $(TOP_CASES)/random_program.py | $(TOP_PROG)
 $(TOP_PROG)/random_%.elf: $(TOP_PROG)/random_%.S $(TOP_RUNTIME)
 	$(RISCV_CC) $(RISCV_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
 
+$(TOP_PROG)/late_read_%.S $(TOP_PROG)/late_read_%.cases: $(TOP_CASES)/late_read.py | $(TOP_PROG)
+	$(PYTHON) $< $(TOP_PROG)/late_read_$*.S --mode guest $(LATE_READ_OPTIONS_late_read_$*) \
+	  --cases $(TOP_PROG)/late_read_$*.cases
+
+$(TOP_PROG)/late_read_%.syms: $(TOP_PROG)/late_read_%.elf
+	$(RISCV_NM) $< > $@
+
+$(TOP_PROG)/late_read_%.elf: $(TOP_PROG)/late_read_%.S $(TOP_RUNTIME)
+	$(RISCV_CC) $(RISCV_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
+
 $(TOP_PROG)/%.hex: $(TOP_PROG)/%.elf $(TOP_SCRIPTS)/elf2hex.py
 	$(PYTHON) $(TOP_SCRIPTS)/elf2hex.py --objcopy $(RISCV_PREFIX)objcopy $< $@
 	$(RISCV_NM) $< | awk '$$3 == "window_begin" { printf "+window_begin=%s ", $$1 } \
@@ -287,7 +311,8 @@ $(TOP_PROG)/%.hex: $(TOP_PROG)/%.elf $(TOP_SCRIPTS)/elf2hex.py
 $(TOP_PROG)/%.spike: $(TOP_PROG)/%.elf $(TOP_SCRIPTS)/spike_run.py
 	$(PYTHON) $(TOP_SCRIPTS)/spike_run.py $< $@ > $@.out 2>&1; echo $$? > $@.status
 
-.PRECIOUS: $(TOP_PROG)/%.elf $(TOP_PROG)/%.hex $(TOP_PROG)/%.spike $(TOP_PROG)/random_%.S
+.PRECIOUS: $(TOP_PROG)/%.elf $(TOP_PROG)/%.hex $(TOP_PROG)/%.spike $(TOP_PROG)/random_%.S $(TOP_PROG)/late_read_%.S \
+  $(TOP_PROG)/late_read_%.elf $(TOP_PROG)/late_read_%.cases $(TOP_PROG)/late_read_%.syms
 
 # Simulations
 define top_test_rule
@@ -339,7 +364,8 @@ $(TOP_RUN)/compare_selftest.result: $(TOP_PROG)/sort.spike $(TOP_SCRIPTS)/compar
 
 # The longest runs, by their time in the coverage model, start first in a
 # parallel run, so that the run does not end on one of them
-TOP_LONG_TESTS := walk_handover sfence_walk synonym pte_store_walk walk_asid_restart runahead_bundles \
+TOP_LONG_TESTS := late_read_rewrite_native late_read_rewrite late_read_distance_native \
+  walk_handover sfence_walk synonym pte_store_walk walk_asid_restart runahead_bundles \
   profile_hot native_commit_regions tc_guest_paths vm asid_walk native_interrupt
 TOP_RESULTS := $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(TOP_LONG_TESTS) \
   $(filter-out $(TOP_LONG_TESTS),$(TOP_TESTS)) mem_selftest compare_selftest))
@@ -491,6 +517,18 @@ $(NATIVE_PROG)/pf_native_loop.elf: $(TOP_CASES)/native_loop.c $(TOP_CASES)/prefe
 $(NATIVE_PROG)/pf_native_lookup.elf: $(TOP_CASES)/native_lookup.c $(TOP_CASES)/prefetch.h
 $(NATIVE_PROG)/pf_runahead_native_64.elf $(NATIVE_PROG)/pf_runahead_native_4k.elf: \
   $(TOP_CASES)/runahead_native_kernel.h $(TOP_CASES)/prefetch.h
+# The same exit with the fetch queue forced empty: a CSR write before each
+# call flushes and refetches it, so the exit's bubbles reach W (review row D1)
+NATIVE_FIGURE_TESTS += exit_to_native_btb_empty
+NATIVE_XLATE_exit_to_native_btb_empty := --native $(TOP_CASES)/exit_btb.nat
+NATIVE_ARGS_exit_to_native_btb_empty = +ready_percent=100 +valid_percent=100 +window_skip=64 \
+  +window_begin=$(call native_symbol,exit_to_native_btb_empty,window_begin) \
+  +window_end=$(call native_symbol,exit_to_native_btb_empty,window_end)
+NATIVE_CHECK_exit_to_native_btb_empty := exit-native-btb-empty
+$(NATIVE_PROG)/exit_to_native_btb_empty.tc.hex: $(TOP_CASES)/exit_btb.nat
+
+native-figure: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(addprefix native_loop_a,$(NATIVE_LOOP_ALIGNMENTS))))
+	@grep -h '^figure: micro' $^
 
 native-figure: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(addprefix native_loop_a,$(NATIVE_LOOP_ALIGNMENTS)) \
   $(PF_NATIVE_LOOP_TESTS)))
@@ -506,6 +544,9 @@ exit-guest-figure: $(TOP_RUN)/exit_to_guest.result
 	@grep -h '^figure' $^
 
 exit-btb-figure: $(TOP_RUN)/exit_to_native_btb.result
+	@grep -h '^figure' $^
+
+exit-btb-empty-figure: $(TOP_RUN)/exit_to_native_btb_empty.result
 	@grep -h '^figure' $^
 
 $(NATIVE_PROG)/native_random_irq_%.c: $(TOP_CASES)/native_random.py | $(NATIVE_PROG)
@@ -573,6 +614,83 @@ $(foreach t,$(HANDOVER_TESTS),$(eval $(NATIVE_PROG)/$(t).elf: $(TOP_CASES)/exit_
 NATIVE_EXPECT_exit_handover := --expect "^decoders: [1-9][0-9]* predicted exits issued, [1-9][0-9]* guest bundles right behind one, [0-9]+ guest flushes by the native decoder, [1-9][0-9]* guest redirects on the first guest bundle"
 NATIVE_ARGS_exit_handover_irq := +irq_period=150
 NATIVE_EXPECT_exit_handover_irq := --expect "^decoders: .* [1-9][0-9]* flushes with both decoders busy"
+# The late register read sweeps in native mode, one guest instruction a bundle
+# so that the filler count is the bundle distance, with a commit point every
+# 16 instructions. No instruction of the routines may retire in guest mode in
+# the checked rounds, so every checked call ran its translation.
+LATE_READ_NATIVE_TESTS := late_read_distance_native late_read_rewrite_native late_read_hold_native
+NATIVE_SPIKE_TESTS += $(LATE_READ_NATIVE_TESTS)
+LATE_READ_OPTIONS_late_read_distance_native := $(LATE_READ_OPTIONS_late_read_distance)
+LATE_READ_OPTIONS_late_read_rewrite_native := $(LATE_READ_OPTIONS_late_read_rewrite)
+LATE_READ_OPTIONS_late_read_hold_native := $(LATE_READ_OPTIONS_late_read_hold)
+NATIVE_ARGS_late_read_hold_native := $(TOP_ARGS_late_read_hold)
+$(foreach t,$(LATE_READ_NATIVE_TESTS),$(eval NATIVE_XLATE_$(t) := --mode single --commit-every 16))
+$(foreach t,$(LATE_READ_NATIVE_TESTS),$(eval NATIVE_EXPECT_$(t) := --checked checked_begin:checked_end \
+  --checked-native lr_routines_begin:lr_routines_end))
+
+# Stages that hold while a producer drains (review row 20), in hand-laid
+# bundles that the generator writes beside their guest code
+NATIVE_SPIKE_TESTS += late_read_held_native
+LATE_READ_OPTIONS_late_read_held_native := --kind held --rounds 3 --nat $(NATIVE_PROG)/late_read_held_native.nat
+NATIVE_XLATE_late_read_held_native := --native $(NATIVE_PROG)/late_read_held_native.nat
+NATIVE_ARGS_late_read_held_native := +l2_latency=60 +dram_latency=120
+NATIVE_EXPECT_late_read_held_native := --checked checked_begin:checked_end \
+  --checked-native lr_routines_begin:lr_routines_end
+$(NATIVE_PROG)/late_read_held_native.nat: $(NATIVE_PROG)/late_read_held_native.S ;
+$(NATIVE_PROG)/late_read_held_native.tc.hex: $(NATIVE_PROG)/late_read_held_native.nat
+
+# Writes in the bundle before a commit bundle and in the commit bundle, then
+# a rollback in the next region (review row 21): an alias fault, an illegal
+# bundle, a device access and an access fault against the reference, a
+# runahead episode swept over the miss timer against the reference, and
+# interrupts swept over the region against a run in guest mode
+LATE_READ_COMMIT_TESTS := late_read_commit_native late_read_commit_runahead late_read_commit_interrupt
+NATIVE_SPIKE_TESTS += late_read_commit_native late_read_commit_runahead
+NATIVE_SELF_TESTS += late_read_commit_interrupt
+LATE_READ_CAUSES_late_read_commit_native := alias,illegal,device,fault
+LATE_READ_CAUSES_late_read_commit_runahead := miss
+LATE_READ_CAUSES_late_read_commit_interrupt := none
+LATE_READ_ROUNDS_late_read_commit_native := 4
+LATE_READ_ROUNDS_late_read_commit_runahead := 16
+LATE_READ_ROUNDS_late_read_commit_interrupt := 24
+NATIVE_ARGS_late_read_commit_runahead := $(TOP_ARGS_runahead_64)
+$(foreach t,$(LATE_READ_COMMIT_TESTS),$(eval NATIVE_XLATE_$(t) := --native $(NATIVE_PROG)/$(t).nat))
+$(foreach t,$(LATE_READ_COMMIT_TESTS),$(eval NATIVE_EXPECT_$(t) := @$(NATIVE_PROG)/$(t).expect))
+$(foreach t,$(LATE_READ_COMMIT_TESTS),$(eval $(NATIVE_PROG)/$(t).nat $(NATIVE_PROG)/$(t).expect: $(NATIVE_PROG)/$(t).c ;))
+$(foreach t,$(LATE_READ_COMMIT_TESTS),$(eval $(NATIVE_PROG)/$(t).tc.hex: $(NATIVE_PROG)/$(t).nat))
+$(foreach t,$(LATE_READ_COMMIT_TESTS),$(eval $(TOP_RUN)/$(t).result: $(NATIVE_PROG)/$(t).expect))
+
+$(NATIVE_PROG)/late_read_commit_%.c: $(TOP_CASES)/late_read.py | $(NATIVE_PROG)
+	$(PYTHON) $< $@ --kind commit --causes $(LATE_READ_CAUSES_late_read_commit_$*) --distances 3 \
+	  --rounds $(LATE_READ_ROUNDS_late_read_commit_$*) --nat $(NATIVE_PROG)/late_read_commit_$*.nat \
+	  --expect $(NATIVE_PROG)/late_read_commit_$*.expect
+
+$(NATIVE_PROG)/late_read_commit_%.elf: $(NATIVE_PROG)/late_read_commit_%.c $(TOP_RUNTIME) $(TOP_CASES)/native.h \
+  $(TOP_CASES)/native_runahead.h $(TOP_CASES)/native_link.ld
+	$(RISCV_CC) $(NATIVE_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(NATIVE_LDFLAGS)
+
+$(NATIVE_PROG)/late_read_%.S $(NATIVE_PROG)/late_read_%.cases: $(TOP_CASES)/late_read.py | $(NATIVE_PROG)
+	$(PYTHON) $< $(NATIVE_PROG)/late_read_$*.S --mode native $(LATE_READ_OPTIONS_late_read_$*) \
+	  --cases $(NATIVE_PROG)/late_read_$*.cases
+
+# Distance check of the sweeps without missing loads: from the cycles in
+# which bundles leave W, some case of every producer and port pair must have
+# had its consumer's read port meet the producer in the write register
+LATE_READ_COVER_GUEST := late_read_distance late_read_rewrite
+LATE_READ_COVER_NATIVE := late_read_distance_native late_read_rewrite_native
+$(foreach t,$(LATE_READ_COVER_GUEST),$(eval TOP_ARGS_$(t) += +w_trace=$(TOP_RUN)/$(t).wtrace))
+$(foreach t,$(LATE_READ_COVER_NATIVE),$(eval NATIVE_ARGS_$(t) += +w_trace=$(TOP_RUN)/$(t).wtrace))
+define late_read_cover_rule
+$(TOP_RUN)/$(1)_cover.result: $(TOP_RUN)/$(1).result $(2).syms $(2).cases $(TOP_SCRIPTS)/late_read_cover.py
+	@$(PYTHON) $(TOP_SCRIPTS)/late_read_cover.py $(TOP_RUN)/$(1).wtrace --symbols $(2).syms --cases $(2).cases \
+	  $(3) --name top.$(1)_cover > $$@; cat $$@; tail -n 1 $$@ | grep -q "^TEST PASSED"
+endef
+$(foreach t,$(LATE_READ_COVER_GUEST),$(eval $(call late_read_cover_rule,$(t),$(TOP_PROG)/$(t))))
+$(foreach t,$(LATE_READ_COVER_NATIVE),$(eval $(call late_read_cover_rule,$(t),$(NATIVE_PROG)/$(t),--map $(NATIVE_PROG)/$(t).map)))
+test-top: $(addprefix $(TOP_RUN)/,$(addsuffix _cover.result,$(LATE_READ_COVER_GUEST) $(LATE_READ_COVER_NATIVE)))
+
+$(NATIVE_PROG)/late_read_%.elf: $(NATIVE_PROG)/late_read_%.S $(TOP_RUNTIME) $(TOP_CASES)/native.h $(TOP_CASES)/native_link.ld
+	$(RISCV_CC) $(NATIVE_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(NATIVE_LDFLAGS)
 
 # A reused translation cache slot puts a direct JAL where the old routine's
 # EXIT was predicted, with the JAL's native target equal to the exit's guest
@@ -911,10 +1029,11 @@ $(TOP_RUN)/$(1).result: $(NATIVE_PROG)/$(call native_program,$(1)).hex $(NATIVE_
 endef
 $(foreach test,$(NATIVE_TESTS),$(eval $(call native_test_rule,$(test))))
 
-.PRECIOUS: $(NATIVE_PROG)/%.c $(NATIVE_PROG)/%.elf $(NATIVE_PROG)/%.hex $(NATIVE_PROG)/%.spike $(NATIVE_PROG)/%.skip $(NATIVE_PROG)/%.syms \
+.PRECIOUS: $(NATIVE_PROG)/%.c $(NATIVE_PROG)/late_read_%.S $(NATIVE_PROG)/late_read_%.cases $(NATIVE_PROG)/%.nat $(NATIVE_PROG)/%.expect $(NATIVE_PROG)/%.elf $(NATIVE_PROG)/%.hex $(NATIVE_PROG)/%.spike $(NATIVE_PROG)/%.skip $(NATIVE_PROG)/%.syms \
   $(NATIVE_PROG)/%.tc.hex
 
-.PHONY: test-native native-figure lookup-figure exit-native-figure exit-guest-figure exit-btb-figure
+.PHONY: test-native native-figure lookup-figure exit-native-figure exit-guest-figure exit-btb-figure \
+  exit-btb-empty-figure
 test-top: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(NATIVE_TESTS)))
 
 test-native: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(NATIVE_TESTS)))
