@@ -99,8 +99,12 @@ bundle fields).
 
 ## Measured results
 
-Every figure below was measured on the release RTL by the make target named
-with it. The top-level figures come from gcc-built programs, in guest mode or
+Every figure below was measured by the make target named with it. The
+top-level figures (the first eight rows) were measured again after the change
+that starts the guest decoder behind a predicted EXIT (Lodi-DBT
+microarchitecture, section "Decoders"), and so were the layout and
+equivalence rows of the two decoders. Every other row comes from the release
+RTL. The top-level figures come from gcc-built programs, in guest mode or
 through their translations in native mode, checked against Spike where Spike
 models the program.
 
@@ -112,28 +116,30 @@ models the program.
 | data refills outstanding in one runahead episode, 150-cycle memory, 64 B and 4 KB stride | at least 4 | 8 and 8 in guest mode, 8 and 8 in native mode | `make runahead-figure` (`top.runahead_64`, `_4k`, `top.runahead_native_64`, `_4k`) |
 | micro-ops per cycle, seven-slot bundle loop, 0 to 7 words of padding ahead of the loop (the loop head starts its fetch block, as the native code contract requires of a branch target) | at least 6.0 | 6.58 in every variant | `make native-figure` (`top.native_loop_a0` to `_a7`) |
 | bubbles on a translation lookup hit | at most 2 | 2.00 | `make lookup-figure` (`top.native_lookup`) |
-| bubbles on a predicted EXIT into another translation | at most 2 | 0.00 with a next-fetch hit, 0.00 with the BTB only | `make exit-native-figure` (`top.exit_to_native`), `make exit-btb-figure` (`top.exit_to_native_btb`) |
-| bubbles on a predicted `EXIT x1` back to guest code | 0, as a predicted guest return | 2.00 (missed) | `make exit-guest-figure` (`top.exit_to_guest`) |
+| bubbles on a predicted EXIT into another translation | at most 2 | 1.00 with a next-fetch hit, 1.50 with the BTB only (both 0.00 in release 1.0, whose two bubbles at the exit back to guest code let the fetch queue fill; a round of either loop now takes one cycle less) | `make exit-native-figure` (`top.exit_to_native`), `make exit-btb-figure` (`top.exit_to_native_btb`) |
+| bubbles on a predicted `EXIT x1` back to guest code | 0, as a predicted guest return | 0.00 | `make exit-guest-figure` (`top.exit_to_guest`) |
 | line and branch coverage of the RTL (procedural code) over every top-level test that runs the core, guest and native, and the FPU, native-decoder and page walker benches | 90 %, every cover point | 98.3 % of lines and 97.2 % of branches; every cover point hit but `c_r_stalled`, excluded with its reason | `make coverage` |
 | mutants: 30 one-line faults, each killed by its test or proved equivalent, at most two waived | 30 | 25 killed, 4 proved equivalent in the same run (M09, M15, M16, M17), 1 waived by reading (M31) | `make mutants`, `make mutants-prove` |
 | formal proofs (SymbiYosys) | every run passes | 8 runs pass: 5 full proofs, 3 bounded at 15, 7 and 6 cycles (`formal/README.rst`) | `make formal` |
 | clock at the slow corner of ASAP7, full core, synthesis estimate | 400 MHz | met by the estimate with 96 ps to spare; 829,258 cells, 126,046 flops, 128 macros (netlist without buffering: -359 ps) | `make synth` |
-| layout of each unit at 400 MHz, full size with its SRAM macros: every net routed, no router DRC violation, no negative setup slack at the slow corner (WC) or hold slack at the fast one (BC) | 12 units | 11 of 12 units meet every figure at both corners; the issue unit misses setup at WC by about 600 ps after global routing and was not routed (below) | `make pnr`, `make pnr-report` |
-| routed netlist of each unit proved equal to its RTL | 12 units | 11 routed netlists proved; the issue unit, which has no routed netlist, proved on its synthesized netlist from reset | `make equiv` |
+| layout of each unit at 400 MHz, full size with its SRAM macros: every net routed, no router DRC violation, no negative setup slack at the slow corner (WC) or hold slack at the fast one (BC) | 12 units | 11 of 12 units meet every figure at both corners (the two decoders again after the hand-over change); the issue unit misses setup at WC by about 600 ps after global routing and was not routed (below) | `make pnr`, `make pnr-report` |
+| routed netlist of each unit proved equal to its RTL | 12 units | 11 routed netlists proved (the two decoders again after the hand-over change); the issue unit, which has no routed netlist, proved on its synthesized netlist from reset | `make equiv` |
 | full-core netlist from unknown values: top-level tests against Spike, AXI control outputs known after reset | both pass | both pass, with commit logs equal to the RTL runs; no unknown control output in 9,356 and 36,483 cycles after reset | `make gate` |
 
 The layout runs unit by unit because the core, at about 835,000 cells, is far
 past what one layout run can take. The units are not joined into one layout.
 
-The table is the output of `make pnr-report` on the release RTL. Cells
-count every placed instance but the macros, tap and fill cells.
+The table is the output of `make pnr-report` on the release RTL, except the
+two decoder rows, which come from `make pnr-gdec` and `make pnr-ndec` after
+the change to the decoder hand-over. Cells count every placed instance but
+the macros, tap and fill cells.
 
 | Unit | Cells | Macros | Core area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Unrouted | DRC | Status |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
 | fetch | 149,284 | 28 | 151,880 | 117.8 | 92.7 | 811.7 | 20.3 | 0 | 0 | met |
 | bpu | 168,847 | 54 | 83,401 | 335.1 | 47.1 | 918.8 | 19.2 | 0 | 0 | met |
-| gdec | 23,519 | 0 | 4,875 | 147.7 | 99.0 | 813.5 | 20.5 | 0 | 0 | met |
-| ndec | 19,816 | 0 | 3,737 | 222.0 | 99.7 | 861.1 | 22.8 | 0 | 0 | met |
+| gdec | 23,443 | 0 | 4,871 | 98.5 | 91.0 | 787.3 | 20.3 | 0 | 0 | met |
+| ndec | 19,736 | 0 | 3,733 | 132.0 | 99.9 | 812.6 | 21.2 | 0 | 0 | met |
 | issue | - | - | - | - | - | - | - | - | - | no report |
 | int | 28,989 | 0 | 6,750 | 69.4 | 86.8 | 802.5 | 20.0 | 0 | 0 | met |
 | fpu | 50,671 | 0 | 11,869 | 70.4 | 102.7 | 1038.2 | 21.6 | 0 | 0 | met |
@@ -151,7 +157,7 @@ detailed routing. Closing it needs RTL work in the issue unit (a registered
 bypass select or a split register file write), which this release does not
 contain. An earlier attempt on a loaded machine stopped in global placement.
 
-The test suite (`make test`) holds 140 top-level tests and figures (guest
+The test suite (`make test`) holds 142 top-level tests and figures (guest
 programs against Spike, native programs against Spike at every commit point
 and against the reference model at every bundle, directed and random, and
 self-checking feature tests) and 13 unit testbench runs (FPU against
@@ -166,18 +172,11 @@ test shows data corruption or a hang. What still fails is listed, a line each
 with its reason, in `dv/known_failures.txt`, and the other limits of this
 release are below.
 
-- A predicted `EXIT x1` back to guest code costs two bubbles, where a
-  predicted guest return costs none (`top.exit_to_guest`). The native decoder
-  keeps the exit's block until its own stages are empty, and the guest decoder
-  starts after that. Starting the guest decoder one cycle after the exit
-  enters decode needs the guest decoder emptied on a native decode redirect,
-  a change to the guest decoder and the issue unit that this release does not
-  make.
 - An EXIT into another translation that only the BTB predicts is given three
   bubbles by the microarchitecture description (design review row D1), but
-  `top.exit_to_native_btb` measures none, because the fetch queue hides the
-  bubbles in that loop. No test forces the fetch queue empty ahead of such an
-  exit.
+  `top.exit_to_native_btb` measures 1.50, because the bundles already in the
+  fetch queue cover part of them in that loop. No test forces the fetch queue
+  empty ahead of such an exit.
 - Mutant M31 survives its test and is waived as equivalent by reading, the
   only waived row (`dv/mutants/README.rst`).
 - The lookup refill engine serves one refill and one pending miss at a time,
