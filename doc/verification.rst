@@ -1317,6 +1317,27 @@ These were not run for the release:
   translation that only the BTB predicts (design review row D1), because the
   fetch queue hides the bubbles in the loop of ``exit_to_native_btb``.
 
+Runs after the decoder hand-over change
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The change that starts the guest decoder behind a predicted EXIT (row D2) was
+checked by ``make lint``, ``make elab`` and ``make test``, in which all 142
+top-level tests and figures and the 13 unit testbench runs passed, and by
+``make pnr-gdec``, ``make pnr-ndec`` and ``make equiv-gdec`` and
+``make equiv-ndec`` on the two routed netlists. The native decoder bench
+needed one fix of its own, because its reference took a header at an address
+not 4-byte aligned as an illegal bundle even when the header's block faults,
+which the native code contract orders the other way. A changed random stream
+showed it.
+
+These were not run again after the change: ``make coverage``, ``make
+mutants`` and ``make mutants-prove`` (rows M01, M12, M15, M27 and M30 lie in
+the two decoders, and the proof of M15 covers ``lod_gdec``), ``make formal``,
+``make synth`` of the full core, ``make gate``, and the layout and
+equivalence runs of the other units. No test measures the BTB-only exit to
+guest code that the exit table of the microarchitecture description puts at
+one bubble.
+
 Netlist simulation
 ------------------
 
