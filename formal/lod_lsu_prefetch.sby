@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 16
+mode prove
+depth 2
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang lod_pkg.sv lod_lsu_pkg.sv lod_lsu_prefetch_table.sv lod_lsu_prefetch_queue.sv lod_lsu_prefetch.sv lod_lsu_prefetch_formal.sv --top lod_lsu_prefetch_formal

@@ -120,6 +120,34 @@ module lod_lsu_prefetch_formal
     end
   end
 
+  // Lemmas for the induction: every stage and place holds only lines of that
+  // page and index, in main memory
+  always_comb begin
+    if (rst_n && !first_q) begin
+      for (int p = 0; p < NUM_LS; p++) begin
+        assert (!(dut.u_table.event_q[p].train || dut.u_table.event_q[p].predict)
+                || (dut.u_table.event_q[p].page == page && dut.u_table.event_q[p].vaddr[13:12] == high));
+        assert (!dut.u_table.t2_q[p].valid
+                          || (dut.u_table.t2_q[p].page == page && dut.u_table.t2_q[p].high == high));
+        assert (!dut.request_t3[p].valid
+                          || (dut.request_t3[p].line[LINE_W-1:PAGE_OFFSET_W-LINE_OFFSET_W] == page
+                              && dut.request_t3[p].set
+                                 == {high, dut.request_t3[p].line[PAGE_OFFSET_W-LINE_OFFSET_W-1:0]}
+                              && dut.request_t3[p].line >= MEMORY_LINE));
+      end
+      for (int e = 0; e < 4; e++) begin
+        assert (!dut.u_table.valid_q[e]
+                             || (dut.u_table.page_q[e] == page && dut.u_table.last_q[e][13:12] == high));
+      end
+      for (int i = 0; i < 2; i++) begin
+        assert (!dut.u_queue.valid_q[i]
+                             || (dut.u_queue.line_q[i][LINE_W-1:PAGE_OFFSET_W-LINE_OFFSET_W] == page
+                                 && dut.u_queue.set_q[i] == {high, dut.u_queue.line_q[i][PAGE_OFFSET_W-LINE_OFFSET_W-1:0]}
+                                 && dut.u_queue.line_q[i] >= MEMORY_LINE));
+      end
+    end
+  end
+
   // Outputs the property does not need
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_outputs;

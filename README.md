@@ -64,6 +64,8 @@ plan (`doc/verification.rst`, section "Runs of release 1.0").
 - hot-target counters and prediction-flip events, firmware context with its
   own vectors and CSRs
 - runahead on long data misses, in guest and native mode
+- stride prefetcher in the load/store unit, trained in normal mode and in
+  runahead, off after reset (`dbtprefetch`)
 - AXI4 master with 128-bit data and fixed IDs per requester
 
 ## Using it
