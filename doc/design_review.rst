@@ -6,8 +6,9 @@ it and got only the requirements and the plan. They worked concrete cases
 through it and reported only faults they could show. A second reading of the
 plan added the cases from B1 on, and a review of the later changes to the
 return stack, store forwarding and runahead exit added those from C1 on. The
-rows from D1 on come from a review of EXIT prediction, and rows 22 and 23 from
-a review of the stride prefetcher. Every row below is fixed
+rows from D1 on come from a review of EXIT prediction, rows 22 and 23 from
+a review of the stride prefetcher's plan, and rows 24 to 28 from a review of
+its specification and from its memory ordering model. Every row below is fixed
 in the current design unless its fix column gives the reason why not, and the
 last column names the test or run that would fail on the old plan. A row whose
 test is not yet in the suite says so.
@@ -306,3 +307,61 @@ test is not yet in the suite says so.
        bundle with two misses, neither waiting for an MSHR, and never more
        than ``MSHRLIMIT`` prefetches in flight; ``make runahead-figure`` with
        the prefetcher on. Not yet in the suite
+   * - 24
+     - Five MSHRs are busy and three free. In one cycle a load misses in E3 and
+       takes one, and a checked prefetch passes the start-of-cycle test of
+       three free and takes another. The next bundle's two misses find one
+       MSHR, and the second waits, or in runahead is dropped.
+     - missed target
+     - The fourth port is granted only when three data MSHRs are still free
+       after both pipes and the fill engine have allocated in that cycle, so
+       two are free at the start of the next cycle. The prefetch checker
+       asserts it.
+     - ``top.pf_mshr_cap`` and the model's counterexample for this rule in
+       the memory ordering model; the checker's ``a_two_left`` in every test.
+       Not yet in the suite
+   * - 25
+     - A dense native stream (``c[i] = a[i] + b[i]``) has a load or store
+       entering E2 of both pipes every cycle while it hits, and holds both E2
+       stages while it misses. The tag check waited for an empty E2, so it never
+       ran, the queue filled, and every later request was dropped as *full*.
+     - missed target
+     - A port is free for a check when the access entering or in E2 is a plain
+       store, and also while E2 holds a load and W waits on a refill whose data
+       has not all arrived. The held load reads its row again in the next
+       cycle, before the hold can end.
+     - ``top.pf_stream_native``: the stream from 150-cycle memory with the
+       prefetcher on, ``dbtpfissued`` and ``dbtpfused`` growing with the loop.
+       Not yet in the suite
+   * - 26
+     - A prefetch allocates its MSHR, waits for the write response of a
+       writeback of its line, and the range is written to cover the line
+       before its read goes out. The specification said no prefetch read ever
+       has an address in the range.
+     - ambiguous specification
+     - The range is checked before a request enters the queue and when it
+       allocates. An allocated prefetch completes as a refill, and no prefetch
+       allocates a line in the range in force in its allocation cycle.
+     - ``top.pf_range_late``: a range write while a prefetch waits for the
+       write response. Not yet in the suite
+   * - 27
+     - A counter write at W in cycle w meets prefetch grants in w-2 and w. The
+       specification lost "an event of the same cycle", which the two-cycle
+       path of the events contradicts.
+     - ambiguous specification
+     - A write in cycle w loses the events of cycle w-1 and keeps those of w
+       on, and a read in cycle r returns the events of r-2 and earlier.
+     - ``top.pf_counter_write``: counter writes while grants come every cycle.
+       Not yet in the suite
+   * - 28
+     - A prefetch's error response frees its MSHR silently in the cycle a load
+       merges into it, and the load would wait on a free MSHR. The request
+       path's read-then-allocate rules were also in no memory ordering model.
+     - hang, and an unverified protocol
+     - A load that merges in the cycle of any ``fill_done``, an error's
+       included, retries its lookup. The memory ordering model now holds a
+       prefetch MSHR with and without a joining access and its error
+       response, and each rule it needs is listed in the microarchitecture,
+       section "Stride prefetcher".
+     - ``top.pf_model_join_error`` (a load swept across the error response) and
+       ``make model``. Not yet in the suite
