@@ -7,13 +7,16 @@ buffer, the runahead store cache, the D-cache and a refill in flight), and the
 walker, the MSHRs and the writeback buffer all move lines between the cache
 and the bus. The rules that keep these consistent were model-checked with two
 small Murphi models before the store buffer, forwarding and miss handling were
-written. Every fault they found is listed below with a stimulus and the
-expected outcome, as a test case.
+written, and a third model adds the prefetch fill of the stride prefetcher.
+Every fault they found is listed below with a stimulus and the expected
+outcome, as a test case.
 
 The models are in ``model/`` and run with ``make model`` (outside CI). Each
 switch named ``BUG_...`` at the top of a model re-creates one fault of an
 earlier plan. With every switch false the model is the design and must report
 no error; with one switch true it must report the fault listed below.
+``make model THREADS=2`` builds the checkers for two threads; without it they
+use every hardware thread of the machine.
 
 The message model
 -----------------
@@ -73,25 +76,27 @@ entry and the forwarding decision, the store address in E3 in slot order and
 the data in E5, the hold of every stage from the oldest holding one down, a
 single array port shared by the pipes and the fill engine, drains by
 read-modify-write over two cycles, refills with eviction and writeback, the
-probe of the other set for a synonym before a read goes to the bus, and loads
-that wait for data, a drain or a refill and retry their lookup.
+probe of the other set for a synonym before a read goes to the bus, loads
+that wait for data, a drain or a refill and retry their lookup, and one
+prefetch request (section "Prefetch fills").
 
 =====================  ======================================================
 Size                   Value
 =====================  ======================================================
 store buffer           3 entries
 sets                   2, one way each (one per virtual line)
-physical lines         2; a second start state maps both virtual lines to
-                       one physical line (synonyms)
+physical lines         2; other start states map both virtual lines to one
+                       physical line (synonyms)
 MSHRs                  2
-operations per run     5
+operations per run     5, or 3 and one prefetch request
 =====================  ======================================================
 
 It checks that every load returns the value in program order, one MSHR per
 line, that a line is never cached twice or allocated while cached, that the
 drain takes only committed entries with data, in order, and deadlock as
-above. It explores 2.9 million states in about three minutes on eight threads
-of a busy machine (``make model``).
+above. Without the prefetch request it explored 2.9 million states in about
+three minutes on eight threads of a busy machine. The run with the request is
+under "Prefetch fills".
 The model covers guest mode only: regions, rollback and runahead are in the
 message model. It keeps one copy of the arrays (refills and drains write both
 copies at once in the design), writebacks reach memory at once (their B
@@ -274,6 +279,229 @@ late in the cycle to decide the store's allocation.
      - The load returns the old value and the store drains after the bundle
        commits.
 
+Prefetch fills
+--------------
+
+A prefetch fill is an MSHR user with no waiting load. It takes an MSHR, probes
+the other candidate sets, waits for a writeback of its line, reads the line and
+installs it over a victim exactly as a demand miss does, so every rule of the
+models above applies to it. What is new is that a demand access can join it
+later, that its error response must go unnoticed when none did, and that it
+competes for MSHRs under a limit of its own. ``lsu_prefetch.m`` checks these at
+message level.
+
+The model
+^^^^^^^^^
+
+The model holds two physical lines, each of which may sit in either of two
+sets, so a line cached through one virtual index is a synonym of the same line
+requested through the other. Around them are the requesters that can meet a
+prefetch on one line: a committed store at the head of the store buffer, a
+demand load (guest mode, native mode, where an interrupt may roll it back, or
+runahead, where it returns invalid), and a page-walk read. A prefetch request
+waits in a one-place queue, checks the tags of its own set, and allocates an
+MSHR under the MSHR limit and the three-free rule, as the interface
+specification, section "Stride prefetcher", gives them. Every MSHR probes the
+other set before its read and evicts a copy there through the one-entry
+writeback buffer. AR, R, AW/W and B are separate messages, and memory may
+answer a read before or after it takes an outstanding write. A response that
+reaches an MSHR or the writeback buffer in a state that does not expect it is
+an error. Two rules let two requests act in one cycle, as the design allows: a
+load miss together with a prefetch allocation, and a load merging into a
+prefetch's MSHR in the cycle its error response is taken.
+
+=====================  ======================================================
+Size                   Value
+=====================  ======================================================
+physical lines         2, each in either set
+sets                   2, one way each (two of the four candidate sets)
+MSHRs                  4; two for the modelled lines, and misses to other lines
+                       hold the rest
+MSHR limit             1 for prefetches
+three-free rule        a prefetch allocates only while 3 MSHRs are free
+store buffer           1 committed entry
+requesters             1 load, 1 walk read, 1 queued prefetch request
+operations per run     4 (stores, loads, walks, requests, other misses, mode
+                       changes and queue clears), and 1 reset
+=====================  ======================================================
+
+=============  ===============================================================
+Property       What the model checks
+=============  ===============================================================
+ownership      A line is cached in at most one set, one MSHR holds a line,
+               and a refill never allocates a line that is already cached.
+data           A cached line holds the value of the last drained store, a
+               clean line equals memory, a refill never returns memory older
+               than the drained value, and a demand load and a walk read
+               return the latest drained or forwarded value.
+order          No read of a line is answered before the write response of a
+               writeback of that line, no response arrives for an MSHR or a
+               writeback that sent no request, and prefetches hold at most
+               the limit and leave at least two MSHRs free when they allocate.
+deadlock       From every state some rule can fire, a waiting load or walk
+               always has an MSHR of its line that will answer it, and a run
+               that has used its operations ends with every MSHR, the
+               writeback buffer, the queue and the store buffer empty.
+=============  ===============================================================
+
+Sixteen cover points must each be hit, and a point that is not hit fails the
+run. They include a load, a runahead load, a walk and a drain joining a
+prefetch, a prefetch error that installs nothing, a prefetch fill with a dirty
+victim, a prefetch evicting a dirty synonym and waiting for its write
+response, a fill that overtakes a checked request of its line, a queued
+request and a prefetch MSHR outliving a runahead exit and a rollback, and
+requests waiting for the three free MSHRs and for the limit.
+
+The tag check in the pipeline model
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The queue reads the tags in one cycle and allocates in a later one, so
+``lsu_pipeline.m`` carries one prefetch request too. It reads the tags of its
+set at the end of a cycle in which the array port is idle (the fill engine
+does not use it, no retried lookup needs it and no access sits in E2),
+compares them in the next cycle, and is offered to the MSHRs from the cycle
+after that. The offer is served after the pipes and the fill engine, and an
+MSHR whose refill completes in that cycle still counts as a match, so the
+request is dropped. Because the queue offers one checked place a cycle, the
+model may pass this request over in any cycle. A refill of its line that
+completes in the compare cycle or later clears its check. Runs with a request
+have three memory operations, and the runs without one keep five.
+
+Results
+^^^^^^^
+
+``make model THREADS=2`` on a machine shared with other jobs gave:
+
+=================  ============  ==============  ========  ========================
+Model              States        Rules fired     Time      Result
+=================  ============  ==============  ========  ========================
+``lsu_messages``   26,205,300    135,823,641     947 s     no error
+``lsu_pipeline``   3,166,887     32,541,620      758 s     no error
+``lsu_prefetch``   3,379,508     15,885,898      192 s     no error, 16 of 16 cover
+                                                           points hit
+=================  ============  ==============  ========  ========================
+
+Two of the three models run past five minutes on two threads of a loaded
+machine. On eight threads the message model took 3.6 minutes and the pipeline
+model without the prefetch request about three, so they are kept at the sizes
+above. Each ``BUG_...`` switch of the prefetch model, and the two of the
+pipeline model, was run on its own and reported its fault.
+
+Rules
+^^^^^
+
+The model needed these rules. The first six are in the interface
+specification, and the model shows what breaks without each. The last two
+concern single cycles and are what the model adds to it.
+
+1. A demand merge (a load in E3, a retried lookup, a store drain, a walk read
+   or a runahead load) clears the prefetch bit of the MSHR, and from then on
+   an error response follows the demand rules.
+2. A request that passed its tag check becomes unchecked when a refill of its
+   line completes in the compare cycle or later, and checks the tags again.
+   Clearing it only in the compare cycle is not enough, because a request that
+   the queue passes over in the cycle of the refill would allocate the line in
+   the next one.
+3. A prefetch MSHR probes the other candidate sets like a demand miss.
+4. A prefetch read waits for the write response of a writeback of its line.
+5. The wait for a writeback is decided after the probe, so it includes the
+   writeback that the probe itself started. This holds for demand misses too.
+6. Reset is asserted together with the interconnect's reset, so no response
+   of a request from before the reset arrives.
+7. The three-free rule counts the allocations of the pipes and the fill engine
+   in the same cycle. Counting the free MSHRs at the start of the cycle lets a
+   prefetch take one of the last two free MSHRs when a pipe allocates in the
+   same cycle, so the next bundle's two misses can wait for a prefetch. The
+   prefetch port is therefore granted only when three MSHRs are free after the
+   other ports' allocations of the cycle, for example only in a cycle in which
+   no other port asks for one.
+8. A demand access that merges into a prefetch's MSHR in the cycle its error
+   response is taken retries its lookup, as a merge does in the cycle a refill
+   completes. The error path sees the prefetch bit as it was at the start of
+   the cycle, raises nothing and frees the MSHR, so a merge that waited on it
+   would wait forever. The retried lookup misses, allocates a demand MSHR and
+   takes the demand outcome of a second error.
+
+Counterexamples
+^^^^^^^^^^^^^^^
+
+Each row is a fault that one switch re-creates, with the model's trace in
+brief, and the directed top-level test that reaches the same case at full size.
+"X" is a line and "S0" and "S1" are two of its candidate sets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Fault (switch)
+     - Trace
+     - Test and expected outcome
+   * - A joined prefetch stays a prefetch (``BUG_JOIN_STAYS_PREFETCH``, rule 1)
+     - A prefetch of X allocates; a load or walk read of X merges; the read
+       returns SLVERR; the prefetch rule installs nothing and frees the MSHR,
+       and the load waits for ever.
+     - ``top.pf_model_join_error``, ``top.pf_model_join_runahead``,
+       ``top.pf_model_join_native``: a precise load access fault, a dropped
+       store with interrupt 16, an invalid runahead result and one fault
+       after the exit, and a rollback followed by the fault in guest mode.
+   * - Stale tag check (``BUG_STALE_TAG_CHECK``, rule 2)
+     - A request for X in S1 passes its tag check; a store drain misses,
+       refills X into S1 and writes it; the request then allocates, since no
+       MSHR holds X any more, and installs X in S1 a second time, over the
+       stored data.
+     - ``top.pf_model_stale_check``: the request waits at the MSHR limit while
+       a store refills its line; the store's data survives, one request is
+       issued and one dropped.
+   * - Check kept after the compare cycle (``BUG_CHECK_SURVIVES_FILL`` and
+       ``BUG_CHECK_NEVER_CLEARED`` of the pipeline model, rule 2)
+     - A load of A misses; the request for A reads the tags while A's refill
+       is out and a second miss holds the other MSHR; A's refill completes in
+       a cycle in which the queue offers another place; in the next cycle the
+       request allocates A, and its refill finds A cached.
+     - ``top.pf_model_stale_check``, as above.
+   * - Prefetch without the probe (``BUG_PREFETCH_NO_PROBE``, rule 3)
+     - A store drain leaves X dirty in S0; a prefetch of X in S1 reads and
+       installs it without probing S0.
+     - ``top.pf_model_synonym``: a line dirty through one virtual page is
+       prefetched through another, and every synonym returns the stored data.
+   * - Prefetch read before the writeback (``BUG_PREFETCH_IGNORES_WB``, rule 4)
+     - X is dirty in S1; a prefetch of X in S0 evicts it into the writeback
+       buffer and sends its read at once; memory answers with the old X.
+     - ``top.pf_model_synonym`` and ``top.pf_model_dirty_victim`` (a line
+       evicted dirty and prefetched back while its writeback is out).
+   * - Writeback wait before the probe (``BUG_WB_CHECK_BEFORE_PROBE``, rule 5)
+     - As above with a demand load of X through S0: no writeback is pending at
+       allocation, the probe then writes back the dirty copy, and the read
+       overtakes it.
+     - ``top.pf_model_synonym``, ``top.pf_model_dirty_victim``.
+   * - Core reset without the bus (``BUG_BUS_NOT_RESET``, rule 6)
+     - A walk read sends its AR; reset; the old R arrives at an idle MSHR.
+     - ``top.pf_model_reset``: reset in the middle of prefetch traffic; the
+       program starts again with the prefetcher off, its counters at zero and
+       its data correct.
+   * - Free MSHRs counted at the start of the cycle
+       (``BUG_FREE_AT_CYCLE_START``, rule 7)
+     - Three of four MSHRs are free; a load miss and a checked request
+       allocate in one cycle, and one MSHR is left.
+     - ``top.pf_model_cap`` covers the limit and the rule itself (a bundle of
+       two misses behind a burst of prefetches is served within one memory
+       latency); the single-cycle case is not reachable from a program and is
+       left to an assertion that the prefetch port never leaves fewer than
+       two data MSHRs free after the cycle's allocations.
+   * - Merge in the cycle of an error response (``BUG_MERGE_AT_ERROR_WAITS``,
+       rule 8)
+     - A prefetch of X sends its read; the R is SLVERR; in that cycle a load
+       of X merges; the error path frees the MSHR and the load waits for ever.
+     - ``top.pf_model_join_error`` sweeps the load across the error response
+       one cycle of delay at a time; every load takes exactly one fault and
+       none hangs.
+
+Two races need no counterexample but have their own tests: a prefetch refill
+against committed stores to its line (``top.pf_model_drain_race``, with the
+delay swept across the refill) and an error on a prefetch that no demand
+access joined (``top.pf_model_error_silent``: no trap, no interrupt, no status
+bit, and a later load of each line faults precisely).
+
 Not modelled
 ------------
 
@@ -281,4 +509,16 @@ The alias table is modelled with a single entry only. The 16-entry table of
 the design, written when a protected load leaves W and checked against the
 loads still in flight, is checked by the assertions of the LSU checker. Device accesses, atomics,
 LR/SC reservations, DTLB misses during runahead and the runahead store cache
-contents are not in either model and are left to directed tests.
+contents are not in these models and are left to directed tests.
+
+The prefetch model leaves the cycles of the tag check to the pipeline model.
+Neither has the queue's four places with their duplicate and full drops (the
+pipeline model passes its one request over in any cycle instead), the page,
+device and range drops, training, the prefetched mark or the three counters.
+The pipeline model writes the arrays in the cycle the fill engine acts, so the
+rule for a set that the write stage writes in the compare cycle is not
+checked. The prefetch model has no gated stores or regions and no second load
+in a bundle, so the three-free rule is checked as "a prefetch allocation
+leaves at least two MSHRs free". It models two of the four candidate sets, one
+way per set, and scales the eight MSHRs, the limit of four and the queue down
+as its size table gives.
