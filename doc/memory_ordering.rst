@@ -384,7 +384,8 @@ Model              States        Rules fired     Time      Result
 Two of the three models run past five minutes on two threads of a loaded
 machine. On eight threads the message model took 3.6 minutes and the pipeline
 model without the prefetch request about three, so they are kept at the sizes
-above. Each ``BUG_...`` switch of the prefetch model, and the two of the
+above. The pipeline model with the request (about 9 % more states) has not
+been timed on eight threads. Each ``BUG_...`` switch of the prefetch model, and the two of the
 pipeline model, was run on its own and reported its fault.
 
 Rules
