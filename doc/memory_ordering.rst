@@ -391,9 +391,10 @@ pipeline model, was run on its own and reported its fault.
 Rules
 ^^^^^
 
-The model needed these rules. The first six are in the interface
-specification, and the model shows what breaks without each. The last two
-concern single cycles and are what the model adds to it.
+The model needed these rules, and the interface specification, section
+"Stride prefetcher", states each of them. The model shows what breaks without
+each. The last two concern single cycles, and the model found them missing
+from an earlier form of that section.
 
 1. A demand merge (a load in E3, a retried lookup, a store drain, a walk read
    or a runahead load) clears the prefetch bit of the MSHR, and from then on
@@ -486,9 +487,9 @@ brief, and the directed top-level test that reaches the same case at full size.
        allocate in one cycle, and one MSHR is left.
      - ``top.pf_model_cap`` covers the limit and the rule itself (a bundle of
        two misses behind a burst of prefetches is served within one memory
-       latency); the single-cycle case is not reachable from a program and is
-       left to an assertion that the prefetch port never leaves fewer than
-       two data MSHRs free after the cycle's allocations.
+       latency). The single-cycle case is not reachable from a program and is
+       left to the prefetch checker's assertion that two data MSHRs stay free
+       after a prefetch allocation.
    * - Merge in the cycle of an error response (``BUG_MERGE_AT_ERROR_WAITS``,
        rule 8)
      - A prefetch of X sends its read; the R is SLVERR; in that cycle a load
