@@ -750,7 +750,7 @@ NATIVE_EXPECT_pf_join_error_runahead := --expect "runahead: episodes [1-9]"
 NATIVE_SPIKE_TESTS += pf_join_error_native
 NATIVE_ARGS_pf_join_error_native = $(call pf_guards,pf_join_error_native) $(call pf_once_errors,pf_join_error_native) \
   $(PF_MEMORY_300) +expect_joined_errors=1 +prefetch_limit=4
-NATIVE_EXPECT_pf_join_error_native := --expect-rollback xlate_pf_loop:5
+NATIVE_EXPECT_pf_join_error_native := --expect-rollback xlate_pf_slow_loop:5
 $(NATIVE_PROG)/pf_join_error_native.elf: $(PF_HEADERS) $(TOP_CASES)/prefetch_native.h
 
 # The MSHR share of prefetches (design review row 23): six streams with

@@ -34,7 +34,10 @@ int main(void)
   struct prefetch_expect expect;
   uint64_t sum;
 
+  // A drain that misses while a prefetch is in flight merges into it and
+  // makes it a demand miss, whose line then counts for no load
   prefetch_expect_stream(&expect, (uint64_t)pf_data, 64, LINES, 4);
+  expect.used_equals_issued = 0;
   expect.used_at_least = 1;
   prefetch_on(PREFETCH_DEFAULT);
   sum = pf_stream_store((uint64_t)pf_data, LINES, 64);

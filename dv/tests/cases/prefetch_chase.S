@@ -2,6 +2,11 @@
 # address from the node the previous load read, so in runahead every load
 # after the missing one has an invalid address. Without the prefetcher
 # runahead drops them; with it (PREFETCH=1) each asks for its predicted line.
+#
+# The first four nodes are loaded before the walk, so the walk's load trains
+# on hits and is confident when it first misses. A list that misses from its
+# first node would never get there: the load that an episode replays trains
+# its own address a second time, and a step of 0 clears the stride.
 #include "lib.h"
 
 #define NODES 256
@@ -11,16 +16,22 @@
   .globl main
 main:
 #if PREFETCH
-  # dbtprefetch: on, distance 4, four MSHRs
-  li t0, 0x441
+  # dbtprefetch: on, distance 0, four MSHRs. A distance of 0 names the load's
+  # own line, so outside runahead nothing is fetched ahead, and every line
+  # requested in an episode is a prediction of a load without an address.
+  li t0, 0x401
   csrw 0x7cd, t0
 #endif
+  la a0, chase_list
+  ld t0, 0(a0)
+  ld t0, NODE_BYTES(a0)
+  ld t0, 2 * NODE_BYTES(a0)
+  ld t0, 3 * NODE_BYTES(a0)
   # runahead on, with a short miss timer
   li t0, 4
   csrs 0x7c0, t0
   li t0, 16
   csrw 0x7c3, t0
-  la a0, chase_list
   li s1, NODES - 1
   .globl window_begin
 window_begin:

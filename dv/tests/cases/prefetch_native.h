@@ -30,6 +30,34 @@ asm(
   "  .balign 4096\n"
   "  .text\n");
 
+// The same with some thirty cycles of work ahead of the load, for requests
+// that must allocate before the next load arrives
+asm(
+  "  .section .text.translated, \"ax\"\n"
+  "  .balign 4096\n"
+  "  .globl xlate_pf_slow_loop\n"
+  "xlate_pf_slow_loop:\n"
+  PF_DELAY
+  "  ld t2, 0(a0)\n"
+  "  add a3, a3, t2\n"
+  "  add a0, a0, a2\n"
+  "  addi a1, a1, -1\n"
+  "  bnez a1, xlate_pf_slow_loop\n"
+  "  ret\n"
+  "  .balign 4096\n"
+  "  .text\n");
+
+static inline uint64_t pf_native_stream_slow(uint64_t address, uint64_t count, int64_t stride)
+{
+  register uint64_t a0 asm("a0") = address;
+  register uint64_t a1 asm("a1") = count;
+  register int64_t a2 asm("a2") = stride;
+  register uint64_t a3 asm("a3") = 0;
+  asm volatile("li t1, 0\n call xlate_pf_slow_loop" : "+r"(a0), "+r"(a1), "+r"(a3) : "r"(a2)
+               : "ra", "t1", "t2", "memory");
+  return a3;
+}
+
 static inline uint64_t pf_native_stream(uint64_t address, uint64_t count, int64_t stride)
 {
   register uint64_t a0 asm("a0") = address;
@@ -47,6 +75,7 @@ static inline void pf_native_warm(void)
 {
   for (int i = 0; i < 4; i++) {
     (void)pf_native_stream(PF_WARM_BASE + 4096ul * i, 1, 64);
+    (void)pf_native_stream_slow(PF_WARM_BASE + 4096ul * i + 64, 1, 64);
     for (volatile int wait = 0; wait < 200; wait++) {
     }
   }

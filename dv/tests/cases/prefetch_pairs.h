@@ -16,14 +16,21 @@ asm("  .globl pf_pairs_begin\n  .set pf_pairs_begin, pf_data + 8 * 4096\n");
 #define PF_STREAM_STEP  512
 #define PF_DISTANCE     2
 
+// Eight dependent adds, eight bundles without an access, in which the queue
+// checks and allocates the request of the load before them. Six requests in
+// a row would find the four places of the queue taken.
+#define PF_PAIR_GAP \
+  "  addi t1, t1, 1\n  addi t1, t1, 1\n  addi t1, t1, 1\n  addi t1, t1, 1\n" \
+  "  addi t1, t1, 1\n  addi t1, t1, 1\n  addi t1, t1, 1\n  addi t1, t1, 1\n"
+
 // a0 stream base, a1 count, a2 and a7 the first pair lines of pages 8 and 9,
 // t0 and t1 cleared by the caller, which keeps the loop head at the entry.
 // The streams are six loads 64 bytes apart, so each iteration makes six
 // requests for the lines two iterations on. The pairs alternate between the
 // two pages, so their loads never see one stride twice and make no request.
-// The dependent adds between them let the requests allocate before the
-// pair's two misses reach E3, and the move before the pair keeps it in one
-// bundle.
+// The dependent adds after each stream load let its request allocate before
+// the next one comes and before the pair's two misses reach E3, and the move
+// before the pair keeps it in one bundle.
 asm(
   "  .section " PF_PAIR_SECTION ", \"ax\"\n"
   "  .balign 4096\n"
@@ -33,19 +40,18 @@ asm(
   "  addi t1, t1, 1\n"
   "  addi t1, t1, 1\n"
   "  ld t2, 0(a0)\n"
+  PF_PAIR_GAP
   "  ld t3, 64(a0)\n"
+  PF_PAIR_GAP
   "  ld t4, 128(a0)\n"
+  PF_PAIR_GAP
   "  ld t5, 192(a0)\n"
+  PF_PAIR_GAP
   "  ld t6, 256(a0)\n"
+  PF_PAIR_GAP
   "  ld a4, 320(a0)\n"
-  "  addi t1, t1, 1\n"
-  "  addi t1, t1, 1\n"
-  "  addi t1, t1, 1\n"
-  "  addi t1, t1, 1\n"
-  "  addi t1, t1, 1\n"
-  "  addi t1, t1, 1\n"
-  "  addi t1, t1, 1\n"
-  "  addi t1, t1, 1\n"
+  PF_PAIR_GAP
+  PF_PAIR_GAP
   "  mv a3, a2\n"
   "  ld a5, 0(a3)\n"
   "  ld a6, 64(a3)\n"

@@ -43,6 +43,7 @@ asm(
 
 extern const uint64_t pf_data[];
 extern char pf_stream_load[];
+extern char pf_stream_slow_load[];
 
 // The doublewords of the data pages as the assembler lays them out, for
 // expected sums that must not read the pages themselves
@@ -101,7 +102,61 @@ asm(
   "  mv a0, t0\n"
   "  ret\n");
 
+// Thirty-two dependent adds, about as many cycles
+#define PF_DELAY \
+  "  addi t1, t1, 1\n  addi t1, t1, 1\n  addi t1, t1, 1\n  addi t1, t1, 1\n" \
+  "  addi t1, t1, 1\n  addi t1, t1, 1\n  addi t1, t1, 1\n  addi t1, t1, 1\n" \
+  "  addi t1, t1, 1\n  addi t1, t1, 1\n  addi t1, t1, 1\n  addi t1, t1, 1\n" \
+  "  addi t1, t1, 1\n  addi t1, t1, 1\n  addi t1, t1, 1\n  addi t1, t1, 1\n" \
+  "  addi t1, t1, 1\n  addi t1, t1, 1\n  addi t1, t1, 1\n  addi t1, t1, 1\n" \
+  "  addi t1, t1, 1\n  addi t1, t1, 1\n  addi t1, t1, 1\n  addi t1, t1, 1\n" \
+  "  addi t1, t1, 1\n  addi t1, t1, 1\n  addi t1, t1, 1\n  addi t1, t1, 1\n" \
+  "  addi t1, t1, 1\n  addi t1, t1, 1\n  addi t1, t1, 1\n  addi t1, t1, 1\n"
+
+// The same loop with some thirty cycles of work ahead of each load, so that
+// the request a hitting load makes allocates well before the next load
+asm(
+  "  .text\n"
+  "  .globl pf_stream_slow\n"
+  "pf_stream_slow:\n"
+  "  li t0, 0\n"
+  "  li t1, 0\n"
+  "1:\n"
+  PF_DELAY
+  "  .globl pf_stream_slow_load\n"
+  "pf_stream_slow_load:\n"
+  "  ld t2, 0(a0)\n"
+  "  add t0, t0, t2\n"
+  "  add a0, a0, a2\n"
+  "  addi a1, a1, -1\n"
+  "  bnez a1, 1b\n"
+  "  mv a0, t0\n"
+  "  ret\n");
+
+// The same loop with a load of its own, for warming lines before a test
+asm(
+  "  .text\n"
+  "  .globl pf_warm\n"
+  "pf_warm:\n"
+  "  li t0, 0\n"
+  "  li t1, 0\n"
+  "1:\n"
+  "  addi t1, t1, 1\n"
+  "  addi t1, t1, 1\n"
+  "  addi t1, t1, 1\n"
+  "  .globl pf_warm_load\n"
+  "pf_warm_load:\n"
+  "  ld t2, 0(a0)\n"
+  "  add t0, t0, t2\n"
+  "  add a0, a0, a2\n"
+  "  addi a1, a1, -1\n"
+  "  bnez a1, 1b\n"
+  "  mv a0, t0\n"
+  "  ret\n");
+
 uint64_t pf_stream(uint64_t address, uint64_t count, int64_t stride);
+uint64_t pf_warm(uint64_t address, uint64_t count, int64_t stride);
+uint64_t pf_stream_slow(uint64_t address, uint64_t count, int64_t stride);
 uint64_t pf_stream_bytes(uint64_t address, uint64_t count, int64_t stride);
 
 #endif
