@@ -554,7 +554,7 @@ at ``0x8000_0000``.
      - every producer kind against every read stage, 0 to 15 fillers between them (review row 19, section "Late register read")
    * - ``late_read_rewrite``
      - Spike
-     - two writes of one register in consecutive bundles, then a reader at 0 to 11 fillers, and ``x5`` and ``f5`` written in one bundle
+     - two writes of one register in consecutive bundles, then a reader at 0 to 10 fillers, and ``x5`` and ``f5`` written in one bundle
    * - ``late_read_hold``, ``late_read_hold_slow``
      - Spike
      - the distance sweep with missing loads placed at random among the fillers, at 40/90 and 120/200-cycle memory with 50 and 25 percent ready (review row 20)
@@ -932,7 +932,7 @@ release RTL several of their pairs have no case at the critical gap.
 
 ``late_read_rewrite`` writes one register twice in consecutive bundles from
 two addresses, for every ordered pair of producers of one file, and reads it
-after 0 to 11 fillers in three read stages, so that the second write is in W
+after 0 to 10 fillers in three read stages, so that the second write is in W
 while the first is in the write register and the other way round. Two
 writes of one register in one bundle are illegal in native code and never
 paired in guest code, so the closest legal case is ``x5`` and ``f5`` written

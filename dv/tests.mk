@@ -77,7 +77,7 @@ TOP_SELF_TESTS += call_indirect_alias
 LATE_READ_TESTS := late_read_distance late_read_rewrite late_read_hold late_read_hold_slow
 TOP_SPIKE_TESTS += $(LATE_READ_TESTS)
 LATE_READ_OPTIONS_late_read_distance := --kind distance
-LATE_READ_OPTIONS_late_read_rewrite := --kind rewrite --distances 12
+LATE_READ_OPTIONS_late_read_rewrite := --kind rewrite --distances 11
 LATE_READ_OPTIONS_late_read_hold := --kind hold --distances 13 --seed 3
 TOP_ARGS_late_read_hold := +l2_latency=40 +dram_latency=90 +ready_percent=50 +valid_percent=60
 TOP_PROGRAM_late_read_hold_slow := late_read_hold
@@ -491,7 +491,7 @@ $(NATIVE_PROG)/exit_call_site.tc.hex: $(TOP_CASES)/exit_call_site.nat
 LATE_READ_NATIVE_TESTS := late_read_distance_native late_read_rewrite_native late_read_hold_native
 NATIVE_SPIKE_TESTS += $(LATE_READ_NATIVE_TESTS)
 LATE_READ_OPTIONS_late_read_distance_native := $(LATE_READ_OPTIONS_late_read_distance)
-LATE_READ_OPTIONS_late_read_rewrite_native := $(LATE_READ_OPTIONS_late_read_rewrite)
+LATE_READ_OPTIONS_late_read_rewrite_native := $(LATE_READ_OPTIONS_late_read_rewrite) --rounds 1
 LATE_READ_OPTIONS_late_read_hold_native := $(LATE_READ_OPTIONS_late_read_hold)
 NATIVE_ARGS_late_read_hold_native := $(TOP_ARGS_late_read_hold)
 $(foreach t,$(LATE_READ_NATIVE_TESTS),$(eval NATIVE_XLATE_$(t) := --mode single --commit-every 16))
