@@ -527,9 +527,6 @@ NATIVE_ARGS_exit_to_native_btb_empty = +ready_percent=100 +valid_percent=100 +wi
 NATIVE_CHECK_exit_to_native_btb_empty := exit-native-btb-empty
 $(NATIVE_PROG)/exit_to_native_btb_empty.tc.hex: $(TOP_CASES)/exit_btb.nat
 
-native-figure: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(addprefix native_loop_a,$(NATIVE_LOOP_ALIGNMENTS))))
-	@grep -h '^figure: micro' $^
-
 native-figure: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(addprefix native_loop_a,$(NATIVE_LOOP_ALIGNMENTS)) \
   $(PF_NATIVE_LOOP_TESTS)))
 	@grep -H '^figure: micro' $^ | sed 's#^$(TOP_RUN)/##; s#\.result:# #'
