@@ -53,17 +53,18 @@ F3     32 bytes written into the fetch queue
 D1     guest: instruction boundaries and compressed expansion; native: bundle
        boundary from the header
 D2     decode, guest pairing, slot steering, bundle register
-IS     scoreboard check, register read for E1 consumers
+IS     scoreboard check, register read for address operands
 E1     load/store address generation
 E2     DTLB, D-cache tag and data read, store buffer pick by virtual address
 E3     tag compare, way select, physical check of the pick, merge and align,
        load result; store address and byte mask written to the store buffer;
-       alias check
-E4     ALUs, branch resolution, multiplier and FMA start; load results read
+       alias check; register read for ALU, multiply and FP operands
+E4     ALUs, branch resolution, multiplier and FMA start; load results read;
+       register read for store data
 E5     store data captured into the store buffer
 E6     multiplier result
 E7     FMA result
-W      register files written, fflags accumulated, commit
+W      write register loaded with commit's answer, fflags accumulated, commit
 =====  ======================================================================
 
 ==========================  ==============  ==================
@@ -77,10 +78,12 @@ divide, square root,        W               (as above)
 missed load, atomic, CSR
 ==========================  ==============  ==================
 
-A consumer in a bundle issued N cycles after its producer reads the result
-without a stall when its read stage comes at or after the producer's result
-stage. Results are forwarded from every stage between completion and W, across
-all seven slots, and read from the register file once written.
+The register files are written in the cycle after W, from the write register
+(section "Issue and bypass"). A consumer in a bundle issued N cycles after its
+producer reads the result without a stall when its read stage comes at or after
+the producer's result stage. Results are forwarded from every stage between
+completion and W and from the write register, across all seven slots, and read
+from the register file once written.
 
 Stage control
 ^^^^^^^^^^^^^
@@ -162,8 +165,9 @@ Execution units
 ^^^^^^^^^^^^^^^
 
 ``issue_int_e4`` holds ALU0, ALU1 and MD; ``issue_fpu_e4`` holds FP0 and FP1.
-A request is valid while its bundle sits in E4 with every operand present; the
-operands are already bypassed and captured. ALU results (``int_issue_alu_e4``)
+A request is valid while its bundle sits in E4 with every operand ready. Each
+operand comes from the bypass or from its E4 flop (section "Issue and
+bypass"). ALU results (``int_issue_alu_e4``)
 are combinational and are taken by ``lod_issue`` when the bundle leaves E4. The
 multiplier starts when the bundle leaves E4, follows the bundle with the stage
 control, and presents ``int_issue_mul_e6`` while the bundle is in E6. The FMA
@@ -241,8 +245,9 @@ result is pending. In that cycle ``lod_commit`` answers through
 * ``restore``: copy ``commit_issue_shadow_x`` and ``commit_issue_shadow_f``
   into the lower working registers and clear every invalid bit.
 
-``lod_issue`` writes the register files at W when the bundle is valid, complete
-and not held. ``commit_retire`` reports what retired; it drives the hot-target
+When the bundle in W is valid, complete and not held, ``lod_issue`` loads its
+masked writes into the write register, and the register files take them in the
+next cycle. ``commit_retire`` reports what retired; it drives the hot-target
 counters, the predictor's retired return stack, runahead re-entry and the
 testbench's commit monitor.
 
@@ -737,40 +742,203 @@ In IS every source operand looks for its producer. We look first inside the
 bundle, where only the same-bundle paths count (a load feeding ALU, MD, FP or
 store-data operands, and an ALU feeding store data), then for the youngest
 older bundle in E1 to W with a slot that writes the register in the same file.
-With no producer the register-file value is final and the operand is present
-from IS on. Otherwise the operand gets a one-hot stage select and a one-hot
-slot select. Readiness is a ready bit per slot in each stage's result register
-rather than a latency count. The bit is set where the result arrives: a load
-hit in E3, an ALU result in E4, a multiply in E6, an FP result in E7, and a
-missed load, divide or square root whenever its return or pulse comes.
+A producer found gives the operand a one-hot stage select and a one-hot slot
+select. With no producer in flight the select is zero, and the operand will
+take its value from the register file. Readiness is a ready bit per slot in
+each stage's result register rather than a latency count. The bit is set where
+the result arrives: a load hit in E3, an ALU result in E4, a multiply in E6, an
+FP result in E7, and a missed load, divide or square root whenever its return
+or pulse comes.
 
-Results stay in per-stage, per-slot registers from E3 to W, which gives 42
-bypass sources. At its read stage an operand that is not yet present picks its
-source through the one-hot select, and once captured it lives in the
-consumer's own flops. Before the read stage an operand only watches W, the
-last place its producer can be before the register file is written. A select
-bit moves from stage t to t+1 whenever t is not held, so it follows its
-producer. Because ``hold`` is a thermometer, the distance between producer and
-consumer can only grow. In the case of design-review row 1, ``add t2,t0,t1``
-captures ``t1`` in its first E4 cycle while the select of ``t0`` follows the
-missed load into W.
+Results stay in per-stage, per-slot registers from E3 to W, and after W in the
+write register (WR below). A select has one bit for each stage from IS to W
+and one for WR. Every cycle a select bit moves from stage t to t+1 when t is
+not held, from W to WR when W is not held, and out of WR always. So a select
+follows its producer whatever holds its own bundle meets, and a select that has
+left WR is zero again, because the file now holds the value. Because ``hold``
+is a thermometer, the distance between producer and consumer can only grow.
+
+Register read
+^^^^^^^^^^^^^
+
+Each operand reads the register file in the stage before its read stage, and
+the value goes into a flop of the read stage. No operand data travels down the
+pipe. Between IS and its read stage an operand is only a register number,
+which the bundle carries anyway, and a select. The one bit kept after a read
+stage is the invalid bit of a load/store base, which the E3 result needs in
+runahead.
+
+================================  ==========  ==========  =========================
+Operand                           Port stage  Read stage  Files
+================================  ==========  ==========  =========================
+LS0, LS1 base (A)                 IS          E1          integer
+LS0, LS1 store data (B)           E4          E5          integer and FP
+ALU0, ALU1, MD (A, B)             E3          E4          integer
+FP0, FP1 first source (A)         E3          E4          integer and FP
+FP0, FP1 second and third (B, C)  E3          E4          FP
+================================  ==========  ==========  =========================
+
+A port exists only on a file that its operand position can name, in either
+decoder. FP stores take their data from the FP file, and the conversions and
+moves from integer (FCVT.S.W to FCVT.D.LU, FMV.W.X, FMV.D.X) take their first
+source from the integer file. Every other FP operand is FP, and every ALU,
+multiply, divide and address operand is integer. A position on both files has
+a port on each and picks by the operand's type. That makes 12 integer and 8 FP
+operand ports, and one more integer port in W reads the register that names the
+guest PC of a native commit point. An integer read of ``x0`` gives zero.
+
+In its read stage an operand takes the bypass when its select is set and the
+flop when it is zero. An operand that is not used, and the CSR immediate in the
+ALU0 operand A of a system bundle, are written into the flop by the port and
+never have a select.
+
+Write register
+^^^^^^^^^^^^^^
+
+When the bundle in W leaves, its register writes, as ``lod_commit`` answered
+them in that cycle (``write_mask`` applied, and ``csr_rdata`` in place of the
+ALU0 result when ``csr_rd_valid``), go into the write register. It holds one
+entry per slot with the file, register number, data and invalid bit. In the
+next cycle, WR, the entries write the register files. The file write enables
+therefore come from flops, and commit's decision never drives them in the
+cycle it is made. When a bundle writes one register from two slots (an illegal
+bundle) only the later slot's entry is kept, so the write register names each
+register at most once.
+
+Every read port is write-through from the write register. The port compares
+its register number and file with the seven entries and takes the matching
+entry's data and invalid bit instead of the file's. The W port for the guest PC
+does the same, and then takes the W bundle's own write of that register if it
+has one. The write register is never killed by a flush, because its bundle has
+already retired.
+
+Bypass
+^^^^^^
+
+The bypass of an operand position lists only the stage and slot pairs where a
+result can be ready when that operand is in its read stage. The producer is in
+the read stage or older, and a result can be ready in a stage only from its
+result stage on. A held stage keeps a result that arrived in it, so an ALU
+result can be seen in E4 and a load in E3. FP operands B and C only need the
+slots that write the FP file.
+
+===============================  ===============================================  =======
+Operand                          Sources (stage: slots)                           Count
+===============================  ===============================================  =======
+base (E1)                        E3: LS; E4: LS, ALU; E5 to W: all; WR: all       41
+ALU, MD and FP A (E4)            E4: LS; E5 to W: all; WR: all                    37
+FP B and C (E4)                  E4: LS; E5 to W: LS, FP; WR: LS, FP              22
+store data (E5)                  E5 to W: all; WR: all                            35
+===============================  ===============================================  =======
+
+Every result is still forwarded from every stage between completion and its
+register write. A select that names a stage outside the list of its position
+would name a stage where the result cannot be ready yet, and it reads as not
+ready, so the operand waits. The integer bypass stays one cycle, the load-use
+three and the FMA chain four.
+
+Held stages
+^^^^^^^^^^^
+
+An operand that is not ready in its read stage holds that stage. The port stage
+in front of it holds as well, and its port reads again every cycle with the
+held bundle's register numbers, because the ports are combinational. In the
+read stage itself a select keeps following its producer, through W and WR. The
+only way the files change while the pipe holds is through the write register
+(a restore comes with a flush), so while a read stage holds, each of its
+operand flops takes the write register's entry whenever that entry writes the
+operand's register. Reading the file and the bypass again every cycle would
+give the same value.
+
+Worked examples
+^^^^^^^^^^^^^^^
+
+Cycles count from the producer's issue: it is in IS in cycle 0, in W in cycle 8,
+in WR in cycle 9, and the file holds its result from cycle 10.
+
+*Write-through* (design review of the late register read, row 19). The
+producer ``add x5`` is in ALU0. The consumer ``add x6,x5,x3``, issued in cycle
+6, finds ``add x5`` in E6 and takes the select E6/ALU0. In cycle 9 the consumer
+is in E3 and reads ``x5``. The file still holds the old value, but the
+write register's ALU0 entry writes ``x5``, so the port takes its data. In cycle
+10 the consumer is in E4 and its select has left WR, so the flop gives ``x5``.
+Without write-through the flop would hold the old ``x5`` and nothing in the
+bypass would still show the new one. The same timing meets a base operand at a
+distance of nine (its IS read in cycle 9, where the scoreboard looks at E1 to W
+only and finds no producer) and store data at a distance of five (its E4 read
+in cycle 9).
+
+*A select that moves* (row 20). Native bundle B0 holds ``add a5`` in ALU0 and
+``mul a6`` in MD. B2, issued in cycle 2, reads ``a6`` and holds in E4 in cycle
+6, because the product is ready only when B0 reaches E7 in cycle 7. B3, issued
+in cycle 3, reads ``a5`` and takes the select E3/ALU0. It holds in E3 in cycles
+6 and 7 while B0 moves on, and its select moves with B0 to E6 and E7. In cycle
+8 B3 is in E4 and its select names W, where B0 now is. A select that stayed
+where IS put it would read whatever bundle sits in E3 by then.
+
+*A held read stage* (row 20). ``addi t0`` in ALU0 is issued in cycle -3, B0
+with ``fmadd.d fa0`` in FP0 in cycle 0, and B1 with ``fadd.d fa1,fa0,fa2`` in
+FP0 and ``add t1,t0,t2`` in ALU1 in cycle 1. B1 is in E4 from cycle 5 and waits
+for ``fa0`` until cycle 8, when B0's result is in W. Its ALU1 operand ``t0``
+was read from the file in cycle 4, while ``addi`` was still in E7, and holds an
+old value. Its select names W in cycle 5 and WR in cycle 6, and in cycle 6 the
+write register writes ``t0``, so the held E4 flop takes the new value. From
+cycle 7 the select is zero and the flop is right. Without the flop update, B1
+would compute ``t1`` from the old ``t0`` in cycle 8.
+
+*Checkpoint after the write register* (row 21). Native bundle B0 writes ``x5``
+and is in W in cycle t. The commit bundle C0 follows in W in cycle t+1, while
+B0's ``x5`` is in the write register, and the file takes ``x5`` at the end of
+that cycle. In cycle t+2 C0's own writes are in the write register, and the
+checkpoint copies the file merged with the write register, which has B0's
+``x5`` from the file and C0's writes from the write register. A copy in cycle
+t+1 from the file alone would keep the old ``x5``, and a rollback in the next
+region would lose B0's write. A rollback whose W cycle is t+2 restores from the
+same merged view, because the checkpoint forwards the working registers in its
+copy cycle. Runahead entry takes the checkpoint in the same way.
+
+Checkpoint, restore and runahead
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The working registers that ``lod_issue`` gives ``lod_commit``
+(``issue_commit_regs_x`` and ``issue_commit_regs_f``, x0 to x31 and f0 to f31)
+are the files merged with the write register. This is the state after every
+bundle that has left W, so ``lod_commit`` needs no change for the write
+register and its copy one cycle after the commit point stays flop to flop from
+its side.
+
+A restore writes the lower half of both files in the cycle it comes from W. In
+that cycle the write register writes too, and the restore wins in the lower
+half. The write register's writes of the upper half go through, and every
+invalid bit of both files is cleared. The bundle that rolls back has an empty
+``write_mask``, so the write register is empty in the next cycle and nothing
+lands on the restored registers.
+
+In runahead the invalid bits travel with the data: a result register, the
+write register and the files each keep one invalid bit per value, and the ports
+and the bypass return it with the data. ``x0`` is never written and never
+invalid.
 
 =====  ============================================================
 Stage  Stalls when
 =====  ============================================================
 IS     a serializing bundle waits for the pipeline to empty
-E1     a base operand is missing
+E1     a base operand is not ready
 E2     the load/store unit stalls
 E3     the load/store unit stalls
-E4     an operand is missing, or a divide or square root finds its
+E4     an operand is not ready, or a divide or square root finds its
        unit busy
-E5     store data is missing
+E5     store data is not ready
 W      the bundle is incomplete, or commit holds it
 =====  ============================================================
 
 ``hold[s]`` is the OR of the stalls from ``s`` up to W. The load/store stalls
 and commit's ``w_hold`` never depend on ``issue_pipe.hold`` in the same cycle,
 which keeps the stage control free of combinational loops.
+
+This design replaced one that read every operand in IS and carried its 64-bit
+value to the read stage, with every carried copy watching W. That issue unit
+could not be routed at 400 MHz.
 
 The divider retires two quotient bits a cycle by radix-2 SRT division with the
 partial remainder kept in carry-save form, so each step picks its digit from a
@@ -1121,11 +1289,13 @@ The checkpoint is the guest state at the last commit point: the shadow copy of
 x1 to x31, f0 to f31 and ``fcsr``, the guest PC, the privilege mode, and the
 native address of the bundle after the commit point. The small fields are
 taken at the commit point itself. The registers are copied one cycle later,
-all 63 at once, from the working register file, which by then holds the commit
-point's own writes and every write of the region before it. The copy is flop to
-flop, so it adds nothing to the W decision. When a rollback comes in the copy
-cycle, the restore reads the working registers instead of the shadow copy,
-which gives the same values.
+all 63 at once, from the working registers as ``lod_issue`` presents them on
+``issue_commit_regs_x`` and ``issue_commit_regs_f``. That view is the register
+file merged with the write register, and in the copy cycle the write register
+holds the commit point's own writes while the file holds every older write of
+the region. The copy adds nothing to the W decision. When a rollback comes in
+the copy cycle, the restore reads the working registers instead of the shadow
+copy, which gives the same values.
 
 ==================  ================================  ======================
 Commit point        Guest PC taken                    Native address taken
