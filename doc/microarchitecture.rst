@@ -79,11 +79,27 @@ missed load, atomic, CSR
 ==========================  ==============  ==================
 
 The register files are written in the cycle after W, from the write register
-(section "Issue and bypass"). A consumer in a bundle issued N cycles after its
-producer reads the result without a stall when its read stage comes at or after
-the producer's result stage. Results are forwarded from every stage between
+(section "Issue and bypass"). A result computed in its result stage can be
+forwarded from the next cycle on, never in the cycle it is computed. So a
+consumer in a bundle issued N cycles after its producer reads the result without
+a stall when N plus its read stage is greater than the producer's result stage.
+The table gives the smallest such N. N = 0 is the same bundle, which only the
+same-bundle paths allow. Results are forwarded from every stage between
 completion and W and from the write register, across all seven slots, and read
 from the register file once written.
+
+================  ===========  ==================  ===========
+Producer          Address, E1  ALU, MD and FP, E4  Store data,
+                                                   E5
+================  ===========  ==================  ===========
+load hit (E3)     3            0                   0
+ALU (E4)          4            1                   0
+multiply (E6)     6            3                   2
+FP (E7)           7            4                   3
+================  ===========  ==================  ===========
+
+A divide, square root, missed load, atomic or CSR read is forwarded from the
+cycle after its result arrives, wherever its bundle then is.
 
 Stage control
 ^^^^^^^^^^^^^
@@ -751,7 +767,11 @@ FP result in E7, and a missed load, divide or square root whenever its return
 or pulse comes.
 
 Results stay in per-stage, per-slot registers from E3 to W, and after W in the
-write register (WR below). A select has one bit for each stage from IS to W
+write register (WR below). The result register of a stage is a flop loaded at
+the end of the cycle, from the stage before it when the bundle moves and from
+the stage itself when it holds. A result computed in E4 is therefore in E5's
+register in the next cycle, or still in E4's register if E4 holds, and the
+bypass reads only these flops. A select has one bit for each stage from IS to W
 and one for WR. Every cycle a select bit moves from stage t to t+1 when t is
 not held, from W to WR when W is not held, and out of WR always. So a select
 follows its producer whatever holds its own bundle meets, and a select that has
@@ -817,10 +837,11 @@ Bypass
 
 The bypass of an operand position lists only the stage and slot pairs where a
 result can be ready when that operand is in its read stage. The producer is in
-the read stage or older, and a result can be ready in a stage only from its
-result stage on. A held stage keeps a result that arrived in it, so an ALU
-result can be seen in E4 and a load in E3. FP operands B and C only need the
-slots that write the FP file.
+the read stage or older, and a result is normally in the register of the stage
+after its result stage. A stage that holds keeps the result it computed in its
+own register, so the base can also find a load in E3 and an ALU result in E4.
+Those two pairs are ready only from the second cycle of a hold. FP operands B
+and C only need the slots that write the FP file.
 
 ===============================  ===============================================  =======
 Operand                          Sources (stage: slots)                           Count
@@ -910,9 +931,19 @@ its side.
 A restore writes the lower half of both files in the cycle it comes from W. In
 that cycle the write register writes too, and the restore wins in the lower
 half. The write register's writes of the upper half go through, and every
-invalid bit of both files is cleared. The bundle that rolls back has an empty
-``write_mask``, so the write register is empty in the next cycle and nothing
-lands on the restored registers.
+invalid bit of both files is cleared. ``lod_commit`` sends an empty
+``write_mask`` with every restore, whatever its cause (a rollback at W, a
+runahead exit or an interrupt in runahead) and whatever the state of the bundle
+in W. So the write register loads nothing in a restore cycle, and nothing lands
+on the restored registers a cycle later. The issue unit's checker asserts both.
+
+The restore is the one decision of ``lod_commit`` that acts on the files in the
+cycle it is made. It is a single control bit, and its data comes from the
+checkpoint flops, or in a copy cycle from the merged view, which starts at the
+write register's flops. Delaying it by a cycle would need the checkpoint to
+keep its restore view for one more cycle as well, so we keep it and time it.
+The write register removes the wide per-slot write enables and the W result
+data from the file inputs, which was the path that failed.
 
 In runahead the invalid bits travel with the data: a result register, the
 write register and the files each keep one invalid bit per value, and the ports
@@ -1399,6 +1430,13 @@ and their writes reach only the working registers. The returning miss or an
 enabled interrupt causes a registered ``exit`` pulse, which ``lod_commit``
 performs as a rollback to the checkpoint. Runahead then stays off until the
 next commit point, so the re-executed load always makes progress.
+
+Only a bundle that waits in W starts an episode. A native bundle whose own ALU,
+FP or store-data micro-op reads its missing load holds in E4 or E5 instead,
+while W drains and stays empty, so such a miss never starts runahead and the
+bundle waits for the refill. Entry from E4 or E5 would need the load/store unit
+to drop the pending loads of a bundle outside W. This is listed in the known
+issues.
 
 In guest mode the checkpoint is the state just before the held bundle. In
 native mode it is the last commit point, and runahead starts only when that
