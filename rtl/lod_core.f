@@ -28,6 +28,9 @@ rtl/lod_issue_regfile.sv
 rtl/lod_issue_scoreboard.sv
 rtl/lod_issue_ctrl.sv
 rtl/lod_issue_wb.sv
+rtl/lod_issue_wr.sv
+rtl/lod_issue_operands.sv
+rtl/lod_issue_bypass.sv
 rtl/lod_issue.sv
 rtl/lod_int_alu.sv
 rtl/lod_int_mul.sv

@@ -1,12 +1,12 @@
 // Issue unit: register files, scoreboard, stage control and bypass network
 //
 // A bundle from either decoder is checked in IS and then moves through E1..W
-// as one unit. Each source operand carries a one-hot stage and slot select
-// that follows its producer down the pipe; it is captured into the consumer's
-// own flops at its read stage as soon as the producer's result is there, and
-// at any earlier stage in the last cycle before the producer leaves W. Results
-// are written at W in program order, and a bundle that waits for a pending
-// load, divide or square root waits in W.
+// as one unit. Each source operand carries only a one-hot stage and slot
+// select that follows its producer; it reads the register file in the stage
+// before its read stage and takes the bypass in the read stage. Results leave
+// W in program order into the write register, which writes the files one cycle
+// later, and a bundle that waits for a pending load, divide or square root
+// waits in W.
 module lod_issue
   import lod_pkg::*;
   import lod_issue_pkg::*;
@@ -57,22 +57,17 @@ module lod_issue
 
   localparam int unsigned NUM_INT_REQ = 3;
 
-  typedef operand_t [NUM_SLOTS-1:0][NUM_OPERANDS-1:0] slot_operands_t;
-
   // Stage state; index ST_IS is the decoder's bundle register
   bundle_t        [NUM_STAGES-1:0] stage_bundle;
-  slot_operands_t [NUM_STAGES-1:0] stage_operand;
   result_array_t                   stage_result;
   stage_extra_t   [NUM_STAGES-1:0] stage_extra;
 
   bundle_t        [NUM_STAGES-1:1] bundle_q;
-  slot_operands_t [NUM_STAGES-1:1] operand_q;
   result_t [NUM_STAGES-1:ST_E3][NUM_SLOTS-1:0] result_q;
   stage_extra_t   [NUM_STAGES-1:1] extra_q;
+  logic [ST_E3:ST_E2][NUM_LS-1:0]  base_invalid_q;
 
   // Next state of every stage, before the move
-  slot_operands_t [NUM_STAGES-1:0] operand_now;
-  slot_operands_t [NUM_STAGES-1:0] operand_upd;
   result_array_t                   result_upd;
   stage_extra_t   [NUM_STAGES-1:0] extra_upd;
 
@@ -131,28 +126,51 @@ module lod_issue
   assign issue_pipe = pipe;
 
   // ---------------------------------------------------------------------------
-  // Register files and the IS scoreboard
+  // Scoreboard, register files and bypass
   // ---------------------------------------------------------------------------
 
-  logic       [NUM_SLOTS-1:0][NUM_OPERANDS-1:0][REG_W-1:0] read_register_is;
-  reg_type_e  [NUM_SLOTS-1:0][NUM_OPERANDS-1:0]            read_type_is;
-  logic       [NUM_SLOTS-1:0][NUM_OPERANDS-1:0][XLEN-1:0]  read_data_is;
-  logic       [NUM_SLOTS-1:0][NUM_OPERANDS-1:0]            read_invalid_is;
-  logic       [REG_W-1:0]                                  guest_pc_register_w;
-  logic       [XLEN-1:0]                                   guest_pc_data_w;
-  reg_write_t [NUM_SLOTS-1:0]                              register_write_w;
-  slot_operands_t                                          operand_is;
+  slot_selects_t                                          select_is;
+  slot_selects_t [NUM_STAGES-1:0]                         stage_select;
+  slot_selects_t                                          read_select;
+  logic [NUM_SLOTS-1:0][NUM_OPERANDS-1:0][REG_W-1:0]      port_register;
+  reg_type_e [NUM_SLOTS-1:0][NUM_OPERANDS-1:0]            port_type;
+  slot_values_t                                           port_value;
+  slot_values_t                                           operand_q;
+  bypass_t [NUM_SLOTS-1:0][NUM_OPERANDS-1:0]              operand;
+  logic       [REG_W-1:0]                                 guest_pc_register_w;
+  logic       [XLEN-1:0]                                  guest_pc_data_w;
+  reg_write_t [NUM_SLOTS-1:0]                             register_write_w;
+  reg_write_t [NUM_SLOTS-1:0]                             register_write_wr;
+
+  lod_issue_scoreboard u_scoreboard (
+    .is_bundle    (is_bundle),
+    .stage_valid  (valid),
+    .stage_bundle (stage_bundle),
+    .select_is    (select_is)
+  );
+
+  // Each port reads for the bundle one stage before the operand's read stage
+  always_comb begin
+    for (int k = 0; k < NUM_SLOTS; k++) begin
+      for (int j = 0; j < NUM_OPERANDS; j++) begin
+        uop_t uop;
+        uop = stage_bundle[int'(read_stage(k, j))-1].slot[k];
+        port_register[k][j] = operand_register(uop, j);
+        port_type[k][j] = operand_used(uop, k, j) ? operand_type(uop, j) : RT_NONE;
+        read_select[k][j] = stage_select[int'(read_stage(k, j))][k][j];
+      end
+    end
+  end
 
   lod_issue_regfile u_regfile (
     .clk                 (clk),
     .rst_n               (rst_n),
-    .read_register_is    (read_register_is),
-    .read_type_is        (read_type_is),
-    .read_data_is        (read_data_is),
-    .read_invalid_is     (read_invalid_is),
+    .read_register       (port_register),
+    .read_type           (port_type),
+    .read_value          (port_value),
     .guest_pc_register_w (guest_pc_register_w),
     .guest_pc_data_w     (guest_pc_data_w),
-    .write_w             (register_write_w),
+    .write_wr            (register_write_wr),
     .restore             (commit_issue_ctrl.restore),
     .shadow_x            (commit_issue_shadow_x),
     .shadow_f            (commit_issue_shadow_f),
@@ -160,25 +178,32 @@ module lod_issue
     .lower_f             (issue_commit_regs_f)
   );
 
-  lod_issue_scoreboard u_scoreboard (
-    .is_bundle        (is_bundle),
-    .stage_valid      (valid),
-    .stage_bundle     (stage_bundle),
-    .read_register_is (read_register_is),
-    .read_type_is     (read_type_is),
-    .read_data_is     (read_data_is),
-    .read_invalid_is  (read_invalid_is),
-    .operand_is       (operand_is)
+  lod_issue_operands u_operands (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .stage_hold        (hold),
+    .stage_bundle      (stage_bundle),
+    .select_is         (select_is),
+    .port_value        (port_value),
+    .register_write_wr (register_write_wr),
+    .stage_select      (stage_select),
+    .operand_q         (operand_q)
+  );
+
+  lod_issue_bypass u_bypass (
+    .select            (read_select),
+    .operand_q         (operand_q),
+    .stage_result      (stage_result),
+    .register_write_wr (register_write_wr),
+    .operand           (operand)
   );
 
   // Stage views; stages before E3 never hold a result
   always_comb begin
     stage_bundle[ST_IS] = is_bundle;
-    stage_operand[ST_IS] = operand_is;
     stage_extra[ST_IS] = '0;
     for (int s = 1; s < NUM_STAGES; s++) begin
       stage_bundle[s] = bundle_q[s];
-      stage_operand[s] = operand_q[s];
       stage_extra[s] = extra_q[s];
     end
     for (int s = 0; s < NUM_STAGES; s++) begin
@@ -186,85 +211,46 @@ module lod_issue
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Operand capture
-  // ---------------------------------------------------------------------------
-
-  // At its read stage an operand takes any ready result through the full
-  // bypass; before that it only needs W, the last place its producer can be
-  // before the register file is written.
-  logic [NUM_SLOTS-1:0] w_ready;
+  // Base invalid bits, kept to E3 for the load result
+  logic [NUM_LS-1:0] base_invalid_e1;
   always_comb begin
-    for (int k = 0; k < NUM_SLOTS; k++) begin
-      w_ready[k] = stage_result[ST_W][k].ready;
+    for (int p = 0; p < NUM_LS; p++) begin
+      base_invalid_e1[p] = operand_used(stage_bundle[ST_E1].slot[p], p, OPND_A) &
+        operand[p][OPND_A].invalid;
     end
   end
 
-  always_comb begin
-    for (int s = 0; s < NUM_STAGES; s++) begin
-      for (int k = 0; k < NUM_SLOTS; k++) begin
-        for (int j = 0; j < NUM_OPERANDS; j++) begin
-          operand_t opnd;
-          bypass_t  source;
-          opnd = stage_operand[s][k][j];
-          source = '0;
-          if (s == int'(read_stage(k, j))) begin
-            source = bypass_read(opnd.src_stage, opnd.src_slot, stage_result);
-          end else if (s < int'(read_stage(k, j))) begin
-            for (int m = 0; m < NUM_SLOTS; m++) begin
-              if (opnd.src_stage[ST_W] && opnd.src_slot[m]) begin
-                source.data = source.data | stage_result[ST_W][m].data;
-                source.invalid = source.invalid | stage_result[ST_W][m].invalid;
-                source.ready = source.ready | w_ready[m];
-              end
-            end
-          end
-
-          if (s > int'(keep_stage(k, j))) begin
-            operand_now[s][k][j] = '0;
-          end else begin
-            operand_now[s][k][j].present = opnd.present | source.ready;
-            operand_now[s][k][j].data = opnd.present ? opnd.data : source.data;
-            operand_now[s][k][j].invalid = opnd.present ? opnd.invalid : source.invalid;
-            operand_now[s][k][j].src_slot = opnd.src_slot;
-            operand_now[s][k][j].src_stage = opnd.src_stage;
-          end
-        end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_invalid_q <= '0;
+    end else begin
+      if (!hold[ST_E2]) begin
+        base_invalid_q[ST_E2] <= base_invalid_e1;
+      end
+      if (!hold[ST_E3]) begin
+        base_invalid_q[ST_E3] <= base_invalid_q[ST_E2];
       end
     end
   end
 
-  // The select follows its producer, which moves whenever its stage is not held
-  always_comb begin
-    operand_upd = operand_now;
-    for (int s = 0; s < NUM_STAGES; s++) begin
-      for (int k = 0; k < NUM_SLOTS; k++) begin
-        for (int j = 0; j < NUM_OPERANDS; j++) begin
-          operand_upd[s][k][j].src_stage = (operand_now[s][k][j].src_stage & hold) |
-                                           ((operand_now[s][k][j].src_stage & ~hold) << 1);
-        end
-      end
-    end
-  end
-
-  // Operands of a stage as seen in this cycle
+  // Operands of a read stage, ready through the bypass or from the flop
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the valid bit of the micro-op matters here
-  function automatic logic operands_ready(input uop_t uop, input operand_t [NUM_OPERANDS-1:0] opnd,
+  // Only the valid bit and register types of the micro-op matter here
+  function automatic logic operands_ready(input uop_t uop, input bypass_t [NUM_OPERANDS-1:0] opnd,
                                           input int unsigned slot, input int unsigned stage);
     logic ready;
     ready = 1'b1;
     for (int j = 0; j < NUM_OPERANDS; j++) begin
-      if (int'(read_stage(slot, j)) == stage && !opnd[j].present) begin
+      if (int'(read_stage(slot, j)) == stage && operand_used(uop, slot, j) && !opnd[j].ready) begin
         ready = 1'b0;
       end
     end
-    return ready || !uop.valid;
+    return ready;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic logic operands_invalid(
-    input uop_t uop, input operand_t [NUM_OPERANDS-1:0] opnd, input int unsigned slot);
+  function automatic logic operands_invalid(input uop_t uop, input bypass_t [NUM_OPERANDS-1:0] opnd,
+                                            input int unsigned slot);
     logic invalid;
     invalid = 1'b0;
     for (int j = 0; j < NUM_OPERANDS; j++) begin
@@ -280,9 +266,9 @@ module lod_issue
   logic [NUM_SLOTS-1:0] ready_e5;
   always_comb begin
     for (int k = 0; k < NUM_SLOTS; k++) begin
-      ready_e1[k] = operands_ready(stage_bundle[ST_E1].slot[k], operand_now[ST_E1][k], k, int'(ST_E1));
-      ready_e4[k] = operands_ready(stage_bundle[ST_E4].slot[k], operand_now[ST_E4][k], k, int'(ST_E4));
-      ready_e5[k] = operands_ready(stage_bundle[ST_E5].slot[k], operand_now[ST_E5][k], k, int'(ST_E5));
+      ready_e1[k] = operands_ready(stage_bundle[ST_E1].slot[k], operand[k], k, int'(ST_E1));
+      ready_e4[k] = operands_ready(stage_bundle[ST_E4].slot[k], operand[k], k, int'(ST_E4));
+      ready_e5[k] = operands_ready(stage_bundle[ST_E5].slot[k], operand[k], k, int'(ST_E5));
     end
   end
 
@@ -304,10 +290,10 @@ module lod_issue
       uop = e4_bundle.slot[k];
       issue_int_e4[i].valid = valid[ST_E4] & uop.valid & ready_e4[k];
       issue_int_e4[i].uop = uop;
-      issue_int_e4[i].a = operand_now[ST_E4][k][OPND_A].data;
-      issue_int_e4[i].b = operand_now[ST_E4][k][OPND_B].data;
-      issue_int_e4[i].a_invalid = operand_used(uop, k, OPND_A) & operand_now[ST_E4][k][OPND_A].invalid;
-      issue_int_e4[i].b_invalid = operand_used(uop, k, OPND_B) & operand_now[ST_E4][k][OPND_B].invalid;
+      issue_int_e4[i].a = operand[k][OPND_A].data;
+      issue_int_e4[i].b = operand[k][OPND_B].data;
+      issue_int_e4[i].a_invalid = operand_used(uop, k, OPND_A) & operand[k][OPND_A].invalid;
+      issue_int_e4[i].b_invalid = operand_used(uop, k, OPND_B) & operand[k][OPND_B].invalid;
       issue_int_e4[i].pc = uop.seq ? e4_bundle.pc_second : e4_bundle.pc;
       issue_int_e4[i].pc_next = e4_bundle.pc_next;
       issue_int_e4[i].native = e4_bundle.native;
@@ -321,9 +307,9 @@ module lod_issue
       uop = e4_bundle.slot[k];
       issue_fpu_e4[i].valid = valid[ST_E4] & uop.valid & ready_e4[k];
       issue_fpu_e4[i].uop = uop;
-      issue_fpu_e4[i].a = operand_now[ST_E4][k][OPND_A].data;
-      issue_fpu_e4[i].b = operand_now[ST_E4][k][OPND_B].data;
-      issue_fpu_e4[i].c = operand_now[ST_E4][k][OPND_C].data;
+      issue_fpu_e4[i].a = operand[k][OPND_A].data;
+      issue_fpu_e4[i].b = operand[k][OPND_B].data;
+      issue_fpu_e4[i].c = operand[k][OPND_C].data;
       issue_fpu_e4[i].rm = (uop.fp.rm == 3'b111) ? csr_cfg.frm : uop.fp.rm;
     end
 
@@ -332,15 +318,14 @@ module lod_issue
       uop = stage_bundle[ST_E1].slot[p];
       issue_lsu_e1[p].valid = valid[ST_E1] & uop.valid & ready_e1[p];
       issue_lsu_e1[p].uop = uop;
-      issue_lsu_e1[p].base = operand_now[ST_E1][p][OPND_A].data;
-      issue_lsu_e1[p].base_invalid = operand_used(uop, p, OPND_A) & operand_now[ST_E1][p][OPND_A].invalid;
+      issue_lsu_e1[p].base = operand[p][OPND_A].data;
+      issue_lsu_e1[p].base_invalid = base_invalid_e1[p];
       issue_lsu_e1[p].native_mode = stage_bundle[ST_E1].native;
 
       uop = stage_bundle[ST_E5].slot[p];
-      issue_lsu_e5[p].valid = valid[ST_E5] & operand_used(uop, p, OPND_B) &
-                              operand_now[ST_E5][p][OPND_B].present;
-      issue_lsu_e5[p].data = operand_now[ST_E5][p][OPND_B].data;
-      issue_lsu_e5[p].data_invalid = operand_now[ST_E5][p][OPND_B].invalid;
+      issue_lsu_e5[p].valid = valid[ST_E5] & operand_used(uop, p, OPND_B) & operand[p][OPND_B].ready;
+      issue_lsu_e5[p].data = operand[p][OPND_B].data;
+      issue_lsu_e5[p].data_invalid = operand[p][OPND_B].invalid;
     end
   end
 
@@ -402,7 +387,7 @@ module lod_issue
               result_upd[s][p].seen = 1'b1;
               result_upd[s][p].data = lsu_issue_e3[p].data;
               result_upd[s][p].invalid = lsu_issue_e3[p].status == LS_INVALID ||
-                                         stage_operand[s][p][OPND_A].invalid ||
+                                         base_invalid_q[ST_E3][p] ||
                                          (runahead_ctrl.active && lsu_issue_e3[p].fault.valid);
               result_upd[s][p].fault = runahead_ctrl.active ? '0 : lsu_issue_e3[p].fault;
               if (lsu_issue_e3[p].status == LS_PENDING && !lsu_issue_e3[p].fault.valid) begin
@@ -414,7 +399,7 @@ module lod_issue
               // No outcome before leaving E3: an access with an invalid base
               // was dropped, anything else waits for a return
               result_upd[s][p].seen = 1'b1;
-              if (stage_operand[s][p][OPND_A].invalid) begin
+              if (base_invalid_q[ST_E3][p]) begin
                 result_upd[s][p].ready = 1'b1;
                 result_upd[s][p].invalid = 1'b1;
               end else begin
@@ -431,17 +416,17 @@ module lod_issue
           if (issue_int_e4[i].valid && int_issue_alu_e4[i].valid) begin
             result_upd[s][int'(SLOT_ALU0)+i].ready = 1'b1;
             result_upd[s][int'(SLOT_ALU0)+i].data = int_issue_alu_e4[i].data;
-            result_upd[s][int'(SLOT_ALU0)+i].invalid = operands_invalid(b.slot[int'(SLOT_ALU0)+i],
-                                                                  operand_now[s][int'(SLOT_ALU0)+i], int'(SLOT_ALU0) + i);
+            result_upd[s][int'(SLOT_ALU0)+i].invalid = operands_invalid(
+              b.slot[int'(SLOT_ALU0)+i], operand[int'(SLOT_ALU0)+i], int'(SLOT_ALU0) + i);
           end
         end
         for (int k = int'(SLOT_MD); k <= int'(SLOT_FP1); k++) begin
-          result_upd[s][k].invalid = operands_invalid(b.slot[k], operand_now[s][k], k);
+          result_upd[s][k].invalid = operands_invalid(b.slot[k], operand[k], k);
           result_upd[s][k].pending = is_int_divide(b.slot[k]) || is_fp_divsqrt(b.slot[k]);
         end
         extra_upd[s].ctrl_taken = b.pred.taken;
         extra_upd[s].ctrl_target = b.pred.target;
-        extra_upd[s].sys_b = operand_now[s][SLOT_ALU0][OPND_B].data;
+        extra_upd[s].sys_b = operand[SLOT_ALU0][OPND_B].data;
       end
 
       // Resolved control transfer, one cycle after the bundle left E4
@@ -554,16 +539,13 @@ module lod_issue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bundle_q <= '0;
-      operand_q <= '0;
       extra_q <= '0;
     end else begin
       for (int s = 1; s < NUM_STAGES; s++) begin
         if (!hold[s]) begin
           bundle_q[s] <= stage_bundle[s-1];
-          operand_q[s] <= operand_upd[s-1];
           extra_q[s] <= extra_upd[s-1];
         end else begin
-          operand_q[s] <= operand_upd[s];
           extra_q[s] <= extra_upd[s];
         end
       end
@@ -601,6 +583,13 @@ module lod_issue
     .w_complete          (w_complete),
     .issue_commit_w      (issue_commit_w),
     .register_write_w    (register_write_w)
+  );
+
+  lod_issue_wr u_wr (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .register_write_w  (register_write_w),
+    .register_write_wr (register_write_wr)
   );
 
   always_comb begin

@@ -1,4 +1,4 @@
-// Assertions on the issue stage control, scoreboard and write-back order
+// Assertions on the issue stage control, scoreboard, operands and write-back order
 module lod_issue_checker
   import lod_pkg::*;
   import lod_issue_pkg::*;
@@ -9,11 +9,17 @@ module lod_issue_checker
   input  logic                                                         rst_n,
   input  pipe_ctrl_t                                                   pipe,
   input  bundle_t   [NUM_STAGES-1:0]                                   stage_bundle,
-  input  operand_t  [NUM_STAGES-1:0][NUM_SLOTS-1:0][NUM_OPERANDS-1:0]  operand_now,
+  input  slot_selects_t [NUM_STAGES-1:0]                               stage_select,
+  input  bypass_t   [NUM_SLOTS-1:0][NUM_OPERANDS-1:0]                  operand,
+  input  slot_values_t                                                 operand_q,
+  input  logic      [NUM_LS-1:0]                                       base_invalid_e3,
   input  result_array_t                                                stage_result,
   input  logic                                                         w_complete,
   input  reg_write_t [NUM_SLOTS-1:0]                                   register_write_w,
+  input  reg_write_t [NUM_SLOTS-1:0]                                   register_write_wr,
   input  commit_ctrl_t                                                 commit_issue_ctrl,
+  input  logic [NUM_ARCH_REGS-1:0][XLEN-1:0]                           commit_issue_shadow_x,
+  input  logic [NUM_ARCH_REGS-1:0][FLEN-1:0]                           commit_issue_shadow_f,
   input  ls_resp_t  [1:0]                                              lsu_issue_e3,
   input  ls_return_t                                                   lsu_issue_return,
   input  int_result_t                                                  int_issue_div,
@@ -97,8 +103,8 @@ module lod_issue_checker
   assert property (@(posedge clk) disable iff (in_reset)
     any_write |-> (pipe.valid[ST_W] && w_complete && !commit_issue_ctrl.w_hold));
 
-  // A waiting operand's select points at a live bundle, at or after its own
-  // stage, whose slot writes the operand's register
+  // A select points at a live bundle, at or after its consumer's stage, or at
+  // a write register entry, whose slot writes the operand's register
   logic [NUM_STAGES-1:0] select_fault;
   logic [NUM_STAGES-1:0] read_fault;
   always_comb begin
@@ -107,32 +113,41 @@ module lod_issue_checker
       read_fault[s] = 1'b0;
       for (int k = 0; k < NUM_SLOTS; k++) begin
         for (int j = 0; j < NUM_OPERANDS; j++) begin
-          /* verilator lint_off UNUSEDSIGNAL */
-          // Only the flags and selects are checked
-          operand_t opnd;
-          /* verilator lint_on UNUSEDSIGNAL */
-          uop_t     consumer;
-          opnd = operand_now[s][k][j];
+          select_t select;
+          uop_t    consumer;
+          select = stage_select[s][k][j];
           consumer = stage_bundle[s].slot[k];
           if (pipe.valid[s] && s <= int'(read_stage(
               k, j
             )) && operand_used(
               consumer, k, j
-            ) && !opnd.present) begin
-            if (!$onehot(opnd.src_stage) || !$onehot(opnd.src_slot)) begin
+            ) && select.stage != '0) begin
+            if (!$onehot(select.stage) || !$onehot(select.slot)) begin
               select_fault[s] = 1'b1;
             end
-            for (int t = 0; t < NUM_STAGES; t++) begin
+            for (int t = 0; t < NUM_SOURCES; t++) begin
               for (int m = 0; m < NUM_SLOTS; m++) begin
-                if (opnd.src_stage[t] && opnd.src_slot[m] &&
-                    (t < s || !pipe.valid[t] || !writes_register(
-                    stage_bundle[t].slot[m]
-                  ) || stage_bundle[t].slot[m].rd != operand_register(
-                    consumer, j
-                  ) || stage_bundle[t].slot[m].rd_type != operand_type(
-                    consumer, j
-                  ))) begin
-                  select_fault[s] = 1'b1;
+                if (select.stage[t] && select.slot[m]) begin
+                  if (t == SRC_WR) begin
+                    if (!write_hit(
+                        register_write_wr[m],
+                        operand_register(
+                          consumer, j
+                        ),
+                        operand_type(
+                          consumer, j)
+                      )) begin
+                      select_fault[s] = 1'b1;
+                    end
+                  end else if (t < s || !pipe.valid[t] || !writes_register(
+                      stage_bundle[t].slot[m]
+                    ) || stage_bundle[t].slot[m].rd != operand_register(
+                      consumer, j
+                    ) || stage_bundle[t].slot[m].rd_type != operand_type(
+                      consumer, j
+                    )) begin
+                    select_fault[s] = 1'b1;
+                  end
                 end
               end
             end
@@ -141,7 +156,7 @@ module lod_issue_checker
               k, j
             )) && operand_used(
               consumer, k, j
-            ) && !opnd.present) begin
+            ) && !operand[k][j].ready) begin
             read_fault[s] = 1'b1;
           end
         end
@@ -152,8 +167,143 @@ module lod_issue_checker
   a_select_live :
   assert property (@(posedge clk) disable iff (in_reset) select_fault == '0);
 
-  a_read_present :
+  a_read_ready :
   assert property (@(posedge clk) disable iff (in_reset) read_fault == '0);
+
+  // Reference copy of the files, written from the write register and by a
+  // restore. A register is compared only once it has been written since reset.
+  logic [NUM_WORK_REGS-1:0][XLEN-1:0] model_x;
+  logic [NUM_WORK_REGS-1:0][FLEN-1:0] model_f;
+  logic [NUM_WORK_REGS-1:0]           model_x_invalid;
+  logic [NUM_WORK_REGS-1:0]           model_f_invalid;
+  logic [NUM_WORK_REGS-1:0]           known_x;
+  logic [NUM_WORK_REGS-1:0]           known_f;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      known_x <= NUM_WORK_REGS'(1);
+      known_f <= '0;
+      model_x <= '0;
+      model_f <= '0;
+      model_x_invalid <= '0;
+      model_f_invalid <= '0;
+    end else begin
+      for (int k = 0; k < NUM_SLOTS; k++) begin
+        if (register_write_wr[k].valid && register_write_wr[k].rd_type == RT_INT) begin
+          model_x[register_write_wr[k].rd] <= register_write_wr[k].data;
+          model_x_invalid[register_write_wr[k].rd] <= register_write_wr[k].data_invalid;
+          known_x[register_write_wr[k].rd] <= 1'b1;
+        end
+        if (register_write_wr[k].valid && register_write_wr[k].rd_type == RT_FP) begin
+          model_f[register_write_wr[k].rd] <= register_write_wr[k].data;
+          model_f_invalid[register_write_wr[k].rd] <= register_write_wr[k].data_invalid;
+          known_f[register_write_wr[k].rd] <= 1'b1;
+        end
+      end
+      if (commit_issue_ctrl.restore) begin
+        for (int r = 1; r < NUM_ARCH_REGS; r++) begin
+          model_x[r] <= commit_issue_shadow_x[r];
+          known_x[r] <= 1'b1;
+        end
+        for (int r = 0; r < NUM_ARCH_REGS; r++) begin
+          model_f[r] <= commit_issue_shadow_f[r];
+          known_f[r] <= 1'b1;
+        end
+        model_x_invalid <= '0;
+        model_f_invalid <= '0;
+      end
+    end
+  end
+
+  // The write register never writes x0
+  for (genvar k = 0; k < NUM_SLOTS; k++) begin : g_no_x0
+    a_no_x0_write :
+    assert property (@(posedge clk) disable iff (in_reset)
+      !(register_write_wr[k].valid && register_write_wr[k].rd_type == RT_INT &&
+        register_write_wr[k].rd == '0));
+  end
+
+  // An operand in its read stage whose select is zero holds exactly the
+  // register's value in the file, however long the stage has held
+  logic stale_operand;
+  always_comb begin
+    stale_operand = 1'b0;
+    for (int k = 0; k < NUM_SLOTS; k++) begin
+      for (int j = 0; j < NUM_OPERANDS; j++) begin
+        int unsigned      stage;
+        uop_t             consumer;
+        logic [REG_W-1:0] register;
+        stage = int'(read_stage(k, j));
+        consumer = stage_bundle[stage].slot[k];
+        register = operand_register(consumer, j);
+        if (pipe.valid[stage] && operand_used(
+            consumer, k, j
+          ) && stage_select[stage][k][j].stage == '0) begin
+          if (operand_type(
+              consumer, j
+            ) == RT_INT && known_x[register] &&
+              (operand_q[k][j].data != model_x[register] ||
+               operand_q[k][j].invalid != model_x_invalid[register])) begin
+            stale_operand = 1'b1;
+          end
+          if (operand_type(
+              consumer, j
+            ) == RT_FP && known_f[register] &&
+              (operand_q[k][j].data != model_f[register] ||
+               operand_q[k][j].invalid != model_f_invalid[register])) begin
+            stale_operand = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_operand_current :
+  assert property (@(posedge clk) disable iff (in_reset) !stale_operand);
+
+  // In its read stage an operand never waits on a select that names a stage
+  // at or past E5 outside its bypass list, because such a result never comes
+  logic unlisted_select;
+  always_comb begin
+    unlisted_select = 1'b0;
+    for (int k = 0; k < NUM_SLOTS; k++) begin
+      for (int j = 0; j < NUM_OPERANDS; j++) begin
+        int unsigned stage;
+        stage = int'(read_stage(k, j));
+        if (pipe.valid[stage] && operand_used(stage_bundle[stage].slot[k], k, j)) begin
+          for (int t = int'(ST_E5); t < NUM_SOURCES; t++) begin
+            for (int m = 0; m < NUM_SLOTS; m++) begin
+              if (stage_select[stage][k][j].stage[t] && stage_select[stage][k][j].slot[m] &&
+                  !source_listed(
+                  k, j, t, m
+                )) begin
+                unlisted_select = 1'b1;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  a_select_listed :
+  assert property (@(posedge clk) disable iff (in_reset) !unlisted_select);
+
+  // A restore comes with an empty write mask, so nothing from the W bundle
+  // lands on the restored registers in the next cycle
+  logic any_write_wr;
+  always_comb begin
+    any_write_wr = 1'b0;
+    for (int k = 0; k < NUM_SLOTS; k++) begin
+      any_write_wr = any_write_wr | register_write_wr[k].valid;
+    end
+  end
+
+  a_restore_no_write :
+  assert property (@(posedge clk) disable iff (in_reset) commit_issue_ctrl.restore |-> !any_write);
+
+  a_restore_write_register_empty :
+  assert property (@(posedge clk) disable iff (in_reset) commit_issue_ctrl.restore |=> !any_write_wr);
 
   // Every pending result has an owner
   logic [NUM_LS-1:0] load_pending;
@@ -201,7 +351,7 @@ module lod_issue_checker
     a_e3_outcome :
     assert property (@(posedge clk) disable iff (in_reset)
       (leave[ST_E3] && stage_bundle[ST_E3].slot[p].valid) |->
-      (stage_result[ST_E3][p].seen || lsu_issue_e3[p].valid || operand_now[ST_E3][p][OPND_A].invalid));
+      (stage_result[ST_E3][p].seen || lsu_issue_e3[p].valid || base_invalid_e3[p]));
   end
 
   // Regions in flight: each live bundle carries the number of the one ahead of
@@ -248,11 +398,17 @@ bind lod_issue lod_issue_checker u_issue_checker (
   .rst_n             (rst_n),
   .pipe              (pipe),
   .stage_bundle      (stage_bundle),
-  .operand_now       (operand_now),
+  .stage_select      (stage_select),
+  .operand           (operand),
+  .operand_q         (operand_q),
+  .base_invalid_e3   (base_invalid_q[ST_E3]),
   .stage_result      (stage_result),
   .w_complete        (w_complete),
   .register_write_w  (register_write_w),
+  .register_write_wr (register_write_wr),
   .commit_issue_ctrl (commit_issue_ctrl),
+  .commit_issue_shadow_x (commit_issue_shadow_x),
+  .commit_issue_shadow_f (commit_issue_shadow_f),
   .lsu_issue_e3      (lsu_issue_e3),
   .lsu_issue_return  (lsu_issue_return),
   .int_issue_div     (int_issue_div),

@@ -1,25 +1,21 @@
-// Producer search and register read for the bundle in IS
+// Producer search for the bundle in IS
 //
 // For every source operand we look for its producer, first inside the bundle
 // (only where the same-bundle rules let a result through), then in the
 // youngest older bundle that writes the register. A producer found gives a
-// one-hot stage and slot select that travels with the consumer; otherwise the
-// register file value is final and the operand is present from IS on.
+// one-hot stage and slot select that travels with the consumer; without one
+// the select is zero and the operand reads the register file late.
 module lod_issue_scoreboard
   import lod_pkg::*;
   import lod_issue_pkg::*;
 (
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the micro-ops are read in IS
-  input  bundle_t                                                is_bundle,
+  input  bundle_t                        is_bundle,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic      [NUM_STAGES-1:0]                             stage_valid,
-  input  bundle_t   [NUM_STAGES-1:0]                             stage_bundle,
-  output logic      [NUM_SLOTS-1:0][NUM_OPERANDS-1:0][REG_W-1:0] read_register_is,
-  output reg_type_e [NUM_SLOTS-1:0][NUM_OPERANDS-1:0]            read_type_is,
-  input  logic      [NUM_SLOTS-1:0][NUM_OPERANDS-1:0][XLEN-1:0]  read_data_is,
-  input  logic      [NUM_SLOTS-1:0][NUM_OPERANDS-1:0]            read_invalid_is,
-  output operand_t  [NUM_SLOTS-1:0][NUM_OPERANDS-1:0]            operand_is
+  input  logic    [NUM_STAGES-1:0]       stage_valid,
+  input  bundle_t [NUM_STAGES-1:0]       stage_bundle,
+  output slot_selects_t                  select_is
 );
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -47,27 +43,15 @@ module lod_issue_scoreboard
   always_comb begin
     for (int k = 0; k < NUM_SLOTS; k++) begin
       for (int j = 0; j < NUM_OPERANDS; j++) begin
-        read_register_is[k][j] = operand_register(is_bundle.slot[k], j);
-        read_type_is[k][j] = operand_used(is_bundle.slot[k], k, j) ?
-                             operand_type(is_bundle.slot[k], j) : RT_NONE;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int k = 0; k < NUM_SLOTS; k++) begin
-      for (int j = 0; j < NUM_OPERANDS; j++) begin
-        logic [REG_W-1:0]      register;
-        reg_type_e             register_type;
-        logic                  found;
-        logic [NUM_STAGES-1:0] src_stage;
-        logic [NUM_SLOTS-1:0]  src_slot;
+        logic [REG_W-1:0] register;
+        reg_type_e        register_type;
+        logic             found;
+        select_t          select;
 
         register = operand_register(is_bundle.slot[k], j);
         register_type = operand_type(is_bundle.slot[k], j);
         found = 1'b0;
-        src_stage = '0;
-        src_slot = '0;
+        select = '0;
 
         // Inside the bundle
         for (int m = 0; m < NUM_SLOTS; m++) begin
@@ -77,8 +61,8 @@ module lod_issue_scoreboard
               is_bundle.slot[m], register, register_type
             )) begin
             found = 1'b1;
-            src_stage = NUM_STAGES'(1);
-            src_slot[m] = 1'b1;
+            select.stage = NUM_SOURCES'(1);
+            select.slot[m] = 1'b1;
           end
         end
 
@@ -90,34 +74,12 @@ module lod_issue_scoreboard
           end
           if (!found && hit != '0) begin
             found = 1'b1;
-            src_stage = NUM_STAGES'(1) << s;
-            src_slot = hit;
+            select.stage = NUM_SOURCES'(1) << s;
+            select.slot = hit;
           end
         end
 
-        operand_is[k][j].src_stage = src_stage;
-        operand_is[k][j].src_slot = src_slot;
-        if (system_immediate(is_bundle.slot[k], k, j)) begin
-          operand_is[k][j].data = XLEN'(is_bundle.slot[k].rs1);
-          operand_is[k][j].present = 1'b1;
-          operand_is[k][j].invalid = 1'b0;
-          operand_is[k][j].src_stage = '0;
-          operand_is[k][j].src_slot = '0;
-        end else if (!operand_used(is_bundle.slot[k], k, j)) begin
-          operand_is[k][j].data = '0;
-          operand_is[k][j].present = 1'b1;
-          operand_is[k][j].invalid = 1'b0;
-          operand_is[k][j].src_stage = '0;
-          operand_is[k][j].src_slot = '0;
-        end else if (found) begin
-          operand_is[k][j].data = '0;
-          operand_is[k][j].present = 1'b0;
-          operand_is[k][j].invalid = 1'b0;
-        end else begin
-          operand_is[k][j].data = read_data_is[k][j];
-          operand_is[k][j].present = 1'b1;
-          operand_is[k][j].invalid = read_invalid_is[k][j];
-        end
+        select_is[k][j] = operand_used(is_bundle.slot[k], k, j) ? select : '0;
       end
     end
   end
