@@ -375,16 +375,16 @@ Results
 =================  ============  ==============  ========  ========================
 Model              States        Rules fired     Time      Result
 =================  ============  ==============  ========  ========================
-``lsu_messages``   26,205,300    135,823,641     947 s     no error
-``lsu_pipeline``   3,166,887     32,541,620      758 s     no error
-``lsu_prefetch``   3,379,508     15,885,898      192 s     no error, 16 of 16 cover
+``lsu_messages``   26,205,300    135,823,641     950 s     no error
+``lsu_pipeline``   3,182,055     33,021,836      1,245 s   no error
+``lsu_prefetch``   3,379,508     15,885,898      108 s     no error, 16 of 16 cover
                                                            points hit
 =================  ============  ==============  ========  ========================
 
 Two of the three models run past five minutes on two threads of a loaded
 machine. On eight threads the message model took 3.6 minutes and the pipeline
 model without the prefetch request about three, so they are kept at the sizes
-above. The pipeline model with the request (about 9 % more states) has not
+above. The pipeline model with the request (about 10 % more states) has not
 been timed on eight threads. Each ``BUG_...`` switch of the prefetch model, and the two of the
 pipeline model, was run on its own and reported its fault.
 
