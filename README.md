@@ -119,14 +119,16 @@ models the program.
 | formal proofs (SymbiYosys) | every run passes | 8 runs pass: 5 full proofs, 3 bounded at 15, 7 and 6 cycles (`formal/README.rst`) | `make formal` |
 | clock at the slow corner of ASAP7, full core, synthesis estimate | 400 MHz | met by the estimate with 96 ps to spare; 829,258 cells, 126,046 flops, 128 macros (netlist without buffering: -359 ps) | `make synth` |
 | layout of each unit at 400 MHz, full size with its SRAM macros: every net routed, no router DRC violation, no negative setup slack at the slow corner (WC) or hold slack at the fast one (BC) | 12 units | 11 of 12 units meet every figure at both corners; the issue unit misses setup at WC by about 600 ps after global routing and was not routed (below) | `make pnr`, `make pnr-report` |
-| routed netlist of each unit proved equal to its RTL | 12 units | 11 routed netlists proved; the issue unit, which has no routed netlist, proved on its synthesized netlist from reset | `make equiv` |
+| routed netlist of each unit proved equal to its RTL | 12 units | 11 routed netlists proved, the MMU's both from reset and from any power-up; the issue unit, which has no routed netlist, proved on its synthesized netlist from reset | `make equiv` |
 | full-core netlist from unknown values: top-level tests against Spike, AXI control outputs known after reset | both pass | both pass, with commit logs equal to the RTL runs; no unknown control output in 9,356 and 36,483 cycles after reset | `make gate` |
 
 The layout runs unit by unit because the core, at about 835,000 cells, is far
 past what one layout run can take. The units are not joined into one layout.
 
-The table is the output of `make pnr-report` on the release RTL. Cells
-count every placed instance but the macros, tap and fill cells.
+The table is the output of `make pnr-report` on the release RTL, except the
+fpu and mmu rows, which come from `make pnr-fpu` and `make pnr-mmu` after the
+FPU operand and page walker changes (`syn/README.rst`). Cells count every
+placed instance but the macros, tap and fill cells.
 
 | Unit | Cells | Macros | Core area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Unrouted | DRC | Status |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
@@ -136,9 +138,9 @@ count every placed instance but the macros, tap and fill cells.
 | ndec | 19,816 | 0 | 3,737 | 222.0 | 99.7 | 861.1 | 22.8 | 0 | 0 | met |
 | issue | - | - | - | - | - | - | - | - | - | no report |
 | int | 28,989 | 0 | 6,750 | 69.4 | 86.8 | 802.5 | 20.0 | 0 | 0 | met |
-| fpu | 50,671 | 0 | 11,869 | 70.4 | 102.7 | 1038.2 | 21.6 | 0 | 0 | met |
+| fpu | 50,541 | 0 | 11,863 | 87.4 | 103.6 | 1038.7 | 20.3 | 0 | 0 | met |
 | lsu | 335,353 | 34 | 180,975 | 57.5 | 11.5 | 835.5 | 16.9 | 0 | 0 | met |
-| mmu | 16,519 | 12 | 13,186 | 316.4 | 63.5 | 968.1 | 20.6 | 0 | 0 | met |
+| mmu | 16,647 | 12 | 13,205 | 340.1 | 61.5 | 967.0 | 22.0 | 0 | 0 | met |
 | commit | 59,969 | 0 | 8,245 | 29.5 | 105.0 | 747.1 | 20.7 | 0 | 0 | met |
 | runahead | 182 | 0 | 31 | 800.0 | 99.6 | 1129.2 | 24.6 | 0 | 0 | met |
 | biu | 7,684 | 0 | 1,036 | 861.3 | 103.4 | 1165.8 | 23.6 | 0 | 0 | met |
@@ -195,7 +197,3 @@ release are below.
   checkers and the store scoreboard's drain, D-cache and bus checks, which
   read signals inside the units (Lodi-DBT verification, section "Netlist
   simulation").
-- A few address bits of the page walkers have no reset and are tied to 0 by
-  synthesis, so the MMU netlist is proved equal to its RTL only for some
-  power-up of the RTL (`replace` mode), not from reset alone (`syn/README.rst`,
-  section "Registers without reset").
