@@ -23,9 +23,13 @@ MUTANT_PREFETCH_BASE ?= 38c2107
 mutants-draw-prefetch:
 	$(MAKE) mutants-draw MUTANT_DRAW_FLAGS="--since $(MUTANT_PREFETCH_BASE) --control 18 --data 18 --per-unit 40"
 
+# Each tree compiles its one test once, so its runs keep no compile cache,
+# and a mutant is timed against a baseline compiled the same way
+MUTANT_COMMAND ?= make -s -C {tree} {test} SIM_CACHE_SLOTS=0
+
 mutants:
 	python3 dv/mutants/run.py --table $(MUTANT_TABLE) --work $(MUTANT_WORK) -j $(MUTANT_JOBS) \
-	  $(if $(strip $(MUTANT_UNITS)),--units "$(MUTANT_UNITS)") $(MUTANT_FLAGS)
+	  --command "$(MUTANT_COMMAND)" $(if $(strip $(MUTANT_UNITS)),--units "$(MUTANT_UNITS)") $(MUTANT_FLAGS)
 
 # Equivalence proofs of the rows marked equivalent. CI runs them beside the
 # coverage run, and a row marked equivalent passes only when its proof closes
