@@ -817,6 +817,20 @@ NATIVE_ARGS_pf_drop_reasons = $(call pf_guards,pf_drop_reasons) +page_rule=1 +pr
 NATIVE_EXPECT_pf_drop_reasons := --min-native-commits 0 --expect "^console: prefetch: issued 0 dropped [1-9]"
 $(NATIVE_PROG)/pf_drop_reasons.elf: $(PF_HEADERS)
 
+# A dense native stream whose counters must grow with the loop (row 25), a
+# range written over a prefetch in flight (row 26) and counter writes (row 27)
+NATIVE_SPIKE_TESTS += pf_stream_native
+NATIVE_ARGS_pf_stream_native = $(call pf_guards,pf_stream_native) $(PF_MEMORY_150)
+NATIVE_EXPECT_pf_stream_native := --expect "^console: prefetch: issued [1-9]"
+$(NATIVE_PROG)/pf_stream_native.elf: $(PF_HEADERS) $(TOP_CASES)/prefetch_native.h
+NATIVE_SELF_TESTS += pf_range_late pf_counter_write
+NATIVE_MIN_COMMITS_pf_range_late := 0
+NATIVE_MIN_COMMITS_pf_counter_write := 0
+NATIVE_ARGS_pf_range_late = $(call pf_guards,pf_range_late) $(PF_MEMORY_300) \
+  +expect_read0=$(call native_symbol,pf_range_late,pf_range_line)
+NATIVE_ARGS_pf_counter_write = $(call pf_guards,pf_counter_write)
+$(NATIVE_PROG)/pf_range_late.elf $(NATIVE_PROG)/pf_counter_write.elf: $(PF_HEADERS)
+
 native_program = $(or $(NATIVE_PROGRAM_$(1)),$(1))
 native_check = $(or $(NATIVE_CHECK_$(1)),$(if $(filter $(1),$(NATIVE_SELF_TESTS)),nself,nspike))
 native_sim_args = -f $(TOP_CORE_LIST) $(addprefix -f ,$(TOP_CHECKER_LIST)) -f $(TOP_TB_LIST) \

@@ -38,6 +38,7 @@ struct prefetch_counts {
 void native_setup_prefetch(uint64_t control);
 void native_setup_prefetch_check(const struct prefetch_expect *expect, int code);
 void native_setup_runahead(void);
+void native_setup_prefetch_grew(int code);
 
 #define PREFETCH_CLEAR_TEMPORARIES()                                            \
   asm volatile("li t0, 0\n li t1, 0\n li t2, 0\n li t3, 0\n li t4, 0\n"         \
@@ -55,6 +56,13 @@ static inline void prefetch_on(uint64_t control)
 static inline void prefetch_check(const struct prefetch_expect *expect, int code)
 {
   native_setup_prefetch_check(expect, code);
+  PREFETCH_CLEAR_TEMPORARIES();
+}
+
+// The last run issued and used more prefetches than the one before it
+static inline void prefetch_grew(int code)
+{
+  native_setup_prefetch_grew(code);
   PREFETCH_CLEAR_TEMPORARIES();
 }
 
@@ -157,6 +165,7 @@ PREFETCH_INLINE void prefetch_fail(const char *text, uint64_t value, int code)
 }
 
 struct prefetch_counts prefetch_last;
+struct prefetch_counts prefetch_previous;
 
 // Sets the control register and clears the three counters
 PREFETCH_ROUTINE void native_setup_prefetch(uint64_t control)
@@ -189,6 +198,7 @@ PREFETCH_ROUTINE void native_setup_prefetch_check(const struct prefetch_expect *
     return;
   }
   lod_csr_clear(LOD_CSR_DBTPREFETCH, LOD_DBTPREFETCH_ENABLE);
+  prefetch_previous = prefetch_last;
   prefetch_last.issued = lod_csr_read(LOD_CSR_DBTPFISSUED);
   prefetch_last.dropped = lod_csr_read(LOD_CSR_DBTPFDROPPED);
   prefetch_last.used = lod_csr_read(LOD_CSR_DBTPFUSED);
@@ -213,6 +223,19 @@ PREFETCH_ROUTINE void native_setup_prefetch_check(const struct prefetch_expect *
   }
   if (prefetch_last.used < expect->used_at_least) {
     prefetch_fail("prefetch: used at least", expect->used_at_least, code + 4);
+  }
+}
+
+PREFETCH_ROUTINE void native_setup_prefetch_grew(int code)
+{
+  if (csr_read(marchid) != 0) {
+    return;
+  }
+  if (prefetch_last.issued <= prefetch_previous.issued) {
+    prefetch_fail("prefetch: issued no more than before", prefetch_last.issued, code);
+  }
+  if (prefetch_last.used <= prefetch_previous.used) {
+    prefetch_fail("prefetch: used no more than before", prefetch_last.used, code + 1);
   }
 }
 
