@@ -1,12 +1,12 @@
 // Writes of the prefetch counters (design review row 27). A write sets the
 // counter, and the events of its cycle and later are added to it. The first
 // part writes all three with the prefetcher off and runs a stream on top of
-// the written values. The second writes dbtpfdropped in the middle of a
-// stream with MSHRLIMIT 0, whose queue stays full, so every request after
-// the write and the four waiting ones, which the prefetcher's turning off
-// drops, must land on the written value. No request is dropped in the cycles
-// around that write, so the expected values are exact; the cycle that a
-// write loses is not reached by a program.
+// the written values, which must come out exact. The second writes
+// dbtpfdropped in the middle of a stream with MSHRLIMIT 0, where nothing is
+// issued. Every request made after the write is dropped on top of the
+// written value, and so is each request still waiting then (at most four in
+// the queue and two in each of T1 to T3), so the count lies between those
+// bounds. The cycle that a write loses cannot be aimed at from a program.
 #include "prefetch_stream.h"
 
 #define LOADS 64
@@ -85,7 +85,7 @@ int main(void)
     printf_lite("pf_counter_write: issued %lu dropped %lu, %lu requests after the write\n", issued,
                 dropped, after);
     check(issued == 0, 8);
-    check(dropped == 5000 + after + 4, 9);
+    check(dropped >= 5000 + after && dropped <= 5000 + after + 4 + 6, 9);
   }
   return 0;
 }
