@@ -321,9 +321,11 @@ test is not yet in the suite says so.
        after both pipes and the fill engine have allocated in that cycle, so
        two are free at the start of the next cycle. The prefetch checker
        asserts it.
-     - ``top.pf_mshr_cap`` and the model's counterexample for this rule in
-       the memory ordering model; the checker's ``a_two_left`` in every test.
-       Not yet in the suite
+     - ``top.pf_mshr_cap``, ``top.pf_mshr_cap_full`` and
+       ``top.pf_mshr_cap_native`` (two misses of one bundle read within 40
+       cycles while prefetches hold their share), and the model's
+       counterexample for this rule in the memory ordering model; the
+       checker's ``a_two_left`` in every test
    * - 25
      - A dense native stream (``c[i] = a[i] + b[i]``) has a load or store
        entering E2 of both pipes every cycle while it hits, and holds both E2
@@ -336,7 +338,7 @@ test is not yet in the suite says so.
        cycle, before the hold can end.
      - ``top.pf_stream_native``: the stream from 150-cycle memory with the
        prefetcher on, ``dbtpfissued`` and ``dbtpfused`` growing with the loop.
-       Not yet in the suite
+       The same loop in a native runahead episode is not tested
    * - 26
      - A prefetch allocates its MSHR, waits for the write response of a
        writeback of its line, and the range is written to cover the line
@@ -346,8 +348,10 @@ test is not yet in the suite says so.
      - The range is checked before a request enters the queue and when it
        allocates. An allocated prefetch completes as a refill, and no prefetch
        allocates a line in the range in force in its allocation cycle.
-     - ``top.pf_range_late``: a range write while a prefetch waits for the
-       write response. Not yet in the suite
+     - ``top.pf_range_late``: a range written over the line of a prefetch
+       whose read is in flight; the read must be seen on the bus, and the
+       line then faults for a guest load. A prefetch that waits for a write
+       response when the range is written is not tested
    * - 27
      - A counter write at W in cycle w meets prefetch grants in w-2 and w. The
        specification lost "an event of the same cycle", which the two-cycle
@@ -355,8 +359,10 @@ test is not yet in the suite says so.
      - ambiguous specification
      - A write in cycle w loses the events of cycle w-1 and keeps those of w
        on, and a read in cycle r returns the events of r-2 and earlier.
-     - ``top.pf_counter_write``: counter writes while grants come every cycle.
-       Not yet in the suite
+     - ``top.pf_counter_write``: counter writes with the prefetcher off and
+       in the middle of a stream, checked against the requests made after
+       them. The lost cycle itself cannot be aimed at from a program and is
+       not tested
    * - 28
      - A prefetch's error response frees its MSHR silently in the cycle a load
        merges into it, and the load would wait on a free MSHR. The request
