@@ -1204,12 +1204,21 @@ reaches.
    * - ``pf_drop_reasons``
      - Spike, counters
      - two loads of one line in one bundle (duplicate), MSHRLIMIT 0 (full, then cleared), a cached page (cached) and distance 0 (in flight), each with its exact count and none issued where none can be
+   * - ``pf_stream_native``
+     - Spike, counters
+     - design review row 25: ``c[i] = a[i] + b[i]`` over doublewords as a native loop, whose bundles keep both pipes' E2 busy, from 150-cycle memory; a run four times as long must issue and use more prefetches
+   * - ``pf_range_late``
+     - self, bus
+     - row 26: the translation cache range written over the line of a prefetch whose read is in flight; the read completes and is seen on the bus, a guest load of the line then faults, and without the range the line holds memory's data
+   * - ``pf_counter_write``
+     - self
+     - row 27: the three counters written with the prefetcher off, read back and counted on exactly; ``dbtpfdropped`` written in the middle of a stream with MSHRLIMIT 0, after which it must hold the written value plus the requests after the write and at most the ten still waiting
    * - ``pf_runahead_guest``, ``pf_runahead_native``
      - Spike
      - the prefetcher and runahead together on a stream that misses, with 150-cycle memory
    * - ``pf_runahead_chase``
      - figure
-     - runahead over a list whose nodes lie 256 bytes apart, each load's address read by the one before: the episodes must request the predicted lines, at least 4 used in one episode (the runahead prefetch figure)
+     - runahead over a list whose nodes lie 256 bytes apart, each load's address read by the one before, with ``DISTANCE`` 0 so that nothing is fetched ahead outside runahead: the episodes must request the predicted lines, at least 4 used in one episode (the runahead prefetch figure)
    * - ``pf_runahead_chase_off``
      - self
      - the same without the prefetcher: no line of the list is read in runahead
@@ -1227,6 +1236,21 @@ The data pages of these tests hold pseudo-random words laid out by the
 assembler in the image, so no line is cached before the test and Spike checks
 every value loaded. ``pf_data_sum`` gives their sums without reading them,
 for the self-checked tests.
+
+Three things about training shaped the programs. A load trains in E3, before
+a bus error can reach it, so a load that faults and is retried trains its own
+address twice, and the step of 0 clears the stride. The bus-error tests
+therefore skip a faulting load of the stream (the trap routine records its
+address and clears its register, and the program leaves that word out of the
+sum) and retry only the loads that warm lines beforehand. The trap routine
+has no load, because any other load can take over the stream's entry. For the
+same reason a runahead episode's replay of its missing load clears the
+stride, so the list of ``pf_runahead_chase`` starts with four cached nodes,
+on which its load becomes confident before its first miss. A list that misses
+from its first node gets no prediction at all. Finally, a hitting load's
+request needs some cycles to allocate, so the row 22 tests put thirty cycles
+of work between a hitting load and the missing load after it, or the demand
+miss allocates first and the request is dropped as in flight.
 
 Cover points
 ------------
