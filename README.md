@@ -114,11 +114,12 @@ models the program.
 | data refills outstanding in one runahead episode, 150-cycle memory, 64 B and 4 KB stride | at least 4 | 8 and 8 in guest mode, 8 and 8 in native mode | `make runahead-figure` (`top.runahead_64`, `_4k`, `top.runahead_native_64`, `_4k`) |
 | micro-ops per cycle, seven-slot bundle loop, 0 to 7 words of padding ahead of the loop (the loop head starts its fetch block, as the native code contract requires of a branch target) | at least 6.0 | 6.58 in every variant | `make native-figure` (`top.native_loop_a0` to `_a7`) |
 | bubbles on a translation lookup hit | at most 2 | 2.00 | `make lookup-figure` (`top.native_lookup`) |
+| the four target figures with the stride prefetcher on (`dbtprefetch` 0x441: distance 4, at most 4 MSHRs) | as above | 1.99 guest IPC, 6.58 micro-ops per cycle in every variant, 2.00 bubbles, 8 refills in every runahead variant | `make TOP_BUILD=build/top_prefetch PREFETCH=0x441 ipc native-figure lookup-figure runahead-figure` |
 | bubbles on a predicted EXIT into another translation | at most 2 | 0.00 with a next-fetch hit, 0.00 with the BTB only | `make exit-native-figure` (`top.exit_to_native`), `make exit-btb-figure` (`top.exit_to_native_btb`) |
 | bubbles on a predicted `EXIT x1` back to guest code | 0, as a predicted guest return | 2.00 (missed) | `make exit-guest-figure` (`top.exit_to_guest`) |
 | line and branch coverage of the RTL (procedural code) over every top-level test that runs the core, guest and native, and the FPU, native-decoder and page walker benches | 90 %, every cover point | 98.3 % of lines and 97.2 % of branches; every cover point hit but `c_r_stalled`, excluded with its reason | `make coverage` |
 | mutants: 30 one-line faults, each killed by its test or proved equivalent, at most two waived | 30 | 25 killed, 4 proved equivalent in the same run (M09, M15, M16, M17), 1 waived by reading (M31) | `make mutants`, `make mutants-prove` |
-| formal proofs (SymbiYosys) | every run passes | 8 runs pass: 5 full proofs, 3 bounded at 15, 7 and 6 cycles (`formal/README.rst`) | `make formal` |
+| formal proofs (SymbiYosys) | every run passes | 9 runs pass: 6 full proofs, 3 bounded at 15, 7 and 6 cycles (`formal/README.rst`), on the RTL with the stride prefetcher | `make formal` |
 | clock at the slow corner of ASAP7, full core, synthesis estimate | 400 MHz | met by the estimate with 96 ps to spare; 829,258 cells, 126,046 flops, 128 macros (netlist without buffering: -359 ps) | `make synth` |
 | layout of each unit at 400 MHz, full size with its SRAM macros: every net routed, no router DRC violation, no negative setup slack at the slow corner (WC) or hold slack at the fast one (BC) | 12 units | 11 of 12 units meet every figure at both corners; the issue unit misses setup at WC by about 600 ps after global routing and was not routed (below) | `make pnr`, `make pnr-report` |
 | routed netlist of each unit proved equal to its RTL | 12 units | 11 routed netlists proved; the issue unit, which has no routed netlist, proved on its synthesized netlist from reset | `make equiv` |
@@ -127,7 +128,8 @@ models the program.
 The layout runs unit by unit because the core, at about 835,000 cells, is far
 past what one layout run can take. The units are not joined into one layout.
 
-The table is the output of `make pnr-report` on the release RTL. Cells
+The table is the output of `make pnr-report` on the release RTL, except the
+lsu and commit rows, which come from runs with the stride prefetcher. Cells
 count every placed instance but the macros, tap and fill cells.
 
 | Unit | Cells | Macros | Core area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Unrouted | DRC | Status |
@@ -139,9 +141,9 @@ count every placed instance but the macros, tap and fill cells.
 | issue | - | - | - | - | - | - | - | - | - | no report |
 | int | 28,989 | 0 | 6,750 | 69.4 | 86.8 | 802.5 | 20.0 | 0 | 0 | met |
 | fpu | 50,671 | 0 | 11,869 | 70.4 | 102.7 | 1038.2 | 21.6 | 0 | 0 | met |
-| lsu | 335,353 | 34 | 180,975 | 57.5 | 11.5 | 835.5 | 16.9 | 0 | 0 | met |
+| lsu | 368,234 | 34 | 188,073 | 29.9 | 28.4 | 793.2 | 14.4 | 0 | 0 | met |
 | mmu | 16,519 | 12 | 13,186 | 316.4 | 63.5 | 968.1 | 20.6 | 0 | 0 | met |
-| commit | 59,969 | 0 | 8,245 | 29.5 | 105.0 | 747.1 | 20.7 | 0 | 0 | met |
+| commit | 62,070 | 0 | 8,442 | 84.7 | 101.7 | 757.9 | 21.4 | 0 | 0 | met |
 | runahead | 182 | 0 | 31 | 800.0 | 99.6 | 1129.2 | 24.6 | 0 | 0 | met |
 | biu | 7,684 | 0 | 1,036 | 861.3 | 103.4 | 1165.8 | 23.6 | 0 | 0 | met |
 
