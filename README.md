@@ -193,6 +193,11 @@ release are below.
   the issue unit, are timed only by the synthesis estimate of the full core.
   No DRC or LVS deck beyond the router's own DRC was run, and no routed
   netlist was simulated.
+- The routed FPU netlist is proved equal to its RTL only for some power-up of
+  the RTL (`replace` mode). From reset alone the checker finds
+  `fpu_issue_e7[3]` different, because synthesis ties 872 register bits of
+  the FMA pipes to constants and some have no reset (`syn/README.rst`,
+  section "Constant register bits").
 - The netlist runs leave out eight of the fourteen bound checkers, the formal
   checkers and the store scoreboard's drain, D-cache and bus checks, which
   read signals inside the units (Lodi-DBT verification, section "Netlist
