@@ -5,10 +5,23 @@
 # SIM_OPTIONS adds options to every run (the netlist runs set it).
 SIMULATOR ?= poppy
 SIM_OPTIONS ?=
-sim_run = $(SIMULATOR) sim $(SIM_OPTIONS) $(1) --top $(2) --seed $(3)
+
+# One simulator thread a run, because parallel make runs fill the cores and
+# more threads cost CPU time (tools/README.rst). Empty leaves the simulator's
+# own default, and a thread count in SIM_OPTIONS wins.
+SIM_THREADS ?= 1
+sim_threads = $(if $(and $(SIM_THREADS),$(if $(findstring --threads,$(SIM_OPTIONS)),,1)),--threads $(SIM_THREADS))
+
+# Compile caches, one per run in flight (sim_cache.sh); 0 turns them off
+SIM_CACHE ?= $(or $(BUILD),build)/sim-cache
+SIM_CACHE_SLOTS ?= $(shell nproc)
+sim_cached = bash tools/sim_cache.sh $(SIM_CACHE) $(SIM_CACHE_SLOTS)
+
+sim_run = $(sim_cached) $(SIMULATOR) sim $(sim_threads) $(SIM_OPTIONS) $(1) --top $(2) --seed $(3)
 
 # Simulator from a random two-state start: $(call sim_run_random,ARGS,TOP,SEED,MODULE)
-sim_run_random = $(SIMULATOR) sim $(SIM_OPTIONS) $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(4)
+sim_run_random = $(sim_cached) $(SIMULATOR) sim $(sim_threads) $(SIM_OPTIONS) $(1) --top $(2) --seed $(3) \
+  --two-state=random:$(3) --two-state-module $(4)
 
 # Synthesis front end as a design check: no latch, loop, undriven or multiply
 # driven net. $(call elab_check,TOP,FILELIST)
