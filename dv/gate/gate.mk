@@ -23,12 +23,13 @@ $(GATE_CORE_LIST): FORCE
 	@printf '%s\n' $(GATE_CORE_FILES) > $@
 
 # Each test goes through its RTL rule and check with the netlist in place of the
-# RTL. The other bound checkers read RTL internals and are left out.
+# RTL. The other bound checkers read RTL internals and are left out. A netlist
+# run is compiled once, so it keeps no compile cache.
 $(addprefix gate-,$(GATE_TESTS)): gate-%: $(GATE_CORE_LIST)
 	@rm -f $(GATE_RUN)/$*.result
 	@/usr/bin/time -v -o $(GATE_RUN)/$*.time $(MAKE) --no-print-directory TOP_RUN=$(GATE_RUN) \
 	  TOP_CORE_LIST=$(GATE_CORE_LIST) TOP_CHECKER_LIST=$(GATE_CHECKER_LIST) TOP_TB_LIST=dv/gate/gate.f \
-	  SIM_OPTIONS="$(GATE_SIM_OPTIONS)" $(GATE_RUN)/$*.result; status=$$?; \
+	  SIM_OPTIONS="$(GATE_SIM_OPTIONS)" SIM_CACHE_SLOTS=0 $(GATE_RUN)/$*.result; status=$$?; \
 	grep -h -E 'Elapsed|Maximum resident' $(GATE_RUN)/$*.time; exit $$status
 
 gate-native: gate-native_basic

@@ -17,9 +17,13 @@ mutants-draw:
 	python3 dv/mutants/draw.py --table $(MUTANT_TABLE) --seed $(MUTANT_SEED) --work $(MUTANT_WORK) \
 	  $(addprefix --test ,$(MUTANT_TESTS))
 
+# Each tree compiles its one test once, so its runs keep no compile cache,
+# and a mutant is timed against a baseline compiled the same way
+MUTANT_COMMAND ?= make -s -C {tree} {test} SIM_CACHE_SLOTS=0
+
 mutants:
 	python3 dv/mutants/run.py --table $(MUTANT_TABLE) --work $(MUTANT_WORK) -j $(MUTANT_JOBS) \
-	  $(if $(strip $(MUTANT_UNITS)),--units "$(MUTANT_UNITS)") $(MUTANT_FLAGS)
+	  --command "$(MUTANT_COMMAND)" $(if $(strip $(MUTANT_UNITS)),--units "$(MUTANT_UNITS)") $(MUTANT_FLAGS)
 
 # Equivalence proofs of the rows marked equivalent. CI runs them beside the
 # coverage run, and a row marked equivalent passes only when its proof closes
