@@ -1281,6 +1281,158 @@ These were not run for the release:
   translation that only the BTB predicts (design review row D1), because the
   fetch queue hides the bubbles in the loop of ``exit_to_native_btb``.
 
+Continuous integration
+----------------------
+
+``bash .ci/run`` is the check that every change must pass. It installs the
+cross compiler, Spike and softfloatpy, then runs lint, the design check, the
+tests, coverage, the mutants with the proofs of the rows marked equivalent,
+and the formal proofs. Jobs that need nothing from each other overlap. The
+formal proofs, the mutant proofs and the build of the coverage models start
+right after the install, lint, the design check and the tests follow, and the
+coverage runs go beside the mutants once the tests are done. Every job but
+the mutant proofs runs at a lower priority, because a proof must close within
+its wall-clock budget.
+
+Each job writes its wall time and its user and system CPU time, children
+included, to ``build/ci/NAME.time``, and the run ends with all of them and
+with the CPU time of the whole run. On a shared host the wall time of a job
+says as much about the other jobs as about ours, so we compare runs by CPU
+time.
+
+Simulator runs
+^^^^^^^^^^^^^^
+
+Most of a run is simulator runs: about 150 in ``make test``, 137 of them of
+the core, and for the mutants one baseline per test named in the table and one
+run per row. Two changes cut their CPU time without changing what runs or how
+long any test simulates.
+
+* Every run gets one simulator thread. The parallel make jobs already fill the
+  cores, and the simulator's own threads cost CPU time. With its default
+  threads ``vm`` took 66 s of CPU time and ``native_basic`` 55 s, against
+  56 s and 39 s with one thread, with identical commit logs.
+* Every run gets a compile cache of its own. The top-level tests all simulate
+  the same design with the same options and differ only in image, plusargs
+  and seed, yet each run compiled the design again. Run after run in one
+  cache, ``hello`` took 18 s, 12 s and then 7 s of CPU time as the cache
+  warmed. One cache folder serves one run at a time (two runs that share it
+  both compile), so there is one folder per core under ``build/sim-cache``,
+  and each run takes a free one. The simulator compiles again when the
+  sources differ from what the cache holds, so a changed design never runs
+  from a stale compile. The mutant trees turn the cache off, because each
+  compiles its own design once, and their baselines must compile the same way
+  to set the mutants' time limits.
+
+The options are in ``tools/`` (``tools/README.rst``). A new test needs
+nothing for either: every rule that runs the simulator through the
+simulation macros gets both.
+
+Measured cost
+^^^^^^^^^^^^^
+
+We could not time a whole run before and after the change. Other work kept
+the host (eight cores) at a load average between 60 and 150 throughout, and a
+whole run of the previous script, started for the comparison, had 8 test
+results after about 30 minutes of its test step and was stopped. Whether a
+whole run now stays within half an hour on a quiet host is therefore not
+known. The figures below are therefore
+CPU times of a sample of tests run both ways side by side, and of the jobs
+that finished in that run. CPU time varies far less with load than wall time,
+but on a host this full it still moves by 10 to 20 % from one run of a test
+to the next.
+
+The sample is 24 top-level tests (``hello``, ``sort``, ``crc``, ``matmul``,
+``compressed``, ``memcpy``, ``atomics``, ``fp``, ``traps``, ``fencei``,
+``store_load``, ``miss_write``, ``random_1``, ``random_2``, ``device``,
+``interrupts``, ``dbt_csr``, ``ipc``, ``branch_nfp``, ``native_basic``,
+``native_device``, ``native_loop_a0``, ``native_lookup`` and
+``alias_cases``), run by ``make -j4`` into two result folders at the same
+time, once with the simulator's default threads and no cache
+(``SIM_THREADS= SIM_CACHE_SLOTS=0``) and once as ``make test`` now runs them
+(one thread, four cache folders, all cold at the start). Each simulator run was
+timed by ``/usr/bin/time`` through ``SIMULATOR``, and the whole make call by
+the same. Every test passed both ways, with identical commit logs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sample of 24 tests
+     - Before
+     - After
+   * - simulator CPU time, sum of the runs
+     - 897 s
+     - 580 s
+   * - CPU time of the make call (programs, reference runs, checks)
+     - 909 s
+     - 592 s
+   * - wall time of the make call
+     - 1,010 s
+     - 921 s
+
+The cache alone, with the default threads, took the same sample from 979 s
+to 873 s of simulator CPU time in an earlier pair of runs. A warm cache helps
+most on short tests (``ipc`` went from 25 s to 4 s), and little on the long
+ones, whose time is in simulation. Scaled to the 137 runs of the core, the
+test step goes from about 87 to about 56 minutes of CPU time. That is an
+estimate from the sample, not a measurement, and it likely understates the
+gain of the cache, which in ``make test`` warms over about 19 runs per folder
+against 6 here.
+
+The whole test step after the change was then timed once, in a fresh clone of
+the tree on the same loaded host: ``make -k -j8 test`` at normal priority took
+2,599 s of wall time and 4,515 s of CPU time (4,122 s user and 393 s system).
+All 153 results passed but ``exit_to_guest``, a known failure, and the eight
+cache folders then held 1.6 GB. That is more than the estimate of 56 minutes,
+because the long tests, which gain least, weigh more in the whole step than
+in the sample. No whole test step before the change was timed, so its gain is
+known only from the sample.
+
+The mutant rows of the FPU, the MMU and the commit unit (M05, M06, M10, M21,
+M23, M24, M25 and M28, with the baselines of ``test-unit-fpu``, ``vm``,
+``interrupts`` and ``dbt_csr``), run both ways side by side with three jobs
+each (``make mutants MUTANT_UNITS="mmu fpu commit"``), took 371 s of CPU time
+and 221 s of wall time before, and 353 s and 213 s after. All eight were
+killed both ways. Most mutants fail early, so their runs are short and spend
+much of their time compiling, which the cache, off in the mutant trees, does
+not shorten.
+
+The jobs of the previous script that finished before it was stopped took the
+times below. The changes leave them as they were.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Wall time
+     - CPU time
+   * - ``lint``
+     - 91 s
+     - 40 s
+   * - ``elab``
+     - 9 s
+     - 3 s
+   * - mutant proof M09 (equivalence checker on ``lod_issue``)
+     - 813 s
+     - 644 s
+   * - mutant proof M15 (equivalence checker on ``lod_gdec``)
+     - 106 s
+     - 75 s
+   * - mutant proof M16 (induction)
+     - 623 s
+     - 514 s
+   * - mutant proof M17 (induction)
+     - 166 s
+     - 117 s
+
+Not measured: the build of the coverage models and the formal proofs, which
+had not finished when that run was stopped, and the coverage runs (about 49
+minutes of CPU time by an earlier count, see Coverage). Not done:
+cutting the simulated cycles of long tests, because each long test that was
+read sweeps a timing, a position or a cause round by round, or measures a
+figure over its rounds, and taking the mutant baselines from the results of
+``make test`` instead of running them again.
+
 Netlist simulation
 ------------------
 

@@ -75,7 +75,8 @@ proofs, the equivalence proofs of the mutant rows marked equivalent and the
 build of the coverage models start right after the install, and the coverage
 runs go beside the mutants once the tests are done. The mutant proofs run at
 normal priority and everything else at a lower one, because each proof must
-close within its wall-clock budget. Each step prints its time. Lint includes a
+close within its wall-clock budget. Each step prints its wall and CPU time
+(Lodi-DBT verification, section "Continuous integration"). Lint includes a
 check that every RTL file is in the Verible layout given by
 `rtl/verible.flags`, and `make format` applies it. `make model` runs the
 Murphi models of the memory ordering protocol.
