@@ -1783,6 +1783,15 @@ estimate from the sample, not a measurement, and it likely understates the
 gain of the cache, which in ``make test`` warms over about 19 runs per folder
 against 6 here.
 
+The whole test step after the change was then timed once, in a fresh clone of
+the tree on the same loaded host: ``make -k -j8 test`` at normal priority took
+2,599 s of wall time and 4,515 s of CPU time (4,122 s user and 393 s system).
+All 153 results passed but ``exit_to_guest``, a known failure, and the eight
+cache folders then held 1.6 GB. That is more than the estimate of 56 minutes,
+because the long tests, which gain least, weigh more in the whole step than
+in the sample. No whole test step before the change was timed, so its gain is
+known only from the sample.
+
 The mutant rows of the FPU, the MMU and the commit unit (M05, M06, M10, M21,
 M23, M24, M25 and M28, with the baselines of ``test-unit-fpu``, ``vm``,
 ``interrupts`` and ``dbt_csr``), run both ways side by side with three jobs

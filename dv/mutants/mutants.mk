@@ -27,6 +27,10 @@ mutants-draw-prefetch:
 # and a mutant is timed against a baseline compiled the same way
 MUTANT_COMMAND ?= make -s -C {tree} {test} SIM_CACHE_SLOTS=0
 
+# Each tree compiles its one test once, so its runs keep no compile cache,
+# and a mutant is timed against a baseline compiled the same way
+MUTANT_COMMAND ?= make -s -C {tree} {test} SIM_CACHE_SLOTS=0
+
 mutants:
 	python3 dv/mutants/run.py --table $(MUTANT_TABLE) --work $(MUTANT_WORK) -j $(MUTANT_JOBS) \
 	  --command "$(MUTANT_COMMAND)" $(if $(strip $(MUTANT_UNITS)),--units "$(MUTANT_UNITS)") $(MUTANT_FLAGS)
