@@ -831,6 +831,13 @@ NATIVE_ARGS_pf_range_late = $(call pf_guards,pf_range_late) $(PF_MEMORY_300) \
 NATIVE_ARGS_pf_counter_write = $(call pf_guards,pf_counter_write)
 $(NATIVE_PROG)/pf_range_late.elf $(NATIVE_PROG)/pf_counter_write.elf: $(PF_HEADERS)
 
+# Tag checks may take a pipe's port from a held load only while W waits on a
+# refill: dense loads, a divide holding W, and the reference on every value
+NATIVE_SPIKE_TESTS += pf_held_check
+NATIVE_ARGS_pf_held_check = $(call pf_guards,pf_held_check)
+NATIVE_EXPECT_pf_held_check := --min-native-commits 0 --expect "^console: prefetch: issued"
+$(NATIVE_PROG)/pf_held_check.elf: $(PF_HEADERS)
+
 native_program = $(or $(NATIVE_PROGRAM_$(1)),$(1))
 native_check = $(or $(NATIVE_CHECK_$(1)),$(if $(filter $(1),$(NATIVE_SELF_TESTS)),nself,nspike))
 native_sim_args = -f $(TOP_CORE_LIST) $(addprefix -f ,$(TOP_CHECKER_LIST)) -f $(TOP_TB_LIST) \

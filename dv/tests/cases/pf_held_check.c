@@ -1,0 +1,86 @@
+// Tag checks against held loads. Every bundle of the loop but one carries two
+// loads, so neither pipe leaves its tag port idle, and the requests of the
+// fourteen strided loads wait in the queue. The loop's divide then holds W for
+// many cycles with a load held in E2 behind it. That is no refill wait, so
+// no check may take the port: a check in the last cycle of the hold would
+// hand the held load the tag row of the request's set, where a line of the
+// same page hits with the wrong data. The reference checks every value.
+#define PF_DATA_PAGES 1
+#include "prefetch_stream.h"
+
+#define ITERATIONS 60
+
+// a0 address, a1 count, a2 divisor; returns the sum in a0. The divide is
+// followed by seven bundles of two loads, so while it waits in W the stages
+// from E7 to E2 all hold loads.
+asm(
+  "  .text\n"
+  "  .globl pf_held_loop\n"
+  "pf_held_loop:\n"
+  "  li t0, 0\n"
+  "  li t4, 1000000007\n"
+  "1:\n"
+  "  div t4, t4, a2\n"
+  "  ld a3, 0(a0)\n"
+  "  ld a4, 8(a0)\n"
+  "  ld a5, 16(a0)\n"
+  "  ld a6, 24(a0)\n"
+  "  ld a7, 32(a0)\n"
+  "  ld t2, 40(a0)\n"
+  "  ld t3, 48(a0)\n"
+  "  ld t5, 56(a0)\n"
+  "  ld t6, 64(a0)\n"
+  "  ld s2, 72(a0)\n"
+  "  ld s3, 80(a0)\n"
+  "  ld s4, 88(a0)\n"
+  "  ld s5, 96(a0)\n"
+  "  ld s6, 104(a0)\n"
+  "  add t0, t0, a3\n"
+  "  add t0, t0, a4\n"
+  "  add t0, t0, a5\n"
+  "  add t0, t0, a6\n"
+  "  add t0, t0, a7\n"
+  "  add t0, t0, t2\n"
+  "  add t0, t0, t3\n"
+  "  add t0, t0, t5\n"
+  "  add t0, t0, t6\n"
+  "  add t0, t0, s2\n"
+  "  add t0, t0, s3\n"
+  "  add t0, t0, s4\n"
+  "  add t0, t0, s5\n"
+  "  add t0, t0, s6\n"
+  "  addi t4, t4, 1000\n"
+  "  addi a0, a0, 64\n"
+  "  addi a1, a1, -1\n"
+  "  bnez a1, 1b\n"
+  "  mv a0, t0\n"
+  "  add a0, a0, t4\n"
+  "  ret\n");
+
+// The loop uses callee-saved registers, which the call must keep
+static uint64_t pf_held_call(uint64_t address, uint64_t count, uint64_t divisor)
+{
+  register uint64_t a0 asm("a0") = address;
+  register uint64_t a1 asm("a1") = count;
+  register uint64_t a2 asm("a2") = divisor;
+  asm volatile("call pf_held_loop"
+               : "+r"(a0), "+r"(a1)
+               : "r"(a2)
+               : "ra", "t0", "t2", "t3", "t4", "t5", "t6", "a3", "a4", "a5", "a6", "a7", "s2",
+                 "s3", "s4", "s5", "s6", "memory");
+  return a0;
+}
+
+int main(void)
+{
+  uint64_t data = (uint64_t)pf_data;
+  uint64_t sum;
+
+  // The whole page cached, so every request names a cached line of the page
+  (void)pf_warm(data, 64, 64);
+  prefetch_on(PREFETCH_CONTROL(4, 4));
+  sum = pf_held_call(data, ITERATIONS, 3);
+  prefetch_check(0, 10);
+  printf_lite("pf_held_check: sum %lx\n", sum);
+  return 0;
+}
