@@ -1,10 +1,10 @@
-// Tag checks against held loads. Every bundle of the loop but one carries two
-// loads, so neither pipe leaves its tag port idle, and the requests of the
-// fourteen strided loads wait in the queue. The loop's divide then holds W for
-// many cycles with a load held in E2 behind it. That is no refill wait, so
-// no check may take the port: a check in the last cycle of the hold would
-// hand the held load the tag row of the request's set, where a line of the
-// same page hits with the wrong data. The reference checks every value.
+// Tag checks against held loads. Each iteration's divide is followed by
+// seven bundles of two loads, so when the divide holds W, the stages from E7
+// to E2 hold loads and the requests of those past E3 wait in the queue with
+// no idle tag port. That hold is no refill wait, so no check may take the
+// port: a check in its last cycle would hand the load held in E2 the tag row
+// of the request's set, where a line of the same page hits with the wrong
+// data. The reference checks every value.
 #define PF_DATA_PAGES 1
 #include "prefetch_stream.h"
 
