@@ -1213,6 +1213,9 @@ reaches.
    * - ``pf_counter_write``
      - self
      - row 27: the three counters written with the prefetcher off, read back and counted on exactly; ``dbtpfdropped`` written in the middle of a stream with MSHRLIMIT 0, after which it must hold the written value plus the requests after the write and at most the ten still waiting
+   * - ``pf_held_check``
+     - Spike
+     - tag checks against a load held in E2: a divide, and in a second loop a demand miss 4 KB on each time, holds W behind seven bundles of two loads over a cached page, while the requests of those loads wait with no idle port. A check may take the port only during a refill wait before its last beat, and a check in the last cycle of a hold would give the held load another set's tag row
    * - ``pf_runahead_guest``, ``pf_runahead_native``
      - Spike
      - the prefetcher and runahead together on a stream that misses, with 150-cycle memory
