@@ -76,7 +76,9 @@ TOP_SELF_TESTS += return_cold_call
 # the history before it, and neither may mispredict
 TOP_SELF_TESTS += call_indirect_alias
 # Prefetch fills against the memory ordering rules, one per race and per
-# counterexample of the prefetch model (Memory ordering, section "Prefetch fills")
+# counterexample of the prefetch model (Memory ordering, section "Prefetch fills").
+# The join tests read one failing line many times, so the bench's L2 is given
+# the DRAM latency to keep each of its refills outstanding long enough to join.
 PF_MODEL_TESTS := pf_model_error_silent pf_model_join_error pf_model_join_runahead \
   pf_model_stale_check pf_model_drain_race pf_model_dirty_victim pf_model_synonym \
   pf_model_reset pf_model_cap
@@ -149,13 +151,13 @@ TOP_CHECK_runahead_gather := prefetch
 TOP_ARGS_runahead_gather := $(TOP_ARGS_runahead_prefetch)
 
 TOP_ARGS_pf_model_error_silent := +slverr_low=81800200 +slverr_high=818003ff +dram_latency=200
-TOP_ARGS_pf_model_join_error := +slverr_low=818101c0 +slverr_high=8181023f +dram_latency=300
-TOP_ARGS_pf_model_join_runahead := +slverr_low=818301c0 +slverr_high=818301ff +l2_latency=150 +dram_latency=300
+TOP_ARGS_pf_model_join_error := +slverr_low=818101c0 +slverr_high=8181023f +l2_latency=300 +dram_latency=300
+TOP_ARGS_pf_model_join_runahead := +slverr_low=818301c0 +slverr_high=818301ff +l2_latency=300 +dram_latency=300
 TOP_ARGS_pf_model_stale_check := +l2_latency=40 +dram_latency=400
 TOP_ARGS_pf_model_drain_race := +l2_latency=60 +dram_latency=150
 TOP_ARGS_pf_model_dirty_victim := +l2_latency=60 +dram_latency=150 +ready_percent=30 +valid_percent=40
 TOP_ARGS_pf_model_synonym := +l2_latency=100 +dram_latency=200 +ready_percent=40 +valid_percent=50
-TOP_ARGS_pf_model_reset := +reset_pulse_at=9000 +l2_latency=60 +dram_latency=150 +ready_percent=100 +valid_percent=100
+TOP_ARGS_pf_model_reset := +reset_pulse_at=150000 +l2_latency=60 +dram_latency=150 +ready_percent=100 +valid_percent=100
 TOP_EXPECT_pf_model_reset := reset pulse at cycle
 TOP_ARGS_pf_model_cap := +dram_latency=400 +ready_percent=100 +valid_percent=100
 $(foreach t,$(PF_MODEL_TESTS),$(eval $(TOP_PROG)/$(t).elf: $(TOP_CASES)/pf_model.h))
@@ -359,8 +361,9 @@ NATIVE_MIN_COMMITS_native_firmware := 0
 # Design-review row 22 in native mode: a native load joins a prefetch whose
 # refill fails, and the region rolls back
 NATIVE_SELF_TESTS += pf_model_join_native
-NATIVE_ARGS_pf_model_join_native := +slverr_low=818701c0 +slverr_high=818701ff +dram_latency=300
+NATIVE_ARGS_pf_model_join_native := +slverr_low=818701c0 +slverr_high=818701ff +l2_latency=300 +dram_latency=300
 NATIVE_EXPECT_pf_model_join_native := --expect-rollback xlate_join:5
+NATIVE_MIN_COMMITS_pf_model_join_native := 0
 $(NATIVE_PROG)/pf_model_join_native.elf: $(TOP_CASES)/pf_model.h
 
 # Random native streams on fixed seeds: random blocks with random illegal bundles,

@@ -7,7 +7,9 @@
 #define WORDS (4 * 1024)
 #define STRIDE_WORDS 8
 
-static uint64_t area[2][WORDS] __attribute__((aligned(64)));
+// Outside the image, so start-up code spends no time clearing it
+#define AREA_BASE 0x81d00000ul
+#define area ((uint64_t (*)[WORDS])AREA_BASE)
 
 int main(void)
 {
