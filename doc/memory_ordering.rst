@@ -504,6 +504,11 @@ delay swept across the refill) and an error on a prefetch that no demand
 access joined (``top.pf_model_error_silent``: no trap, no interrupt, no status
 bit, and a later load of each line faults precisely).
 
+Each of the ten tests was run on the RTL with the prefetcher and passes. The
+tests that join a failing line read it many times, so they give the bench's
+L2 the DRAM latency; at the shorter L2 latency the second and later refills of
+the line return before the joining load reaches E3, and nothing joins.
+
 Not modelled
 ------------
 
