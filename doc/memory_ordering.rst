@@ -15,7 +15,7 @@ The models are in ``model/`` and run with ``make model`` (outside CI). Each
 switch named ``BUG_...`` at the top of a model re-creates one fault of an
 earlier plan. With every switch false the model is the design and must report
 no error; with one switch true it must report the fault listed below.
-``make model THREADS=2`` builds the checkers for two threads; without it they
+``make model THREADS=2`` builds the checkers for two threads. Without it they
 use every hardware thread of the machine.
 
 The message model
@@ -315,8 +315,8 @@ Size                   Value
 =====================  ======================================================
 physical lines         2, each in either set
 sets                   2, one way each (two of the four candidate sets)
-MSHRs                  4; two for the modelled lines, and misses to other lines
-                       hold the rest
+MSHRs                  4, two of them for the modelled lines and the rest
+                       held by misses to other lines
 MSHR limit             1 for prefetches
 three-free rule        a prefetch allocates only while 3 MSHRs are free
 store buffer           1 committed entry
@@ -506,7 +506,7 @@ bit, and a later load of each line faults precisely).
 
 Each of the ten tests was run on the RTL with the prefetcher and passes. The
 tests that join a failing line read it many times, so they give the bench's
-L2 the DRAM latency; at the shorter L2 latency the second and later refills of
+L2 the DRAM latency. At the shorter L2 latency the second and later refills of
 the line return before the joining load reaches E3, and nothing joins.
 
 Not modelled
