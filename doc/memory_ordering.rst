@@ -385,8 +385,9 @@ Two of the three models run past five minutes on two threads of a loaded
 machine. On eight threads the message model took 3.6 minutes and the pipeline
 model without the prefetch request about three, so they are kept at the sizes
 above. The pipeline model with the request (about 10 % more states) has not
-been timed on eight threads. Each ``BUG_...`` switch of the prefetch model, and the two of the
-pipeline model, was run on its own and reported its fault.
+been timed on eight threads. Each ``BUG_...`` switch of the prefetch model, and each of the six of the
+extended pipeline model, was run on its own and reported its fault. The
+message model did not change, and its switches were not run again.
 
 Rules
 ^^^^^
