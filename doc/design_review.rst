@@ -8,9 +8,10 @@ plan added the cases from B1 on, and a review of the later changes to the
 return stack, store forwarding and runahead exit added those from C1 on. The
 rows from D1 on come from a review of EXIT prediction, rows 19 to 21 from a
 review of the late register read, which continues the numbering of the first
-reading, rows 22 and 23 from a review of the stride prefetcher's plan, and rows
-24 to 28 from a review of its specification and from its memory ordering
-model. Every row below is fixed
+reading, rows 22 and 23 from a review of the stride prefetcher's plan, rows 24
+to 28 from a review of its specification and from its memory ordering model,
+and rows 29 to 32 from a review of the microarchitecture of the late register
+read. Every row below is fixed
 in the current design unless its fix column gives the reason why not, and the
 last column names the test or run that would fail on the old plan. A row whose
 test is not yet in the suite says so.
@@ -408,3 +409,57 @@ test is not yet in the suite says so.
        section "Stride prefetcher".
      - ``top.pf_model_join_error`` (a load swept across the error response) and
        ``make model``. Not yet in the suite
+   * - 29
+     - The first write-up of the late register read let a result be forwarded
+       in the cycle its stage computes it. B0 ``fmadd.d fa0`` and B3
+       ``fadd.d fa1,fa0,fa2`` three bundles later: in cycle 7 B0 rounds in E7
+       while B3 sits in E4 with its select on E7/FP0, so the rounder would
+       feed the next FMA's unpack in one cycle. ``addi a0`` to ``ld a1,0(a0)``
+       at a distance of three put two 64-bit adds in series in E1.
+     - unbuildable at 400 MHz, ambiguous specification
+     - The bypass reads result flops only. A result is forwarded from the
+       cycle after its result stage, from the next stage's result register or
+       from its own stage's register when that stage holds, and the
+       microarchitecture description gives the smallest stall-free distance for
+       every producer and read stage.
+     - ``make pnr-issue`` (the unit meets setup at WC after routing);
+       ``top.late_read_distance`` and ``_native``, which check the bundle
+       distance at which each consumer runs without a stall
+   * - 30
+     - A native bundle whose own ALU or store-data micro-op reads its missing
+       load (``ld r40`` in LS0, ``add r11,r11,r40`` in ALU0) holds in E4 or E5
+       while W drains, so the miss timer, which counts only while W waits on
+       a miss, never starts runahead, and each iteration waits for memory.
+     - missed target (runahead on such translations)
+     - Not fixed. Entry from E4 or E5 needs the load/store unit to drop the
+       pending loads of a bundle outside W. Translations that keep the
+       load's consumer in a later bundle reach runahead as before. Listed in
+       the known issues.
+     - ``top.runahead_native_same_bundle``: the strided kernel translated with
+       the load's consumer in its own bundle, against the runahead target. A
+       known failure
+   * - 31
+     - A runahead bundle is complete in W in the cycle of the runahead exit.
+       With the write register, its write of ``a0`` would be loaded in that
+       cycle and land on the file one cycle after the restore, so the replay
+       would start from the runahead value.
+     - data corruption
+     - ``lod_commit`` sends an empty write mask with every restore, whatever
+       its cause and the state of the bundle in W, so the write register loads
+       nothing in a restore cycle. The issue unit's checker asserts it.
+     - ``top.runahead_exit_write``: runahead bundles that write checkpointed
+       registers stream through W while the triggering refill returns, with
+       the miss timer and memory latency swept, checked against Spike at the
+       next commit point; ``top.late_read_commit_runahead``
+   * - 32
+     - The restore writes the lower half of both files in the cycle that
+       ``lod_commit`` decides the rollback, which can follow a refill error
+       arriving in that cycle. It is the kind of same-cycle decision the write
+       register was added to keep off the file.
+     - timing risk at 400 MHz
+     - Kept and timed. The restore is one control bit, and its data comes from
+       the checkpoint flops or from the merged view that starts at the write
+       register. The per-slot write enables and the W result data, the path
+       that failed before, no longer reach the file.
+     - ``make pnr-issue`` and ``make synth`` of the full core, which time the
+       path from the refill return through the rollback decision to the file
