@@ -408,7 +408,7 @@ test is not yet in the suite says so.
        response, and each rule it needs is listed in the microarchitecture,
        section "Stride prefetcher".
      - ``top.pf_model_join_error`` (a load swept across the error response) and
-       ``make model``. Not yet in the suite
+       ``make model``
    * - 29
      - The first write-up of the late register read let a result be forwarded
        in the cycle its stage computes it. B0 ``fmadd.d fa0`` and B3
