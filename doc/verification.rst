@@ -1550,6 +1550,9 @@ Figures
    * - native runahead misses
      - ``runahead_native_64`` and ``runahead_native_4k``: the same sum translated into a native loop with a commit point each iteration; only episodes that start while ``csr_cfg.native_mode`` is set count
      - at least 4
+   * - native runahead misses, load read in its own bundle
+     - ``runahead_native_same_bundle``: a sum over 256 lines 64 bytes apart whose native loop holds the load in LS0, the add of its value in ALU0 and the address step in ALU1 of one bundle, with a commit point each iteration; ``runahead_native_same_bundle_copy``: a copy loop whose LS1 store takes its data from the LS0 load of its bundle. Both are known failures, because such a bundle holds in E4 or E5 on its miss and never waits in W, so no episode starts. ``runahead_native_next_bundle`` runs the sum with the add one bundle after the load and must meet the target
+     - at least 4
    * - prefetch figure
      - ``pf_figure_base``, ``_prefetch``, ``_runahead`` and ``_both``: a sum over 512 lines 64 bytes apart that all miss, 150-cycle memory, the prefetcher (distance 4, four MSHRs) and runahead off and on; cycles per iteration, demand loads that waited for a refill, and the prefetch counters
      - none; with the prefetcher on, at least one line it brought in must be used by a demand load

@@ -804,6 +804,25 @@ NATIVE_EXPECT_runahead_lookup_guest := --expect "runahead: episodes 12," \
   --expect "lines sent in runahead, 0 of them used by the program" --min-native-commits 15
 $(NATIVE_PROG)/runahead_lookup_guest.elf: $(TOP_CASES)/native_runahead.h
 
+# A native loop whose ALU or store-data micro-op reads the missing load of
+# its own bundle: the bundle holds in E4 or E5 and never waits in W, so no
+# episode starts and the runahead figure is not met (a known failure)
+RA_SAME_BUNDLE_TESTS := runahead_native_same_bundle runahead_native_same_bundle_copy
+NATIVE_FIGURE_TESTS += $(RA_SAME_BUNDLE_TESTS)
+$(foreach t,$(RA_SAME_BUNDLE_TESTS),$(eval NATIVE_CHECK_$(t) := runahead-native))
+$(foreach t,$(RA_SAME_BUNDLE_TESTS),$(eval NATIVE_ARGS_$(t) := $(TOP_ARGS_runahead_64)))
+$(foreach t,$(RA_SAME_BUNDLE_TESTS),$(eval NATIVE_XLATE_$(t) := --native $(TOP_CASES)/$(t).nat))
+$(NATIVE_PROG)/runahead_native_same_bundle_copy.elf: $(TOP_CASES)/runahead_native_same_bundle.c $(TOP_RUNTIME) \
+  $(TOP_CASES)/native.h $(TOP_CASES)/native_link.ld | $(NATIVE_PROG)
+	$(RISCV_CC) $(NATIVE_CFLAGS) -DCOPY $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(NATIVE_LDFLAGS)
+
+# The same sum with the add one bundle later, which must meet the figure
+NATIVE_FIGURE_TESTS += runahead_native_next_bundle
+NATIVE_PROGRAM_runahead_native_next_bundle := runahead_native_same_bundle
+NATIVE_CHECK_runahead_native_next_bundle := runahead-native
+NATIVE_ARGS_runahead_native_next_bundle := $(TOP_ARGS_runahead_64)
+NATIVE_XLATE_runahead_native_next_bundle := --native $(TOP_CASES)/runahead_native_next_bundle.nat
+
 # A micro-interrupt whose firmware leaves a native call through its exception
 # handler: the guest returns around it must still be predicted
 NATIVE_SELF_TESTS += return_firmware_abort

@@ -181,6 +181,12 @@ release are below.
   lookup-hit target (design review row D1, `top.exit_to_native_btb_empty`).
   In a loop the queue hides part of them, and `top.exit_to_native_btb`
   measures 1.50.
+- Runahead starts only on a bundle that waits in W, so a native bundle whose
+  own ALU, FP or store-data micro-op reads its missing load never starts an
+  episode. The strided sum translated that way (`top.runahead_native_same_bundle`)
+  and the copy loop (`top.runahead_native_same_bundle_copy`) have no native
+  episode and miss the runahead target of four refills, while the same sum with
+  the add one bundle later (`top.runahead_native_next_bundle`) reaches 8.
 - Mutant M31 survives its test and is waived as equivalent by reading, the
   only waived row (`dv/mutants/README.rst`).
 - The lookup refill engine serves one refill and one pending miss at a time,
