@@ -1673,7 +1673,10 @@ FP or store-data micro-op reads its missing load holds in E4 or E5 instead,
 while W drains and stays empty, so such a miss never starts runahead and the
 bundle waits for the refill. Entry from E4 or E5 would need the load/store unit
 to drop the pending loads of a bundle outside W. This is listed in the known
-issues.
+issues. The test ``runahead_native_same_bundle`` shows it: the strided sum
+with the add beside its load starts no native episode, and with the add one
+bundle later (``runahead_native_next_bundle``) one episode has 8 data refills
+outstanding.
 
 In guest mode the checkpoint is the state just before the held bundle. In
 native mode it is the last commit point, and runahead starts only when that
