@@ -1140,6 +1140,12 @@ L1 TLBs and the lookup cache.
    * - ``runahead_alu1_native``
      - Spike
      - invalid bits of ALU1 beside a load in LS1 in a native episode, issued ten bundles behind the missing load. ALU1 computes probe addresses from an invalid register that holds zero whatever the missing value is (the missing value ANDed with zero) next to an LS1 load that hits, from the LS0 load of its own bundle whose base is the missing value, and from the LS1 hit of its own bundle together with that register; it also computes one from valid registers next to an LS1 load whose base is the missing value. An ALU1 branch on the missing value next to an LS1 hit must follow its taken prediction past two more probes. Each of the 12 episodes must send exactly the one probe line with a valid address (bench lines ``most sent in one episode`` and ``lines sent in runahead``)
+   * - ``runahead_restore_write``, ``_slow``, ``_random``
+     - Spike
+     - a region loads a missing line alone in its bundle and then streams 64 bundles that each write two integer and two FP registers, so that every register from ``x1`` to ``x31`` and ``f0`` to ``f31`` is written four times in an episode. Each block adds to the integer registers and doubles the FP ones, so a runahead write that lands on a restored register makes the replay count it twice, and the exit commit point shows it. The miss timer runs from 24 to 309 in steps of 3 over 96 rounds, so the refill returns while the stream passes W at a different place in each round. The three tests run the program with 150-cycle memory, with L2 and DRAM latencies of 97 and 263, and with latencies of 131 and 150 under random backpressure. The monitor counts the restores that end an episode and those in whose cycle a bundle writing registers is complete in W (``commit_issue_ctrl.restore`` with ``issue_commit_w`` valid and complete), and each test needs at least 10 native episodes and one such restore
+   * - ``runahead_restore_write_guest``, ``_guest_random``
+     - Spike
+     - the same program with no translation, so the stream runs in guest mode as paired instructions, checked at every instruction; at least 10 episodes and one restore that meets a writing bundle in W
    * - ``runahead_lookup_guest``
      - Spike
      - a guest-mode episode runs 768 bytes of guest code and then a call to a guest PC with a lookup entry, so the call is fetched only after the entry. The native version loads a probe line that the guest code never touches. Every probe line is loaded after the exit, so a probe sent in runahead shows up as a line the program used. None may, so the call ran in guest mode in all 12 episodes, and the replay after each exit must enter the native version (15 native commits at least). Lines that the runahead path sends elsewhere are not counted, because after a mispredicted exit from the sweep loop that path can wander through code that never runs

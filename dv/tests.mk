@@ -823,6 +823,29 @@ NATIVE_CHECK_runahead_native_next_bundle := runahead-native
 NATIVE_ARGS_runahead_native_next_bundle := $(TOP_ARGS_runahead_64)
 NATIVE_XLATE_runahead_native_next_bundle := --native $(TOP_CASES)/runahead_native_next_bundle.nat
 
+# Runahead exits while bundles that write every checkpointed register pass
+# W, the miss timer swept over 96 rounds so that the exit meets each part of
+# the stream, at three memory timings, in native and in guest mode
+RA_RESTORE_NATIVE_TESTS := runahead_restore_write runahead_restore_write_slow runahead_restore_write_random
+RA_RESTORE_GUEST_TESTS := runahead_restore_write_guest runahead_restore_write_guest_random
+NATIVE_SPIKE_TESTS += $(RA_RESTORE_NATIVE_TESTS) $(RA_RESTORE_GUEST_TESTS)
+$(foreach t,$(RA_RESTORE_NATIVE_TESTS) $(RA_RESTORE_GUEST_TESTS),$(eval NATIVE_PROGRAM_$(t) := runahead_restore_write))
+RA_RESTORE_EXPECT := --expect "runahead exit restores, [1-9][0-9]* with a bundle complete in W that writes registers"
+$(foreach t,$(RA_RESTORE_NATIVE_TESTS),$(eval NATIVE_EXPECT_$(t) := --expect "runahead: native episodes [1-9][0-9]" \
+  $(RA_RESTORE_EXPECT)))
+$(foreach t,$(RA_RESTORE_NATIVE_TESTS),$(eval NATIVE_XLATE_$(t) := --native $(TOP_CASES)/runahead_restore_write.nat))
+$(foreach t,$(RA_RESTORE_NATIVE_TESTS),$(eval $(NATIVE_PROG)/$(t).tc.hex: $(TOP_CASES)/runahead_restore_write.nat))
+$(foreach t,$(RA_RESTORE_GUEST_TESTS),$(eval NATIVE_EXPECT_$(t) := --min-native-commits 0 \
+  --expect "runahead: episodes [1-9][0-9]" $(RA_RESTORE_EXPECT)))
+NATIVE_ARGS_runahead_restore_write := $(TOP_ARGS_runahead_64)
+NATIVE_ARGS_runahead_restore_write_slow := +l2_latency=97 +dram_latency=263 +ready_percent=100 +valid_percent=100
+NATIVE_ARGS_runahead_restore_write_random := +l2_latency=131 +dram_latency=150 +ready_percent=70 +valid_percent=60
+NATIVE_SEED_runahead_restore_write_random := 5
+NATIVE_ARGS_runahead_restore_write_guest := $(TOP_ARGS_runahead_64)
+NATIVE_ARGS_runahead_restore_write_guest_random := $(NATIVE_ARGS_runahead_restore_write_random)
+NATIVE_SEED_runahead_restore_write_guest_random := 6
+$(NATIVE_PROG)/runahead_restore_write.elf: $(TOP_CASES)/native_runahead.h
+
 # A micro-interrupt whose firmware leaves a native call through its exception
 # handler: the guest returns around it must still be predicted
 NATIVE_SELF_TESTS += return_firmware_abort

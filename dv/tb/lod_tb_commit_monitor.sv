@@ -61,6 +61,8 @@ module lod_tb_commit_monitor
   longint      runahead_episodes = 0;
   longint      runahead_interrupts = 0;
   bit          runahead_interrupted = 0;
+  longint      runahead_restores = 0;
+  longint      runahead_restores_w_writes = 0;
   logic        runahead_interrupt_taken;
   logic [63:0] previous_pc_next = '1;
   written_t    last_written;
@@ -516,6 +518,16 @@ module lod_tb_commit_monitor
     return text;
   endfunction
 
+  function automatic bit w_writes_registers();
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      reg_write_t write = issue_commit_w.writes[s];
+      if (write.valid && (write.rd_type == RT_FP || write.rd_type == RT_INT && write.rd != '0)) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       last_written.valid = 0;
@@ -575,6 +587,14 @@ module lod_tb_commit_monitor
         if (current.exit && window_open) begin
           exit_w_cycle = cycle;
           exit_w_pc = current.pc;
+        end
+      end
+
+      // Restores that end an episode, and those that meet a writing bundle in W
+      if (commit_issue_ctrl.restore && (runahead_ctrl.active || runahead_ctrl.exit)) begin
+        runahead_restores++;
+        if (issue_commit_w.valid && issue_commit_w.complete && w_writes_registers()) begin
+          runahead_restores_w_writes++;
         end
       end
 
@@ -788,6 +808,8 @@ module lod_tb_commit_monitor
     $display("monitor: %0d native bundles, %0d native commits, %0d rollbacks, %0d rollback state errors",
              native_bundles, native_commits, rollbacks, rollback_errors);
     $display("monitor: %0d interrupts taken that ended runahead", runahead_interrupts);
+    $display("monitor: %0d runahead exit restores, %0d with a bundle complete in W that writes registers",
+             runahead_restores, runahead_restores_w_writes);
     $display("lookup: %0d entries from guest mode, %0d cycles from the guest bundle to the native one, longest %0d",
              lookup_entries, lookup_cycles, lookup_longest);
     if (native_window_pc != '1) begin
