@@ -435,9 +435,11 @@ test is not yet in the suite says so.
        pending loads of a bundle outside W. Translations that keep the
        load's consumer in a later bundle reach runahead as before. Listed in
        the known issues.
-     - ``top.runahead_native_same_bundle``: the strided kernel translated with
-       the load's consumer in its own bundle, against the runahead target. A
-       known failure
+     - ``top.runahead_native_same_bundle`` and ``_copy``: the strided kernel
+       translated with the load's consumer (an add, or the store of a copy) in
+       the load's own bundle, against the runahead target. Both are known
+       failures, and ``top.runahead_native_next_bundle``, the same sum with the
+       add one bundle later, passes
    * - 31
      - A runahead bundle is complete in W in the cycle of the runahead exit.
        With the write register, its write of ``a0`` would be loaded in that
@@ -447,10 +449,11 @@ test is not yet in the suite says so.
      - ``lod_commit`` sends an empty write mask with every restore, whatever
        its cause and the state of the bundle in W, so the write register loads
        nothing in a restore cycle. The issue unit's checker asserts it.
-     - ``top.runahead_exit_write``: runahead bundles that write checkpointed
-       registers stream through W while the triggering refill returns, with
-       the miss timer and memory latency swept, checked against Spike at the
-       next commit point; ``top.late_read_commit_runahead``
+     - ``top.runahead_restore_write``, ``_slow``, ``_random``, ``_guest`` and
+       ``_guest_random``: bundles that write every checkpointed register stream
+       through W while the triggering refill returns, with the miss timer and
+       memory latency swept, checked against Spike at the next commit point;
+       the commit monitor requires restores that met such a bundle in W
    * - 32
      - The restore writes the lower half of both files in the cycle that
        ``lod_commit`` decides the rollback, which can follow a refill error
