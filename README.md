@@ -118,15 +118,16 @@ models the program.
 | mutants: 30 one-line faults, each killed by its test or proved equivalent, at most two waived | 30 | 25 killed, 4 proved equivalent in the same run (M09, M15, M16, M17), 1 waived by reading (M31) | `make mutants`, `make mutants-prove` |
 | formal proofs (SymbiYosys) | every run passes | 8 runs pass: 5 full proofs, 3 bounded at 15, 7 and 6 cycles (`formal/README.rst`) | `make formal` |
 | clock at the slow corner of ASAP7, full core, synthesis estimate | 400 MHz | met by the estimate with 96 ps to spare; 829,258 cells, 126,046 flops, 128 macros (netlist without buffering: -359 ps) | `make synth` |
-| layout of each unit at 400 MHz, full size with its SRAM macros: every net routed, no router DRC violation, no negative setup slack at the slow corner (WC) or hold slack at the fast one (BC) | 12 units | 11 of 12 units meet every figure at both corners; the issue unit misses setup at WC by about 600 ps after global routing and was not routed (below) | `make pnr`, `make pnr-report` |
-| routed netlist of each unit proved equal to its RTL | 12 units | 11 routed netlists proved; the issue unit, which has no routed netlist, proved on its synthesized netlist from reset | `make equiv` |
+| layout of each unit at 400 MHz, full size with its SRAM macros: every net routed, no router DRC violation, no negative setup slack at the slow corner (WC) or hold slack at the fast one (BC) | 12 units | 12 of 12 units meet every figure at both corners; the issue unit on the RTL with the late register read (below) | `make pnr`, `make pnr-report`; issue unit `make pnr-issue` |
+| routed netlist of each unit proved equal to its RTL | 12 units | 12 routed netlists proved, the issue unit on the RTL with the late register read | `make equiv`; issue unit `make equiv-issue` |
 | full-core netlist from unknown values: top-level tests against Spike, AXI control outputs known after reset | both pass | both pass, with commit logs equal to the RTL runs; no unknown control output in 9,356 and 36,483 cycles after reset | `make gate` |
 
 The layout runs unit by unit because the core, at about 835,000 cells, is far
 past what one layout run can take. The units are not joined into one layout.
 
-The table is the output of `make pnr-report` on the release RTL. Cells
-count every placed instance but the macros, tap and fill cells.
+The table is the output of `make pnr-report` on the release RTL, and the
+issue row that of `make pnr-issue` on the RTL with the late register read.
+Cells count every placed instance but the macros, tap and fill cells.
 
 | Unit | Cells | Macros | Core area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Unrouted | DRC | Status |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
@@ -134,7 +135,7 @@ count every placed instance but the macros, tap and fill cells.
 | bpu | 168,847 | 54 | 83,401 | 335.1 | 47.1 | 918.8 | 19.2 | 0 | 0 | met |
 | gdec | 23,519 | 0 | 4,875 | 147.7 | 99.0 | 813.5 | 20.5 | 0 | 0 | met |
 | ndec | 19,816 | 0 | 3,737 | 222.0 | 99.7 | 861.1 | 22.8 | 0 | 0 | met |
-| issue | - | - | - | - | - | - | - | - | - | no report |
+| issue | 318,446 | 0 | 62,983 | 201.4 | 80.0 | 970.0 | 20.6 | 0 | 0 | met |
 | int | 28,989 | 0 | 6,750 | 69.4 | 86.8 | 802.5 | 20.0 | 0 | 0 | met |
 | fpu | 50,671 | 0 | 11,869 | 70.4 | 102.7 | 1038.2 | 21.6 | 0 | 0 | met |
 | lsu | 335,353 | 34 | 180,975 | 57.5 | 11.5 | 835.5 | 16.9 | 0 | 0 | met |
@@ -143,13 +144,14 @@ count every placed instance but the macros, tap and fill cells.
 | runahead | 182 | 0 | 31 | 800.0 | 99.6 | 1129.2 | 24.6 | 0 | 0 | met |
 | biu | 7,684 | 0 | 1,036 | 861.3 | 103.4 | 1165.8 | 23.6 | 0 | 0 | met |
 
-The issue unit (16,062 port bits) misses. After global routing and the
-flow's timing repair its worst setup slack at WC was -598 ps over 1,844
-endpoints, the worst at the register file's write data, with heavy routing
-congestion around the bypass network, and the run was stopped before
-detailed routing. Closing it needs RTL work in the issue unit (a registered
-bypass select or a split register file write), which this release does not
-contain. An earlier attempt on a loaded machine stopped in global placement.
+The issue unit of the release RTL did not route: after global routing its
+worst setup slack at WC was -598 ps, the worst at the register file's write
+data, with heavy congestion around the bypass network. It now reads each
+operand late, in the stage before its read stage, has read ports only on the
+files that an operand position can name, and writes the register files one
+cycle after W from a write register. With the same 16,062 port bits it routes
+with no violation and 201 ps of setup slack at WC (`syn/README.rst`, section
+"Layout").
 
 The test suite (`make test`) holds 140 top-level tests and figures (guest
 programs against Spike, native programs against Spike at every commit point
@@ -183,9 +185,12 @@ release are below.
 - The lookup refill engine serves one refill and one pending miss at a time,
   so a translated routine that is called late in a loop of several
   untranslated call sites can take several visits before its entry arrives.
-- The issue unit's layout misses setup at the slow corner by about 600 ps
-  after global routing and was not routed, so it has no routed netlist (see
-  "Measured results"). Its synthesized netlist is proved equal to its RTL.
+- The issue unit's layout and equivalence proof are of the RTL with the late
+  register read. The full core has not been synthesized or simulated as a
+  netlist with it, so the full-core figures above are of the release RTL.
+- Runahead starts only on a bundle that waits in W. A native bundle whose own
+  micro-op reads its missing load holds in E4 or E5, and that miss never
+  starts an episode (`dv/known_failures.txt`).
 - Layout runs unit by unit and the units are not joined, so the paths between
   units, among them the D-cache address path from the W flush decision through
   the issue unit, are timed only by the synthesis estimate of the full core.
