@@ -24,11 +24,8 @@ mutants:
 # Equivalence proofs of the rows marked equivalent. CI runs them beside the
 # coverage run, and a row marked equivalent passes only when its proof closes
 # in that run.
-MUTANT_PROOFS ?= M09 M15 M16 M17
+MUTANT_PROOFS ?= M15 M16 M17
 MUTANT_PROOF_BUDGET ?= 1800
-MUTANT_PROOF_M09 := --method checker --mode reset --timeout 3600 --top lod_issue \
-  --files rtl/lod_pkg.sv rtl/lod_issue_pkg.sv \
-  rtl/lod_issue_ctrl.sv rtl/lod_issue_regfile.sv rtl/lod_issue_scoreboard.sv rtl/lod_issue_wb.sv rtl/lod_issue.sv
 MUTANT_PROOF_M15 := --method checker --mode reset --top lod_gdec --files rtl/lod_pkg.sv \
   rtl/lod_gdec_align.sv rtl/lod_gdec_decode.sv rtl/lod_gdec_expand.sv rtl/lod_gdec.sv
 MUTANT_PROOF_M16 := --method induction --engine kind --files rtl/lod_pkg.sv rtl/lod_bpu_pkg.sv

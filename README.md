@@ -115,7 +115,7 @@ models the program.
 | bubbles on a predicted EXIT into another translation | at most 2 | 0.00 with a next-fetch hit, 0.00 with the BTB only | `make exit-native-figure` (`top.exit_to_native`), `make exit-btb-figure` (`top.exit_to_native_btb`) |
 | bubbles on a predicted `EXIT x1` back to guest code | 0, as a predicted guest return | 2.00 (missed) | `make exit-guest-figure` (`top.exit_to_guest`) |
 | line and branch coverage of the RTL (procedural code) over every top-level test that runs the core, guest and native, and the FPU, native-decoder and page walker benches | 90 %, every cover point | 98.3 % of lines and 97.2 % of branches; every cover point hit but `c_r_stalled`, excluded with its reason | `make coverage` |
-| mutants: 30 one-line faults, each killed by its test or proved equivalent, at most two waived | 30 | 25 killed, 4 proved equivalent in the same run (M09, M15, M16, M17), 1 waived by reading (M31) | `make mutants`, `make mutants-prove` |
+| mutants: 30 one-line faults, each killed by its test or proved equivalent, at most two waived | 30 | release table: 25 killed, 4 proved equivalent in the same run (M09, M15, M16, M17), 1 waived by reading (M31); M09's line went with the late register read, and its replacement M32 survives `random_1` (known issue, `dv/mutants/README.rst`) | `make mutants`, `make mutants-prove` |
 | formal proofs (SymbiYosys) | every run passes | 8 runs pass: 5 full proofs, 3 bounded at 15, 7 and 6 cycles (`formal/README.rst`) | `make formal` |
 | clock at the slow corner of ASAP7, full core, synthesis estimate | 400 MHz | met by the estimate with 96 ps to spare; 829,258 cells, 126,046 flops, 128 macros (netlist without buffering: -359 ps) | `make synth` |
 | layout of each unit at 400 MHz, full size with its SRAM macros: every net routed, no router DRC violation, no negative setup slack at the slow corner (WC) or hold slack at the fast one (BC) | 12 units | 12 of 12 units meet every figure at both corners; the issue unit on the RTL with the late register read (below) | `make pnr`, `make pnr-report`; issue unit `make pnr-issue` |
