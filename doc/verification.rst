@@ -1376,11 +1376,41 @@ the wall time and peak memory of the whole run, compilation included.
 Results
 ^^^^^^^
 
-The figures come from one run of each target on the netlist of the release
-RTL (829,258 cells, 126,046 flops, 128 macros), with the six checkers above and
-one simulator thread. The host was shared with layout and CI jobs during the
-runs, so the wall times are long, and CPU time is the better guide to what a
-run costs. Peak memory is that of the whole run.
+The figures below come from one run of ``make gate`` on the netlist of the RTL
+with the late register read in the issue unit (785,527 cells, 123,648 flops,
+128 macros), with the six checkers above and one simulator thread. The host
+was shared with other jobs, and CPU time is the better guide to what a run
+costs. Peak memory is that of the whole run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles
+     - Result
+     - Unknown control outputs
+     - Wall time
+     - CPU time
+     - Peak memory
+   * - ``hello``
+     - 9,366
+     - pass: 2,395 instructions and 555 stores match Spike
+     - none in 9,356 cycles
+     - 2 min 16 s
+     - 2 min 59 s
+     - 2.4 GB
+   * - ``native_basic``
+     - 36,493
+     - pass: 7,160 guest records and 1,672 native commits match Spike, 10,605 bundles match the reference model
+     - none in 36,483 cycles
+     - 6 min 37 s
+     - 7 min 16 s
+     - 2.5 GB
+
+The commit logs of both runs are equal, byte for byte, to those of the RTL
+runs of the same tree. The release RTL's netlist (829,258 cells, 126,046
+flops, 128 macros) gave the results below, on a host shared with layout and
+CI jobs.
 
 .. list-table::
    :header-rows: 1

@@ -117,10 +117,10 @@ models the program.
 | line and branch coverage of the RTL (procedural code) over every top-level test that runs the core, guest and native, and the FPU, native-decoder and page walker benches | 90 %, every cover point | 98.3 % of lines and 97.2 % of branches; every cover point hit but `c_r_stalled`, excluded with its reason | `make coverage` |
 | mutants: 30 one-line faults, each killed by its test or proved equivalent, at most two waived | 30 | release table: 25 killed, 4 proved equivalent in the same run (M09, M15, M16, M17), 1 waived by reading (M31); M09's line went with the late register read, and its replacement M32 survives `random_1` (known issue, `dv/mutants/README.rst`) | `make mutants`, `make mutants-prove` |
 | formal proofs (SymbiYosys) | every run passes | 8 runs pass: 5 full proofs, 3 bounded at 15, 7 and 6 cycles (`formal/README.rst`) | `make formal` |
-| clock at the slow corner of ASAP7, full core, synthesis estimate | 400 MHz | met by the estimate with 96 ps to spare; 829,258 cells, 126,046 flops, 128 macros (netlist without buffering: -359 ps) | `make synth` |
+| clock at the slow corner of ASAP7, full core, synthesis estimate | 400 MHz | met by the estimate with 107 ps to spare; 785,527 cells, 123,648 flops, 128 macros (netlist without buffering: -399 ps), on the RTL with the late register read | `make synth` |
 | layout of each unit at 400 MHz, full size with its SRAM macros: every net routed, no router DRC violation, no negative setup slack at the slow corner (WC) or hold slack at the fast one (BC) | 12 units | 12 of 12 units meet every figure at both corners; the issue unit on the RTL with the late register read (below) | `make pnr`, `make pnr-report`; issue unit `make pnr-issue` |
 | routed netlist of each unit proved equal to its RTL | 12 units | 12 routed netlists proved, the issue unit on the RTL with the late register read | `make equiv`; issue unit `make equiv-issue` |
-| full-core netlist from unknown values: top-level tests against Spike, AXI control outputs known after reset | both pass | both pass, with commit logs equal to the RTL runs; no unknown control output in 9,356 and 36,483 cycles after reset | `make gate` |
+| full-core netlist from unknown values: top-level tests against Spike, AXI control outputs known after reset | both pass | both pass, with commit logs equal to the RTL runs; no unknown control output in 9,356 and 36,483 cycles after reset; on the RTL with the late register read | `make gate` |
 
 The layout runs unit by unit because the core, at about 835,000 cells, is far
 past what one layout run can take. The units are not joined into one layout.
@@ -185,9 +185,10 @@ release are below.
 - The lookup refill engine serves one refill and one pending miss at a time,
   so a translated routine that is called late in a loop of several
   untranslated call sites can take several visits before its entry arrives.
-- The issue unit's layout and equivalence proof are of the RTL with the late
-  register read. The full core has not been synthesized or simulated as a
-  netlist with it, so the full-core figures above are of the release RTL.
+- The issue unit's late register read has been laid out and proved unit by
+  unit, and the full core has been synthesized and run as a netlist with it,
+  but the other eleven units' layouts and proofs in the tables are of the
+  release RTL.
 - Runahead starts only on a bundle that waits in W. A native bundle whose own
   micro-op reads its missing load holds in E4 or E5, and that miss never
   starts an episode (`dv/known_failures.txt`).
