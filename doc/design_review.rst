@@ -6,7 +6,9 @@ it and got only the requirements and the plan. They worked concrete cases
 through it and reported only faults they could show. A second reading of the
 plan added the cases from B1 on, and a review of the later changes to the
 return stack, store forwarding and runahead exit added those from C1 on. The
-rows from D1 on come from a review of EXIT prediction. Every row below is fixed
+rows from D1 on come from a review of EXIT prediction, and those from E1 on
+from two reviews of the late register read and its write register, one of the
+architecture and one of the issue unit's own plan. Every row below is fixed
 in the current design unless its fix column gives the reason why not, and the
 last column names the test or run that would fail on the old plan. A row whose
 test is not yet in the suite says so.
@@ -275,3 +277,78 @@ test is not yet in the suite says so.
        redirected bundle carries no ``pred.exit``. The native decoder's
        checker asserts the latter.
      - ``top.exit_stale_jal``: a reused slot with a JAL under the old exit's entry, no native JAL mispredicted at resolution; the native decoder's checker runs in every native top-level test
+   * - E1
+     - Producer ``add x5`` is in the write register while the file takes it;
+       the consumer ``add x6,x5,x3``, issued six bundles later, reads the file
+       in E3 in that cycle and gets the old ``x5``, and one cycle later its
+       producer is in neither W nor the write register. The same happens to a
+       base at a distance of nine and store data at five.
+     - data corruption
+     - Every read port is write-through from the write register.
+     - Not yet in the suite as a directed test at those distances. The issue
+       unit's checker compares every read-stage operand flop whose select is
+       zero with a reference copy of the files (``a_operand_current``) in
+       every top-level test.
+   * - E2
+     - A bundle holds in E4 on a multiply while a younger one reads an ALU
+       result of the same producer bundle; a select fixed in IS would point at
+       a stage the producer has left. A held read stage whose operand was read
+       from the file before its producer was written keeps the stale value.
+     - data corruption
+     - Selects move with their producers every cycle, through W and the write
+       register. While a read stage holds, its operand flops take every write
+       register entry that writes their register.
+     - Not yet in the suite as a directed test. ``a_select_live`` and
+       ``a_operand_current`` in the issue unit's checker run in every
+       top-level test.
+   * - E3
+     - Bundle B0 writes ``x5`` and the commit bundle C0 reaches W one cycle
+       later, while ``x5`` is still in the write register; a checkpoint taken
+       from the file alone keeps the old ``x5``, and a rollback in the next
+       region loses it.
+     - data corruption
+     - The checkpoint copies the file merged with the write register, one
+       cycle after the commit bundle's W.
+     - Not yet in the suite as a directed test. The commit monitor compares
+       the shadow copy with the registers at the last commit point at every
+       rollback, in ``top.native_commit_regions``, ``top.native_interrupt``
+       and the native random tests with interrupts.
+   * - E4
+     - The plan said both that a consumer reads without a stall when its read
+       stage comes at its producer's result stage and that results are
+       forwarded one cycle after it, so an FMA result could seem to feed the
+       next FMA in the cycle it is rounded.
+     - ambiguous specification
+     - A result is forwarded from the cycle after its result stage, and the
+       description gives the smallest stall-free distance per producer and
+       read stage. The design already forwarded only from result flops.
+     - ``make native-figure``, ``make ipc`` and ``top.miss_dep`` give the
+       figures of the previous design.
+   * - E5
+     - A native bundle whose own ALU, FP or store-data micro-op reads its
+       missing load holds in E4 or E5, W drains, and runahead, which counts
+       only a bundle waiting in W, never starts.
+     - missed target on such code
+     - Not fixed. Entry from E4 or E5 needs the load/store unit to drop the
+       pending loads of a bundle outside W; the runahead targets, measured on
+       strided kernels, are met. Listed in the known issues.
+     - None yet.
+   * - E6
+     - At a runahead exit the W bundle may be complete; if its writes reached
+       the write register, they would land on the restored registers one cycle
+       later.
+     - ambiguous specification
+     - The commit unit sends an empty write mask with every restore, and the
+       issue unit's checker asserts that the write register loads nothing in a
+       restore cycle (``a_restore_no_write``, ``a_restore_write_register_empty``).
+     - ``top.runahead_native_exit``, ``top.runahead_interrupt`` and
+       ``top.runahead_native_interrupt`` with the checker on.
+   * - E7
+     - A restore still drives the lower half of the files from the commit
+       unit's decision in the cycle it is made.
+     - timing risk
+     - Kept: it is one control bit with its data from flops, and delaying it
+       would need the checkpoint to hold its restore view one more cycle. The
+       issue unit's layout meets setup at the slow corner with 201 ps to
+       spare.
+     - ``make pnr-issue``
