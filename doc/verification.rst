@@ -837,7 +837,8 @@ brings the callee's EXIT to decode with nothing queued behind it, and the
 bubbles of the exit show at W. The check is the description's figure for a
 BTB hit without a next-fetch hit, exactly 3 over the 64 exits into a return
 site in the measured rounds, and fewer would mean the queue still hid part of
-them. On the release RTL every one of the 64 exits costs 3 bubbles. This
+them. On the release RTL and with the late register read every one of the
+64 exits costs 3 bubbles. This
 misses the lookup-hit target of 2, which row D1 leaves unfixed.
 
 ``exit_call_site`` checks the native code contract for a region that reaches
@@ -926,7 +927,8 @@ W. A consumer whose read port met the producer in the write register, and
 that did not stall after its port stage, leaves W 6 cycles after the producer
 for an E3 port, 9 for an IS port and 5 for an E4 port. The check fails when
 any pair of producer kind and port stage has no case at that gap. On the
-release RTL every pair has one in both modes. The hold sweeps have no such
+release RTL and on the issue unit with the late register read every pair has
+one in both modes. The hold sweeps have no such
 check, because their missing loads move the gaps on purpose, and on the
 release RTL several of their pairs have no case at the critical gap.
 
