@@ -1437,6 +1437,24 @@ Reset in mid-traffic is run once, at one cycle. Random hold injection inside the
 pipeline through memory backpressure and the issue unit has no testbench of its
 own.
 
+Stride prefetcher runs
+^^^^^^^^^^^^^^^^^^^^^^
+
+Every ``pf_`` test above was run in the simulator on the RTL with the
+prefetcher, and all pass. ``make ipc``, ``native-figure``, ``lookup-figure``,
+``runahead-figure`` and ``prefetch-figure`` were run on it, and the four
+targets hold with the prefetcher on as without it. The six mutant rows of the
+prefetcher (M32 to M37) were run against their tests: five are killed and M33
+survives (``dv/mutants/README.rst``). The coverage model ran with the
+prefetcher's tests included (section "Coverage").
+
+These were not run: a prefetch that waits for a writeback's response when
+the range is written (row 26 is tested with the read in flight), a counter
+write in the very cycle whose events it loses (row 27), the dense stream of
+row 25 in a native runahead episode, and any test of the prefetcher in S-mode
+or U-mode under translation, where requests use the physical page of the
+training load. The netlist runs were not repeated.
+
 Runs of release 1.0
 ^^^^^^^^^^^^^^^^^^^
 
