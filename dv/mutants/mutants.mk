@@ -23,9 +23,6 @@ MUTANT_PREFETCH_BASE ?= 38c2107
 mutants-draw-prefetch:
 	$(MAKE) mutants-draw MUTANT_DRAW_FLAGS="--since $(MUTANT_PREFETCH_BASE) --control 18 --data 18 --per-unit 40"
 
-# Each tree compiles its one test once, so its runs keep no compile cache,
-# and a mutant is timed against a baseline compiled the same way
-MUTANT_COMMAND ?= make -s -C {tree} {test} SIM_CACHE_SLOTS=0
 
 # Each tree compiles its one test once, so its runs keep no compile cache,
 # and a mutant is timed against a baseline compiled the same way
