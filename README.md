@@ -7,9 +7,12 @@ pipeline, with checkpointed commit and rollback, runtime alias checks, a
 protected translation cache, profiling micro-interrupts and runahead
 execution. It targets 400 MHz on ASAP7.
 
-This is release 1.0. Its sign-off runs are listed under "Measured results",
-and what was not run is listed under "Known issues" and in the verification
-plan (`doc/verification.rst`, section "Runs of release 1.0").
+This is release 1.0 with the first feature of the later work, a stride
+prefetcher trained during runahead, and an issue unit that reads its registers
+late and now routes at 400 MHz, so every one of the twelve units meets timing
+after layout at both corners. The sign-off runs are listed under "Measured
+results", and what was not run is listed under "Known issues" and in the
+verification plan (`doc/verification.rst`).
 
 ```
             +-----------+   +-----------+
@@ -49,6 +52,8 @@ plan (`doc/verification.rst`, section "Runs of release 1.0").
 - two instructions a cycle in guest mode, paired when independent
 - seven-slot bundles: two load/store pipes, two ALUs, multiply/divide, two FMA
   pipes; loads in E3, ALUs in E4, FMA results in E7
+- registers read in the stage before each operand's read stage, typed read
+  ports, and a write register one cycle after W that is a bypass source
 - 128 KB 4-way I-cache, 64 KB 4-way non-blocking D-cache with 8 MSHRs,
   duplicated per load/store pipe
 - next-fetch predictor, 4K-entry BTB, TAGE direction predictor, indirect
@@ -102,14 +107,12 @@ bundle fields).
 
 ## Measured results
 
-Every figure below was measured by the make target named with it. The
-top-level figures (the first eight rows) were measured again after the change
-that starts the guest decoder behind a predicted EXIT (Lodi-DBT
-microarchitecture, section "Decoders"), and so were the layout and
-equivalence rows of the two decoders. Every other row comes from the release
-RTL. The top-level figures come from gcc-built programs, in guest mode or
-through their translations in native mode, checked against Spike where Spike
-models the program.
+Every figure below was measured by the make target named with it, on the RTL
+with the late register read, the decoder hand-over at a predicted EXIT, the
+stride prefetcher and the FPU operand and page walker changes, except where a
+row says otherwise. The top-level figures come from gcc-built programs, in
+guest mode or through their translations in native mode, checked against
+Spike where Spike models the program.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -119,26 +122,28 @@ models the program.
 | data refills outstanding in one runahead episode, 150-cycle memory, 64 B and 4 KB stride | at least 4 | 8 and 8 in guest mode, 8 and 8 in native mode | `make runahead-figure` (`top.runahead_64`, `_4k`, `top.runahead_native_64`, `_4k`) |
 | micro-ops per cycle, seven-slot bundle loop, 0 to 7 words of padding ahead of the loop (the loop head starts its fetch block, as the native code contract requires of a branch target) | at least 6.0 | 6.58 in every variant | `make native-figure` (`top.native_loop_a0` to `_a7`) |
 | bubbles on a translation lookup hit | at most 2 | 2.00 | `make lookup-figure` (`top.native_lookup`) |
-| the four target figures with the stride prefetcher on (`dbtprefetch` 0x441: distance 4, at most 4 MSHRs) | as above | 1.99 guest IPC, 6.58 micro-ops per cycle in every variant, 2.00 bubbles, 8 refills in every runahead variant | `make TOP_BUILD=build/top_prefetch PREFETCH=0x441 ipc native-figure lookup-figure runahead-figure` |
+| the four targets with the stride prefetcher on (distance 4, four MSHRs, set by a CSR write at the start of each program) | as above | guest IPC 1.99; 6.58 micro-ops per cycle in every variant; 2.00 bubbles on a lookup hit; 8 and 8 refills in one runahead episode in guest mode, 8 and 8 in native mode | `make ipc` (`top.pf_ipc`), `make native-figure` (`top.pf_native_loop_a0` to `_a7`), `make lookup-figure` (`top.pf_native_lookup`), `make runahead-figure` (`top.pf_runahead_64`, `_4k`, `top.pf_runahead_native_64`, `_4k`) |
+| prefetch figure: strided kernel, 512 loads 64 bytes apart that all miss, 150-cycle memory | none; prefetched lines must be used by demand loads | table below | `make prefetch-figure` (`top.pf_figure_base`, `_prefetch`, `_runahead`, `_both`) |
+| lines sent in one runahead episode for a linked list at a 256-byte stride, each address loaded from the node before, and then used by the program | none; at least 4 checked | 5 | `make build/top/run/pf_runahead_chase.result` (`top.pf_runahead_chase`) |
 | bubbles on a predicted EXIT into another translation | at most 2 | 1.00 with a next-fetch hit, 1.50 with the BTB only (both 0.00 in release 1.0, whose two bubbles at the exit back to guest code let the fetch queue fill; a round of either loop now takes one cycle less) | `make exit-native-figure` (`top.exit_to_native`), `make exit-btb-figure` (`top.exit_to_native_btb`) |
 | bubbles on a predicted EXIT into another translation, BTB only, fetch queue empty | at most 2 | 3.00 (missed, design review row D1; the microarchitecture description gives 3) | `make exit-btb-empty-figure` (`top.exit_to_native_btb_empty`) |
 | bubbles on a predicted `EXIT x1` back to guest code | 0, as a predicted guest return | 0.00 | `make exit-guest-figure` (`top.exit_to_guest`) |
 | line and branch coverage of the RTL (procedural code) over every top-level test that runs the core, guest and native, and the FPU, native-decoder and page walker benches | 90 %, every cover point | 98.3 % of lines and 97.2 % of branches; every cover point hit but `c_r_stalled`, excluded with its reason | `make coverage` |
 | mutants: 30 one-line faults, each killed by its test or proved equivalent, at most two waived | 30 | 25 killed, 4 proved equivalent in the same run (M09, M15, M16, M17), 1 waived by reading (M31) | `make mutants`, `make mutants-prove` |
 | formal proofs (SymbiYosys) | every run passes | 9 runs pass: 6 full proofs, 3 bounded at 15, 7 and 6 cycles (`formal/README.rst`), on the RTL with the stride prefetcher | `make formal` |
-| clock at the slow corner of ASAP7, full core, synthesis estimate | 400 MHz | met by the estimate with 96 ps to spare; 829,258 cells, 126,046 flops, 128 macros (netlist without buffering: -359 ps) | `make synth` |
-| layout of each unit at 400 MHz, full size with its SRAM macros: every net routed, no router DRC violation, no negative setup slack at the slow corner (WC) or hold slack at the fast one (BC) | 12 units | 11 of 12 units meet every figure at both corners; the issue unit misses setup at WC by about 600 ps after global routing and was not routed (below) | `make pnr`, `make pnr-report` |
-| routed netlist of each unit proved equal to its RTL | 12 units | 11 routed netlists proved, the MMU's both from reset and from any power-up; the issue unit, which has no routed netlist, proved on its synthesized netlist from reset | `make equiv` |
+| clock at the slow corner of ASAP7, full core, synthesis estimate | 400 MHz | met by the estimate with 57 ps to spare; 801,543 cells, 127,781 flops, 128 macros (netlist without buffering: -374 ps) | `make synth` |
+| layout of each unit at 400 MHz, full size with its SRAM macros: every net routed, no router DRC violation, no negative setup slack at the slow corner (WC) or hold slack at the fast one (BC) | 12 units | 12 of 12 units meet every figure at both corners (below) | `make pnr`, `make pnr-report`, `make pnr-UNIT` for the rows run again |
+| routed netlist of each unit proved equal to its RTL | 12 units | 12 routed netlists proved for any power-up of the RTL (`replace` mode), the MMU's also from reset | `make equiv`, `make equiv-UNIT` for the rows run again |
 | full-core netlist from unknown values: top-level tests against Spike, AXI control outputs known after reset | both pass | both pass, with commit logs equal to the RTL runs; no unknown control output in 9,356 and 36,483 cycles after reset | `make gate` |
 
 The layout runs unit by unit because the core, at about 835,000 cells, is far
 past what one layout run can take. The units are not joined into one layout.
 
 The table is the output of `make pnr-report` on the release RTL, except the
-fpu, mmu, lsu and commit rows, which come from `make pnr-fpu`, `make pnr-mmu`,
-`make pnr-lsu` and `make pnr-commit` after the FPU operand and page walker
-changes and with the stride prefetcher (`syn/README.rst`). Cells count every
-placed instance but the macros, tap and fill cells.
+issue, gdec, ndec, fpu, lsu, mmu and commit rows, which come from `make
+pnr-UNIT` after the late register read, the decoder hand-over, the FPU operand
+and page walker changes and the stride prefetcher (`syn/README.rst`). Cells
+count every placed instance but the macros, tap and fill cells.
 
 | Unit | Cells | Macros | Core area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Unrouted | DRC | Status |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
@@ -146,7 +151,7 @@ placed instance but the macros, tap and fill cells.
 | bpu | 168,847 | 54 | 83,401 | 335.1 | 47.1 | 918.8 | 19.2 | 0 | 0 | met |
 | gdec | 23,443 | 0 | 4,871 | 98.5 | 91.0 | 787.3 | 20.3 | 0 | 0 | met |
 | ndec | 19,736 | 0 | 3,733 | 132.0 | 99.9 | 812.6 | 21.2 | 0 | 0 | met |
-| issue | - | - | - | - | - | - | - | - | - | no report |
+| issue | 318,446 | 0 | 62,983 | 201.4 | 80.0 | 970.0 | 20.6 | 0 | 0 | met |
 | int | 28,989 | 0 | 6,750 | 69.4 | 86.8 | 802.5 | 20.0 | 0 | 0 | met |
 | fpu | 50,541 | 0 | 11,863 | 87.4 | 103.6 | 1038.7 | 20.3 | 0 | 0 | met |
 | lsu | 368,234 | 34 | 188,073 | 29.9 | 28.4 | 793.2 | 14.4 | 0 | 0 | met |
@@ -155,15 +160,32 @@ placed instance but the macros, tap and fill cells.
 | runahead | 182 | 0 | 31 | 800.0 | 99.6 | 1129.2 | 24.6 | 0 | 0 | met |
 | biu | 7,684 | 0 | 1,036 | 861.3 | 103.4 | 1165.8 | 23.6 | 0 | 0 | met |
 
-The issue unit (16,062 port bits) misses. After global routing and the
-flow's timing repair its worst setup slack at WC was -598 ps over 1,844
-endpoints, the worst at the register file's write data, with heavy routing
-congestion around the bypass network, and the run was stopped before
-detailed routing. Closing it needs RTL work in the issue unit (a registered
-bypass select or a split register file write), which this release does not
-contain. An earlier attempt on a loaded machine stopped in global placement.
+The issue unit of release 1.0 did not route: after global routing its worst
+setup slack at WC was -598 ps, with a congestion overflow of about 82,000
+around the bypass network. It now reads each operand in the stage before its
+read stage, has read ports only on the files that an operand position can name
+(20 instead of 42), and writes the register files one cycle after W from a
+write register. With the same 16,062 port bits it routes with no violation
+and 201 ps of setup slack at WC (`syn/README.rst`, section "Layout").
 
-The test suite (`make test`) holds 156 top-level tests and figures (guest
+The prefetch figure runs one strided kernel four times, with the prefetcher
+(distance 4, four MSHRs) and runahead (miss timer 16) each off and on. A
+demand miss is a load of the array, outside runahead, that waited for a
+refill, whether it sent the refill or joined one already in flight. The used
+and issued columns are the program's readings of `dbtpfused` and
+`dbtpfissued`. There is no target for this figure.
+
+| Prefetcher | Runahead | Cycles per iteration | Demand misses | Prefetched lines used | Prefetches issued |
+| --- | --- | ---: | ---: | ---: | ---: |
+| off | off | 180.1 | 512 of 512 | - | - |
+| on | off | 52.1 | 130 of 512 | 477 | 477 |
+| off | on | 32.1 | 1 of 512 | - | - |
+| on | on | 28.9 | 108 of 512 | 319 | 319 |
+
+The first four lines of each page are never prefetched, because a request
+never leaves the page of the load that made it.
+
+The test suite (`make test`) holds 222 top-level tests and figures (guest
 programs against Spike, native programs against Spike at every commit point
 and against the reference model at every bundle, directed and random, and
 self-checking feature tests) and 13 unit testbench runs (FPU against
@@ -190,13 +212,24 @@ release are below.
   episode and miss the runahead target of four refills, while the same sum with
   the add one bundle later (`top.runahead_native_next_bundle`) reaches 8.
 - Mutant M31 survives its test and is waived as equivalent by reading, the
-  only waived row (`dv/mutants/README.rst`).
+  only waived row. Rows M33 (a tag check of the prefetcher allowed to take a
+  pipe's port at any time) and M38 (a condition of the guest decoder's block
+  alignment forced true) survive their tests and are neither killed nor
+  proved; both are listed in `dv/known_failures.txt` with what was tried
+  (`dv/mutants/README.rst`).
+- The prefetcher's training treats the repeated address of a load replayed
+  after a runahead exit as a stride of zero, which clears the entry's
+  confidence. A linked list in which every node misses therefore never gets a
+  prediction in runahead. With its first four nodes cached the walk becomes
+  confident and each episode sends 4 to 5 predicted lines
+  (`top.pf_runahead_chase`).
 - The lookup refill engine serves one refill and one pending miss at a time,
   so a translated routine that is called late in a loop of several
   untranslated call sites can take several visits before its entry arrives.
-- The issue unit's layout misses setup at the slow corner by about 600 ps
-  after global routing and was not routed, so it has no routed netlist (see
-  "Measured results"). Its synthesized netlist is proved equal to its RTL.
+- The load/store unit meets setup at WC after layout with 29.9 ps, and its
+  synthesis estimate is 36 ps, under the 50 ps that the synthesis notes call
+  safe for a unit run alone. Its worst path is the E3 load result, which now
+  also drives the prefetcher's check of marked lines.
 - Layout runs unit by unit and the units are not joined, so the paths between
   units, among them the D-cache address path from the W flush decision through
   the issue unit, are timed only by the synthesis estimate of the full core.
