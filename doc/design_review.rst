@@ -372,7 +372,9 @@ test is not yet in the suite says so.
        cycle, before the hold can end.
      - ``top.pf_stream_native``: the stream from 150-cycle memory with the
        prefetcher on, ``dbtpfissued`` and ``dbtpfused`` growing with the loop.
-       The same loop in a native runahead episode is not tested
+       The same loop in a native runahead episode is not tested.
+       ``top.pf_check_cost``: loads held in E2 by store drains, outside any
+       refill wait, take as many cycles with the prefetcher on as off
    * - 26
      - A prefetch allocates its MSHR, waits for the write response of a
        writeback of its line, and the range is written to cover the line

@@ -1422,6 +1422,9 @@ reaches.
    * - ``pf_held_check``
      - Spike
      - tag checks against a load held in E2: a divide, and in a second loop a demand miss 4 KB on each time, holds W behind seven bundles of two loads over a cached page, while the requests of those loads wait with no idle port. A check may take the port only during a refill wait before its last beat, and a check in the last cycle of a hold would give the held load another set's tag row
+   * - ``pf_check_cost``
+     - self, cycles
+     - row 25: sixteen loads of distinct cached lines behind four stores, whose drains take the loads' array ports and hold them in E2 for a cycle outside any refill wait. Every request is dropped as cached, none is issued, and the loop must take exactly as many cycles with the prefetcher on as off
    * - ``pf_runahead_guest``, ``pf_runahead_native``
      - Spike
      - the prefetcher and runahead together on a stream that misses, with 150-cycle memory
@@ -1658,8 +1661,8 @@ Every ``pf_`` test above was run in the simulator on the RTL with the
 prefetcher, and all pass. ``make ipc``, ``native-figure``, ``lookup-figure``,
 ``runahead-figure`` and ``prefetch-figure`` were run on it, and the four
 targets hold with the prefetcher on as without it. The six mutant rows of the
-prefetcher (M32 to M37) were run against their tests: five are killed and M33
-survives (``dv/mutants/README.rst``). The coverage model ran with the
+prefetcher (M32 to M37) were run against their tests, and all six are killed,
+M33 by ``pf_check_cost``. The coverage model ran with the
 prefetcher's tests included (section "Coverage").
 
 These were not run: a prefetch that waits for a writeback's response when

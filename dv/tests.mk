@@ -84,6 +84,11 @@ PF_MODEL_TESTS := pf_model_error_silent pf_model_join_error pf_model_join_runahe
   pf_model_reset pf_model_cap
 TOP_SELF_TESTS += $(PF_MODEL_TESTS)
 
+# A tag check takes no cycle from a load held in E2 outside a refill wait, so
+# a dense load block behind store drains runs as fast with the prefetcher on
+TOP_SELF_TESTS += pf_check_cost
+TOP_ARGS_pf_check_cost := +ready_percent=100 +valid_percent=100
+
 # Prefetch figure: the strided kernel with the prefetcher off and on, and
 # runahead off and on, 150-cycle memory, the array watched line by line
 PF_FIGURE_TESTS := pf_figure_base pf_figure_prefetch pf_figure_runahead pf_figure_both
