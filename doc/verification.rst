@@ -1421,7 +1421,7 @@ reaches.
      - row 27: the three counters written with the prefetcher off, read back and counted on exactly; ``dbtpfdropped`` written in the middle of a stream with MSHRLIMIT 0, after which it must hold the written value plus the requests after the write and at most the ten still waiting
    * - ``pf_held_check``
      - Spike
-     - tag checks against a load held in E2: a divide, and in a second loop a demand miss 4 KB on each time, holds W behind seven bundles of two loads over a cached page, while the requests of those loads wait with no idle port. A check may take the port only during a refill wait before its last beat, and a check in the last cycle of a hold would give the held load another set's tag row
+     - tag checks against a load held in E2: a divide, and in a second loop a demand miss 4 KB on each time, holds W behind seven bundles of two loads over a cached page, while the requests of those loads wait with no idle port. A check may take the port only during a refill wait before its last beat. A load whose array read a check takes reads its row again, so the values stay right either way, and the cost in cycles is checked by ``pf_check_cost``
    * - ``pf_check_cost``
      - self, cycles
      - row 25: sixteen loads of distinct cached lines behind four stores, whose drains take the loads' array ports and hold them in E2 for a cycle outside any refill wait. Every request is dropped as cached, none is issued, and the loop must take exactly as many cycles with the prefetcher on as off

@@ -2,9 +2,7 @@
 // seven bundles of two loads, so when the divide holds W, the stages from E7
 // to E2 hold loads and the requests of those past E3 wait in the queue with
 // no idle tag port. That hold is no refill wait, so no check may take the
-// port: a check in its last cycle would hand the load held in E2 the tag row
-// of the request's set, where a line of the same page hits with the wrong
-// data. A second loop holds W on a demand refill instead, where checks are
+// port. A second loop holds W on a demand refill instead, where checks are
 // allowed until its last beat arrives. The reference checks every value.
 #define PF_DATA_PAGES 1
 #include "prefetch_stream.h"
