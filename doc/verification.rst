@@ -1613,7 +1613,6 @@ the simulator only through the macros in ``tools/``.
      - the lookup-hit bubbles, also with the prefetcher on
    * - ``prefetch-figure``
      - the four runs of the prefetch figure and their table
-     - the lookup-hit bubbles
    * - ``exit-btb-empty-figure``
      - the exit bubbles with the fetch queue empty (row D1)
    * - ``test-native``
