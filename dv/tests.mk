@@ -838,6 +838,15 @@ NATIVE_ARGS_pf_held_check = $(call pf_guards,pf_held_check)
 NATIVE_EXPECT_pf_held_check := --min-native-commits 0 --expect "^console: prefetch: issued"
 $(NATIVE_PROG)/pf_held_check.elf: $(PF_HEADERS)
 
+# Requests dropped after waiting: cleared when the prefetcher is turned off,
+# and by a range written before their allocation, with no read of them
+NATIVE_SELF_TESTS += pf_drop_late
+NATIVE_MIN_COMMITS_pf_drop_late := 0
+NATIVE_ARGS_pf_drop_late = $(call pf_guards,pf_drop_late) +page_rule=1 \
+  +forbid2_low=$(call native_symbol,pf_drop_late,pf_late_low) +forbid2_high=$(call native_symbol,pf_drop_late,pf_late_high)
+NATIVE_EXPECT_pf_drop_late := --expect "^console: pf_drop_late: done"
+$(NATIVE_PROG)/pf_drop_late.elf: $(PF_HEADERS)
+
 native_program = $(or $(NATIVE_PROGRAM_$(1)),$(1))
 native_check = $(or $(NATIVE_CHECK_$(1)),$(if $(filter $(1),$(NATIVE_SELF_TESTS)),nself,nspike))
 native_sim_args = -f $(TOP_CORE_LIST) $(addprefix -f ,$(TOP_CHECKER_LIST)) -f $(TOP_TB_LIST) \
