@@ -1645,10 +1645,11 @@ results and prints one row per unit. The fragment is
    * - Runs in the coverage model
      - Count
    * - guest-mode tests and figures (``TOP_TESTS``)
-     - 77
+     - 88
    * - native tests and figures (``NATIVE_TESTS``), with firmware, profiling,
-       alias, code-modification and native runahead tests among them
-     - 52
+       alias, code-modification and native runahead tests among them, and the
+       prefetcher's tests that run through the native flow
+     - 96
    * - FPU bench, seeds 1 to 3
      - 3
    * - native-decoder bench, seeds 1 to 4
@@ -1712,9 +1713,10 @@ and its other arm still counts.
 Results
 ^^^^^^^
 
-The table was measured by ``make coverage`` on this tree with the runs listed
-above: 129 top-level tests (77 guest-mode and 52 native) and 8 unit bench runs,
-137 runs in all, none of which failed.
+The table was measured by ``make coverage`` on the RTL with the stride
+prefetcher, with the runs listed above: 184 top-level tests (88 guest-mode
+and 96 through the native flow) and 8 unit bench runs, 192 runs in all, none
+of which failed.
 
 .. list-table::
    :header-rows: 1
@@ -1725,39 +1727,39 @@ above: 129 top-level tests (77 guest-mode and 52 native) and 8 unit bench runs,
      - Branches
      - Branch %
    * - biu
-     - 62/62
+     - 68/68
      - 100.0
-     - 30/30
+     - 32/32
      - 100.0
    * - bpu
-     - 691/700
+     - 694/703
      - 98.7
      - 217/222
      - 97.7
    * - commit
-     - 911/949
-     - 96.0
-     - 249/262
-     - 95.0
+     - 951/987
+     - 96.4
+     - 261/274
+     - 95.3
    * - fetch
-     - 550/562
-     - 97.9
-     - 187/196
-     - 95.4
+     - 550/564
+     - 97.5
+     - 186/196
+     - 94.9
    * - fpu
      - 542/550
      - 98.5
      - 182/184
      - 98.9
    * - gdec
-     - 691/702
+     - 693/704
      - 98.4
      - 157/162
      - 96.9
    * - int
-     - 314/314
+     - 319/319
      - 100.0
-     - 78/78
+     - 80/80
      - 100.0
    * - issue
      - 478/484
@@ -1765,20 +1767,20 @@ above: 129 top-level tests (77 guest-mode and 52 native) and 8 unit bench runs,
      - 127/132
      - 96.2
    * - lsu
-     - 1447/1472
-     - 98.3
-     - 403/416
-     - 96.9
+     - 1840/1861
+     - 98.9
+     - 512/524
+     - 97.7
    * - mmu
      - 458/460
      - 99.6
      - 115/115
      - 100.0
    * - ndec
-     - 467/471
+     - 468/473
+     - 98.9
+     - 129/130
      - 99.2
-     - 130/130
-     - 100.0
    * - ram
      - 5/5
      - 100.0
@@ -1790,10 +1792,27 @@ above: 129 top-level tests (77 guest-mode and 52 native) and 8 unit bench runs,
      - 7/8
      - 87.5
    * - total
-     - 6648/6763
-     - 98.3
-     - 1886/1939
-     - 97.3
+     - 7098/7210
+     - 98.4
+     - 2009/2063
+     - 97.4
+
+The report also counts the lines that the prefetcher added since release 1.0
+on their own (``COVERAGE_SINCE``, taken from ``git diff``): 448 of 448 lines
+and 122 of 122 branch arms ran, in the prefetcher's three files and in its
+lines of ``lod_lsu``, ``lod_lsu_arrays``, ``lod_lsu_fill_drive``,
+``lod_lsu_miss``, ``lod_lsu_pipe``, ``lod_commit`` and ``lod_commit_dbt``. No
+exclusion was added for them. The cover points of the prefetch checker
+(``COVERAGE_CHECKER_COVERS``) must be hit like the bench's, and all were:
+every drop reason (page, page in runahead, device, range before the queue and
+at allocation, duplicate, full, cached, in flight, cleared), an issued
+request, a demand load merging into a prefetch's MSHR, and an error response
+on a prefetch with and without a demand access joined. The fewest hits were
+the clear (1, in ``pf_drop_late``) and the range at allocation (3, the same
+test), which a first run without that test missed.
+
+Release 1.0 measured 98.3 % of 6,763 lines and 97.3 % of 1,939 branches, with
+129 top-level tests and the same 8 unit runs.
 
 The native tests and the two new walker tests raise the total from 95.7 % of
 lines and 95.0 % of branches, the figures of the guest-mode tests with the FPU
