@@ -1216,6 +1216,9 @@ reaches.
    * - ``pf_held_check``
      - Spike
      - tag checks against a load held in E2: a divide, and in a second loop a demand miss 4 KB on each time, holds W behind seven bundles of two loads over a cached page, while the requests of those loads wait with no idle port. A check may take the port only during a refill wait before its last beat, and a check in the last cycle of a hold would give the held load another set's tag row
+   * - ``pf_drop_late``
+     - self, counters, bus
+     - requests that wait (MSHRLIMIT 0) until the prefetcher is turned off (cleared), and requests that wait while the range is written over their page and MSHRLIMIT then goes to 4 (range at allocation); nothing issued and none of their lines read
    * - ``pf_runahead_guest``, ``pf_runahead_native``
      - Spike
      - the prefetcher and runahead together on a stream that misses, with 150-cycle memory
