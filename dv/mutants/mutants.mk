@@ -35,12 +35,14 @@ mutants:
 # Equivalence proofs of the rows marked equivalent. CI runs them beside the
 # coverage run, and a row marked equivalent passes only when its proof closes
 # in that run.
-MUTANT_PROOFS ?= M15 M16 M17
+MUTANT_PROOFS ?= M15 M16 M17 M38
 MUTANT_PROOF_BUDGET ?= 1800
 MUTANT_PROOF_M15 := --method checker --mode reset --top lod_gdec --files rtl/lod_pkg.sv \
   rtl/lod_gdec_align.sv rtl/lod_gdec_decode.sv rtl/lod_gdec_expand.sv rtl/lod_gdec.sv
 MUTANT_PROOF_M16 := --method induction --engine kind --files rtl/lod_pkg.sv rtl/lod_bpu_pkg.sv
 MUTANT_PROOF_M17 := --method induction --files rtl/lod_pkg.sv --differ "owner_q:u_gold.state_q != 3'd0"
+MUTANT_PROOF_M38 := --method checker --mode reset --top lod_gdec_queue_loop --files rtl/lod_pkg.sv \
+  rtl/lod_fetch_queue.sv rtl/lod_gdec_expand.sv rtl/lod_gdec_align.sv dv/mutants/lod_gdec_queue_loop.sv
 
 .PHONY: mutants-prove $(addprefix mutants-prove-,$(MUTANT_PROOFS))
 mutants-prove: $(addprefix mutants-prove-,$(MUTANT_PROOFS))
