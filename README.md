@@ -212,11 +212,7 @@ release are below.
   episode and miss the runahead target of four refills, while the same sum with
   the add one bundle later (`top.runahead_native_next_bundle`) reaches 8.
 - Mutant M31 survives its test and is waived as equivalent by reading, the
-  only waived row. Rows M33 (a tag check of the prefetcher allowed to take a
-  pipe's port at any time) and M38 (a condition of the guest decoder's block
-  alignment forced true) survive their tests and are neither killed nor
-  proved; both are listed in `dv/known_failures.txt` with what was tried
-  (`dv/mutants/README.rst`).
+  only waived row (`dv/mutants/README.rst`).
 - The prefetcher's training treats the repeated address of a load replayed
   after a runahead exit as a stride of zero, which clears the entry's
   confidence. A linked list in which every node misses therefore never gets a
