@@ -1970,10 +1970,11 @@ Results
 ^^^^^^^
 
 The figures below come from one run of ``make gate`` on the netlist of the RTL
-with the late register read in the issue unit (785,527 cells, 123,648 flops,
-128 macros), with the six checkers above and one simulator thread. The host
-was shared with other jobs, and CPU time is the better guide to what a run
-costs. Peak memory is that of the whole run.
+with the late register read, the decoder hand-over, the stride prefetcher and
+the FPU operand and page walker changes (801,543 cells, 127,781 flops, 128
+macros), with the six checkers above and one simulator thread. The host was
+shared with other jobs, and CPU time is the better guide to what a run costs.
+Peak memory is that of the whole run.
 
 .. list-table::
    :header-rows: 1
@@ -1989,16 +1990,21 @@ costs. Peak memory is that of the whole run.
      - 9,366
      - pass: 2,395 instructions and 555 stores match Spike
      - none in 9,356 cycles
-     - 2 min 16 s
-     - 2 min 59 s
-     - 2.4 GB
+     - 2 min 5 s
+     - 3 min 21 s
+     - 2.6 GB
    * - ``native_basic``
-     - 36,493
-     - pass: 7,160 guest records and 1,672 native commits match Spike, 10,605 bundles match the reference model
-     - none in 36,483 cycles
-     - 6 min 37 s
-     - 7 min 16 s
-     - 2.5 GB
+     - 36,179
+     - pass: 7,154 guest records and 1,672 native commits match Spike, 10,605 bundles match the reference model
+     - none in 36,169 cycles
+     - 8 min 2 s
+     - 7 min 11 s
+     - 2.4 GB
+
+The commit logs of both runs are equal, byte for byte, to those of the RTL
+runs of the same tree. With the late register read alone (785,527 cells,
+123,648 flops) both tests passed too, in 9,366 and 36,493 cycles, with no
+unknown control output and commit logs equal to the RTL runs.
 
 The commit logs of both runs are equal, byte for byte, to those of the RTL
 runs of the same tree. The release RTL's netlist (829,258 cells, 126,046
