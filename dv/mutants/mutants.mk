@@ -8,7 +8,10 @@ MUTANT_JOBS ?= $(JOBS)
 MUTANT_UNITS ?=
 # Make target that must kill each unit's mutants, where it is not the top-level suite
 MUTANT_TESTS ?= fpu=test-unit-fpu ndec=test-unit-ndec
-MUTANT_FLAGS ?=
+# A mutant that prints an error on every cycle runs far slower than its
+# baseline, and on a loaded host 120 s was seen to end such a run (M29) before
+# the test's own verdict
+MUTANT_FLAGS ?= --timeout-floor 600
 
 .PHONY: mutants mutants-draw mutants-draw-prefetch
 
