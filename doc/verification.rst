@@ -1722,6 +1722,36 @@ equivalence runs of the other units. No test measures the BTB-only exit to
 guest code that the exit table of the microarchitecture description puts at
 one bubble.
 
+Runs of the merged tree
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The late register read, the decoder hand-over, the stride prefetcher and the
+FPU operand and page walker changes were merged into one tree and checked
+together. On that tree ``make test`` passed every result but the two known
+failures of ``runahead_native_same_bundle``, and ``make synth`` and ``make
+gate`` gave the figures in the synthesis notes and under "Netlist
+simulation". One run of ``bash .ci/run`` on a clean clone of it, with
+``CI=true`` and an empty ``HOME``, on a host shared with other jobs, took
+2,623 s of wall time (16,788 s of user CPU time), of which the test step took
+1,279 s, coverage 1,261 s beside the mutants, the coverage build 1,209 s and
+the formal proofs 596 s. It ended with 269 passed and 2 failed:
+
+* mutant M29 reached its time limit of 138 s with no verdict, because the
+  mutant prints an error in every cycle and the host was loaded. Run again
+  alone it was killed by ``memcpy`` in about two minutes, and the floor of the
+  time limit is now 600 s;
+* coverage stopped at the cover point ``c_drop_range_alloc`` of the prefetch
+  checker, which no test of that clone reached. ``pf_drop_late``, added after
+  the clone, hits it three times in the coverage model of the same RTL.
+
+Coverage in that run was 98.4 % of lines and 97.4 % of branches over 223
+runs, and every line and branch arm that the changes added ran. After the
+clone the tree gained ``pf_check_cost`` (which kills M33), ``pf_drop_late``,
+the proof of M38 and documents. Those two tests, ``pf_held_check``, the
+mutants M29, M33 and M38, the proof of M38, ``make lint`` and ``make elab``
+were run on the final tree and pass, and no RTL or testbench file changed
+after the clone. A whole ``.ci/run`` of the final tree was not run.
+
 Continuous integration
 ----------------------
 

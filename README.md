@@ -128,8 +128,8 @@ Spike where Spike models the program.
 | bubbles on a predicted EXIT into another translation | at most 2 | 1.00 with a next-fetch hit, 1.50 with the BTB only (both 0.00 in release 1.0, whose two bubbles at the exit back to guest code let the fetch queue fill; a round of either loop now takes one cycle less) | `make exit-native-figure` (`top.exit_to_native`), `make exit-btb-figure` (`top.exit_to_native_btb`) |
 | bubbles on a predicted EXIT into another translation, BTB only, fetch queue empty | at most 2 | 3.00 (missed, design review row D1; the microarchitecture description gives 3) | `make exit-btb-empty-figure` (`top.exit_to_native_btb_empty`) |
 | bubbles on a predicted `EXIT x1` back to guest code | 0, as a predicted guest return | 0.00 | `make exit-guest-figure` (`top.exit_to_guest`) |
-| line and branch coverage of the RTL (procedural code) over every top-level test that runs the core, guest and native, and the FPU, native-decoder and page walker benches | 90 %, every cover point | 98.3 % of lines and 97.2 % of branches; every cover point hit but `c_r_stalled`, excluded with its reason | `make coverage` |
-| mutants: 30 one-line faults, each killed by its test or proved equivalent, at most two waived | 30 | 25 killed, 4 proved equivalent in the same run (M09, M15, M16, M17), 1 waived by reading (M31) | `make mutants`, `make mutants-prove` |
+| line and branch coverage of the RTL (procedural code) over every top-level test that runs the core, guest and native, and the FPU, native-decoder and page walker benches | 90 %, every cover point | 98.4 % of lines and 97.4 % of branches over 223 runs, every line and branch arm that the late register read and the prefetcher added included; every cover point hit but `c_r_stalled`, excluded with its reason (Lodi-DBT verification, section "Runs of the merged tree") | `make coverage` |
+| mutants: 30 one-line faults drawn across the units, and 6 more on the prefetcher's lines, each killed by its test or proved equivalent, at most two waived | 36 | 31 killed, 4 proved equivalent (M15, M16, M17, M38), 1 waived by reading (M31) | `make mutants`, `make mutants-prove` |
 | formal proofs (SymbiYosys) | every run passes | 9 runs pass: 6 full proofs, 3 bounded at 15, 7 and 6 cycles (`formal/README.rst`), on the RTL with the stride prefetcher | `make formal` |
 | clock at the slow corner of ASAP7, full core, synthesis estimate | 400 MHz | met by the estimate with 57 ps to spare; 801,543 cells, 127,781 flops, 128 macros (netlist without buffering: -374 ps) | `make synth` |
 | layout of each unit at 400 MHz, full size with its SRAM macros: every net routed, no router DRC violation, no negative setup slack at the slow corner (WC) or hold slack at the fast one (BC) | 12 units | 12 of 12 units meet every figure at both corners (below) | `make pnr`, `make pnr-report`, `make pnr-UNIT` for the rows run again |
