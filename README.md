@@ -185,7 +185,7 @@ and issued columns are the program's readings of `dbtpfused` and
 The first four lines of each page are never prefetched, because a request
 never leaves the page of the load that made it.
 
-The test suite (`make test`) holds 222 top-level tests and figures (guest
+The test suite (`make test`) holds 224 top-level tests and figures (guest
 programs against Spike, native programs against Spike at every commit point
 and against the reference model at every bundle, directed and random, and
 self-checking feature tests) and 13 unit testbench runs (FPU against
