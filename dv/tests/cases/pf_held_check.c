@@ -10,6 +10,37 @@
 #define ITERATIONS 60
 #define MISS_BASE  0x81000000ul
 
+// Fourteen loads of one line and their sum into t0, shared by both loops
+#define HELD_LOADS \
+  "  ld a3, 0(a0)\n" \
+  "  ld a4, 8(a0)\n" \
+  "  ld a5, 16(a0)\n" \
+  "  ld a6, 24(a0)\n" \
+  "  ld a7, 32(a0)\n" \
+  "  ld t2, 40(a0)\n" \
+  "  ld t3, 48(a0)\n" \
+  "  ld t5, 56(a0)\n" \
+  "  ld t6, 64(a0)\n" \
+  "  ld s2, 72(a0)\n" \
+  "  ld s3, 80(a0)\n" \
+  "  ld s4, 88(a0)\n" \
+  "  ld s5, 96(a0)\n" \
+  "  ld s6, 104(a0)\n" \
+  "  add t0, t0, a3\n" \
+  "  add t0, t0, a4\n" \
+  "  add t0, t0, a5\n" \
+  "  add t0, t0, a6\n" \
+  "  add t0, t0, a7\n" \
+  "  add t0, t0, t2\n" \
+  "  add t0, t0, t3\n" \
+  "  add t0, t0, t5\n" \
+  "  add t0, t0, t6\n" \
+  "  add t0, t0, s2\n" \
+  "  add t0, t0, s3\n" \
+  "  add t0, t0, s4\n" \
+  "  add t0, t0, s5\n" \
+  "  add t0, t0, s6\n"
+
 // a0 address, a1 count, a2 divisor; returns the sum in a0. The divide is
 // followed by seven bundles of two loads, so while it waits in W the stages
 // from E7 to E2 all hold loads.
@@ -21,34 +52,7 @@ asm(
   "  li t4, 1000000007\n"
   "1:\n"
   "  div t4, t4, a2\n"
-  "  ld a3, 0(a0)\n"
-  "  ld a4, 8(a0)\n"
-  "  ld a5, 16(a0)\n"
-  "  ld a6, 24(a0)\n"
-  "  ld a7, 32(a0)\n"
-  "  ld t2, 40(a0)\n"
-  "  ld t3, 48(a0)\n"
-  "  ld t5, 56(a0)\n"
-  "  ld t6, 64(a0)\n"
-  "  ld s2, 72(a0)\n"
-  "  ld s3, 80(a0)\n"
-  "  ld s4, 88(a0)\n"
-  "  ld s5, 96(a0)\n"
-  "  ld s6, 104(a0)\n"
-  "  add t0, t0, a3\n"
-  "  add t0, t0, a4\n"
-  "  add t0, t0, a5\n"
-  "  add t0, t0, a6\n"
-  "  add t0, t0, a7\n"
-  "  add t0, t0, t2\n"
-  "  add t0, t0, t3\n"
-  "  add t0, t0, t5\n"
-  "  add t0, t0, t6\n"
-  "  add t0, t0, s2\n"
-  "  add t0, t0, s3\n"
-  "  add t0, t0, s4\n"
-  "  add t0, t0, s5\n"
-  "  add t0, t0, s6\n"
+  HELD_LOADS
   "  addi t4, t4, 1000\n"
   "  addi a0, a0, 64\n"
   "  addi a1, a1, -1\n"
@@ -69,34 +73,7 @@ asm(
   "  li t4, 0\n"
   "1:\n"
   "  ld t4, 0(a2)\n"
-  "  ld a3, 0(a0)\n"
-  "  ld a4, 8(a0)\n"
-  "  ld a5, 16(a0)\n"
-  "  ld a6, 24(a0)\n"
-  "  ld a7, 32(a0)\n"
-  "  ld t2, 40(a0)\n"
-  "  ld t3, 48(a0)\n"
-  "  ld t5, 56(a0)\n"
-  "  ld t6, 64(a0)\n"
-  "  ld s2, 72(a0)\n"
-  "  ld s3, 80(a0)\n"
-  "  ld s4, 88(a0)\n"
-  "  ld s5, 96(a0)\n"
-  "  ld s6, 104(a0)\n"
-  "  add t0, t0, a3\n"
-  "  add t0, t0, a4\n"
-  "  add t0, t0, a5\n"
-  "  add t0, t0, a6\n"
-  "  add t0, t0, a7\n"
-  "  add t0, t0, t2\n"
-  "  add t0, t0, t3\n"
-  "  add t0, t0, t5\n"
-  "  add t0, t0, t6\n"
-  "  add t0, t0, s2\n"
-  "  add t0, t0, s3\n"
-  "  add t0, t0, s4\n"
-  "  add t0, t0, s5\n"
-  "  add t0, t0, s6\n"
+  HELD_LOADS
   "  add t0, t0, t4\n"
   "  li t4, 4096\n"
   "  add a2, a2, t4\n"
