@@ -1037,11 +1037,16 @@ arithmetic and fused forms, ``fcvt.d.l`` and ``fcvt.d.lu``, and ``fmv.x.d``,
 always with the rounding mode from ``frm``. Their encodings equal the
 translator's encodings of the same guest instructions.
 
-The native runs call every routine four times before the checked rounds,
-through one register jump, so the lookup cache holds the routines and a
-single return site. ``--checked-native`` of the comparison then fails the test
-if any instruction of the routines retires in guest mode between
-``checked_begin`` and ``checked_end``. A commit point whose next guest
+The native runs call every routine before the checked rounds, through one
+register jump, so the lookup cache holds the routines and a single return
+site. The first call runs in guest mode and installs the lookup entry, and the
+second runs the translation. ``late_read_rewrite_native`` stops there, because
+from the third call on a routine called again right away takes the same
+cycles every time. ``late_read_distance_native``, ``late_read_hold_native``
+and ``late_read_held_native`` make four calls, and in the hold sweep each of
+them meets other memory timing. ``--checked-native`` of the comparison then
+fails the test if any instruction of the routines retires in guest mode
+between ``checked_begin`` and ``checked_end``. A commit point whose next guest
 instruction traps is accepted with the guest PC of that instruction, as
 neither log retires it and the reference continues at the trap vector.
 
