@@ -1286,7 +1286,7 @@ Walk hand-over
 
 ``walk_handover`` makes a walk restart after a ``satp`` write and meet the
 other walk of its page, which is cover point ``c_walk_handover`` of the MMU
-checker. Each of 8 rounds enters the end of a code page that both address
+checker. Each of 5 rounds enters the end of a code page that both address
 spaces map, at a branch that the predictor has never seen, so it is predicted
 not taken and is taken. The load after it runs only on the wrong path and
 starts a data walk of the next page under ASID A, through page-table lines
@@ -1296,7 +1296,9 @@ no-ops into the next page and walks it under B, and an SFENCE.VMA of another
 page makes both walks stale. The data walk then restarts under B while the
 fetch walk is in flight. The next page holds different code in A and B, and
 Spike checks that B's code runs and then A's again after a switch back without
-a flush.
+a flush. The code page holds eight such pairs of branch and load in a row, and
+each round enters at the next pair, so the pairs behind it lie on its wrong
+path.
 
 Two routes did not reach the hand-over, and the test avoids both. A DTLB miss
 holds every later load and store until its fill, also when the load that
@@ -1304,7 +1306,9 @@ missed was killed, so nothing may wait on memory between the wrong-path load
 and the SFENCE.VMA. A second DTLB miss of the same page starts no walk while
 the stale walk of that page is in flight, so the other walk has to come from
 fetch. The Verilator coverage model run on this test alone counted
-``c_walk_handover`` 7 times, once in every round after the first.
+``c_walk_handover`` 4 times, once in every round after the first. Rounds
+beyond the fifth covered no further line or branch in that model, and with 4
+rounds five lines and branches were left uncovered.
 
 Stride prefetcher tests
 -----------------------

@@ -4,7 +4,7 @@
 #define CODE_VA 0x1fffff000ul
 #define NEXT_VA 0x200000000ul
 #define OTHER_VA 0xc0000000ul
-#define ROUNDS 8
+#define ROUNDS 5
 #define EVICT_STRIDE 0x40000ul
 #define EVICT_LINES 16
 #define ASID_A 1ul
@@ -31,7 +31,8 @@ static uint64_t results[ROUNDS][2];
 // page and starts its walk under B. The SFENCE.VMA then makes both walks
 // stale, and the data walk restarts under B while the fetch walk of the same
 // page is in flight. No load or store may sit between the two: the DTLB holds
-// every access behind its miss until the data walk fills it.
+// every access behind its miss until the data walk fills it. The entries
+// behind the one a round enters lie on its wrong path, so all eight stay.
 asm(
   "  .section .text.mapped, \"ax\"\n"
   "  .option push\n"
