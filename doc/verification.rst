@@ -1040,15 +1040,18 @@ translator's encodings of the same guest instructions.
 The native runs call every routine before the checked rounds, through one
 register jump, so the lookup cache holds the routines and a single return
 site. The first call runs in guest mode and installs the lookup entry, and the
-second runs the translation. ``late_read_rewrite_native`` stops there, because
-from the third call on a routine called again right away takes the same
-cycles every time. ``late_read_distance_native``, ``late_read_hold_native``
-and ``late_read_held_native`` make four calls, and in the hold sweep each of
-them meets other memory timing. ``--checked-native`` of the comparison then
-fails the test if any instruction of the routines retires in guest mode
-between ``checked_begin`` and ``checked_end``. A commit point whose next guest
-instruction traps is accepted with the guest PC of that instruction, as
-neither log retires it and the reference continues at the trap vector.
+second runs the translation. ``late_read_rewrite_native`` stops there. A third
+and a fourth call right after the second took the same number of cycles as
+each other in all but one of its 162 routines, and its coverage run covered
+the same lines and branches without them. ``late_read_distance_native``,
+``late_read_hold_native`` and ``late_read_held_native`` make four calls. In
+the hold sweep each call meets other memory timing, and with fewer calls the
+distance sweep left lines and branches of the predictor update uncovered.
+``--checked-native`` of the comparison then fails the test if any instruction
+of the routines retires in guest mode between ``checked_begin`` and
+``checked_end``. A commit point whose next guest instruction traps is accepted
+with the guest PC of that instruction, as neither log retires it and the
+reference continues at the trap vector.
 
 None of these tests has been run on a design without write-through, without
 moving selects or with the checkpoint taken in the commit bundle's W cycle,
