@@ -250,7 +250,7 @@ top_sim_args = -f $(TOP_CORE_LIST) $(addprefix -f ,$(TOP_CHECKER_LIST)) -f $(TOP
   +commit_log=$(TOP_RUN)/$(1).commit +store_log=$(TOP_RUN)/$(1).stores $(TOP_ARGS_$(1)) $$(cat $(TOP_PROG)/$(call top_program,$(1)).window)
 top_simulate = $(if $(filter random,$(TOP_START_$(1))),\
   $(call sim_run_random,$(call top_sim_args,$(1)),lod_tb_top,$(call top_seed,$(1)),lod_core),\
-  $(call sim_run,$(call top_sim_args,$(1)),lod_tb_top,$(call top_seed,$(1))))
+  $(call sim_run_shared,$(call top_sim_args,$(1)),lod_tb_top,$(call top_seed,$(1))))
 
 .PHONY: test-top ipc runahead-figure prefetch-figure spike-logs mem-selftest compare-selftest top-programs
 
@@ -330,7 +330,7 @@ endef
 $(foreach test,$(TOP_TESTS),$(eval $(call top_test_rule,$(test))))
 
 $(TOP_RUN)/%.result:
-	@$(call top_simulate,$*) > $(TOP_RUN)/$*.log 2>&1; status=$$?; \
+	@$(call top_simulate,$*) > $(TOP_RUN)/$*.log 2>&1; status=$$?; echo $$SECONDS > $(TOP_RUN)/$*.seconds; \
 	case "$(call top_check,$*)" in \
 	spike) $(PYTHON) $(TOP_SCRIPTS)/compare.py $(TOP_RUN)/$*.commit \
 	         $(TOP_PROG)/$(call top_program,$*).spike --stores $(TOP_RUN)/$*.stores --sim-log $(TOP_RUN)/$*.log \
@@ -1086,8 +1086,8 @@ $(TOP_RUN)/$(1).result: $(NATIVE_PROG)/$(call native_program,$(1)).hex $(NATIVE_
   $(NATIVE_PROG)/$(call native_program,$(1)).skip $(NATIVE_PROG)/$(call native_program,$(1)).syms \
   $(if $(filter nspike,$(call native_check,$(1))),$(NATIVE_PROG)/$(call native_program,$(1)).spike) \
   $(TOP_SOURCES) $(TOP_SCRIPTS)/native_compare.py | $(TOP_RUN)
-	@$$(call sim_run,$(call native_sim_args,$(1)),lod_tb_top,$(or $(NATIVE_SEED_$(1)),1)) > $(TOP_RUN)/$(1).log 2>&1; \
-	status=$$$$?; \
+	@$$(call sim_run_shared,$(call native_sim_args,$(1)),lod_tb_top,$(or $(NATIVE_SEED_$(1)),1)) > $(TOP_RUN)/$(1).log 2>&1; \
+	status=$$$$?; echo $$$$SECONDS > $(TOP_RUN)/$(1).seconds; \
 	case "$(call native_check,$(1))" in \
 	nspike) $(PYTHON) $(TOP_SCRIPTS)/native_compare.py $(TOP_RUN)/$(1).commit \
 	          $(NATIVE_PROG)/$(call native_program,$(1)).spike $$$$(cat $(NATIVE_PROG)/$(call native_program,$(1)).skip) \
@@ -1105,6 +1105,22 @@ $(TOP_RUN)/$(1).result: $(NATIVE_PROG)/$(call native_program,$(1)).hex $(NATIVE_
 	esac; cat $$@; tail -n 1 $$@ | grep -q "^TEST PASSED"
 endef
 $(foreach test,$(NATIVE_TESTS),$(eval $(call native_test_rule,$(test))))
+
+# Compile cache warm-up: a guest, a virtual memory and a native program run
+# one after another, and every core run starts from what they compiled
+# (tools/README.rst). Their verdicts are the tests' own business.
+TOP_WARM_ARGS := -f $(TOP_CORE_LIST) $(addprefix -f ,$(TOP_CHECKER_LIST)) -f $(TOP_TB_LIST) \
+  +commit_log=$(SIM_CACHE)/warm.commit +store_log=$(SIM_CACHE)/warm.stores
+TOP_WARM_IMAGES := $(TOP_PROG)/sort.hex $(TOP_PROG)/vm.hex $(NATIVE_PROG)/native_basic.hex \
+  $(NATIVE_PROG)/native_basic.tc.hex
+
+$(SIM_CACHE)/warm.done: $(TOP_WARM_IMAGES) $(TOP_SOURCES)
+	@mkdir -p $(SIM_CACHE); for images in "+image=$(TOP_PROG)/sort.hex" "+image=$(TOP_PROG)/vm.hex" \
+	  "+image=$(NATIVE_PROG)/native_basic.hex +native_image=$(NATIVE_PROG)/native_basic.tc.hex"; do \
+	  $(call sim_warm,$(TOP_WARM_ARGS) $$images,lod_tb_top,1) > $(SIM_CACHE)/warm.log 2>&1; \
+	done; touch $@
+
+$(addprefix $(TOP_RUN)/,$(addsuffix .result,$(TOP_TESTS) $(NATIVE_TESTS))): | $(SIM_CACHE_WARM)
 
 .PRECIOUS: $(NATIVE_PROG)/%.c $(NATIVE_PROG)/late_read_%.S $(NATIVE_PROG)/late_read_%.cases $(NATIVE_PROG)/%.nat $(NATIVE_PROG)/%.expect $(NATIVE_PROG)/%.elf $(NATIVE_PROG)/%.hex $(NATIVE_PROG)/%.spike $(NATIVE_PROG)/%.skip $(NATIVE_PROG)/%.syms \
   $(NATIVE_PROG)/%.tc.hex
