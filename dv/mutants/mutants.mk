@@ -10,8 +10,9 @@ MUTANT_UNITS ?=
 MUTANT_TESTS ?= fpu=test-unit-fpu ndec=test-unit-ndec
 # A mutant that prints an error on every cycle runs far slower than its
 # baseline, and on a loaded host 120 s was seen to end such a run (M29) before
-# the test's own verdict
-MUTANT_FLAGS ?= --timeout-floor 600
+# the test's own verdict. A top-level test that make test has passed on the
+# same sources is not run again as a baseline.
+MUTANT_FLAGS ?= --timeout-floor 600 --reuse-results
 
 .PHONY: mutants mutants-draw mutants-draw-prefetch
 

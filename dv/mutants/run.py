@@ -16,6 +16,8 @@ import time
 RESULT_FIELDS = ("id", "unit", "kind", "test", "status", "result", "seconds", "detail")
 FAILED_LINE = re.compile(r"^(TEST FAILED\b|FAIL$|\S+: FAIL\b)", re.MULTILINE)
 NOT_RUN = ("line gone", "build error", "time-out", "baseline failed", "error")
+TOP_RESULTS = "build/top/run/"
+TOP_PROGRAMS = os.path.join("top", "prog")
 
 
 def read_table(path):
@@ -62,13 +64,28 @@ def plant(tree, row):
 
 def seed_build(baseline_tree, tree):
     """Start from the baseline's build folder, with the RTL copy newer than its results."""
-    source = os.path.join(baseline_tree, "build")
-    if os.path.isdir(source):
+    source = os.path.join(baseline_tree, "build") if baseline_tree else ""
+    if source and os.path.isdir(source):
         shutil.copytree(source, os.path.join(tree, "build"), symlinks=True)
     now = time.time()
     for folder, _, files in os.walk(os.path.join(tree, "rtl")):
         for name in files:
             os.utime(os.path.join(folder, name), (now, now))
+
+
+def link_build(root, tree, folder):
+    """Hard links to the repository's own build files under folder, or copies across devices."""
+    source = os.path.join(root, "build", folder)
+    if not os.path.isdir(source):
+        return
+
+    def link(source_file, target_file):
+        try:
+            os.link(source_file, target_file)
+        except OSError:
+            shutil.copy2(source_file, target_file)
+
+    shutil.copytree(source, os.path.join(tree, "build", folder), symlinks=True, copy_function=link)
 
 
 def run_command(command, log_path, timeout):
@@ -119,7 +136,32 @@ class Runner:
         except (OSError, ValueError) as error:
             return test, {"ok": False, "detail": str(error)}
 
+    def passed_result(self, test):
+        """Seconds of the test's run in the repository's own build, when that passed and is current."""
+        if not self.options.reuse_results or not test.startswith(TOP_RESULTS):
+            return None
+        result = os.path.join(self.root, test)
+        seconds = result[:-len(".result")] + ".seconds"
+        try:
+            with open(result, encoding="utf-8", errors="replace") as handle:
+                lines = handle.read().splitlines()
+            with open(seconds, encoding="utf-8") as handle:
+                elapsed = float(handle.read().split()[0])
+        except (OSError, ValueError, IndexError):
+            return None
+        if not lines or not lines[-1].startswith("TEST PASSED"):
+            return None
+        current = subprocess.run(["make", "-s", "-q", "-C", self.root, test], stdout=subprocess.DEVNULL,
+                                 stderr=subprocess.DEVNULL, check=False)
+        return elapsed if current.returncode == 0 else None
+
     def baseline_run(self, test):
+        # A result that make test left current and passing is the baseline,
+        # and the mutant trees start from the programs of that build
+        elapsed = self.passed_result(test)
+        if elapsed is not None:
+            return test, {"ok": True, "tree": None, "seconds": elapsed}
+
         slug = re.sub(r"[^\w.-]+", "_", test).strip("_")
         tree = os.path.join(self.work, "baseline", slug)
         make_tree(self.root, tree)
@@ -159,7 +201,11 @@ class Runner:
         if status != 0:
             return "build error", 0.0, last_lines(output)
 
-        seed_build(baseline["tree"], tree)
+        if baseline["tree"]:
+            seed_build(baseline["tree"], tree)
+        else:
+            link_build(self.root, tree, TOP_PROGRAMS)
+            seed_build(None, tree)
         timeout = max(options.timeout_floor, options.timeout_factor * baseline["seconds"])
         status, output, seconds = run_command(self.command(options.command, tree, row["test"]),
                                               log, timeout)
@@ -211,6 +257,8 @@ def main():
     parser.add_argument("--timeout-floor", type=float, default=120.0)
     parser.add_argument("--baseline-timeout", type=float, default=3600.0)
     parser.add_argument("--keep", action="store_true", help="keep the trees of killed mutants")
+    parser.add_argument("--reuse-results", action="store_true",
+                        help="take a passing, current top-level result of the repository as the baseline")
     options = parser.parse_args()
 
     if not os.path.exists(options.table):
