@@ -29,7 +29,7 @@ COVERAGE_NDEC_RUNS := $(addprefix $(COVERAGE_BUILD)/ndec/seed,$(addsuffix .dat,$
 COVERAGE_MMU_RUNS := $(COVERAGE_BUILD)/mmu/seed1.dat
 COVERAGE_RUNS := $(COVERAGE_TOP_RUNS) $(COVERAGE_FPU_RUNS) $(COVERAGE_NDEC_RUNS) $(COVERAGE_MMU_RUNS)
 
-.PHONY: coverage coverage-build
+.PHONY: coverage coverage-build coverage-programs
 
 coverage: $(COVERAGE_BUILD)/report.txt
 	@cat $<; ! grep -q '^coverage: FAILED' $<
@@ -89,6 +89,12 @@ $(COVERAGE_BUILD)/top/$(1).dat: $(COVERAGE_TOP_BIN) $(NATIVE_PROG)/$(call native
 	@$$(call coverage_run,$(COVERAGE_TOP_BIN),$(call coverage_native_args,$(1)),$(or $(NATIVE_SEED_$(1)),1),$$@)
 endef
 $(foreach test,$(NATIVE_TESTS),$(eval $(call coverage_native_rule,$(test))))
+
+# Every program that the coverage runs load, so that CI can build them once
+# before the tests and these runs start side by side
+coverage-programs: $(foreach test,$(TOP_TESTS),$(TOP_PROG)/$(call top_program,$(test)).hex) \
+  $(foreach test,$(NATIVE_TESTS),$(NATIVE_PROG)/$(call native_program,$(test)).hex \
+  $(NATIVE_PROG)/$(test).tc.hex $(NATIVE_PROG)/$(call native_program,$(test)).syms)
 
 # Unit benches on the seeds of their own runs
 $(COVERAGE_BUILD)/fpu/seed%.vec: dv/unit/fpu/fpu_vectors.py
