@@ -12,10 +12,12 @@ VERILATOR ?= verilator
 VERILATOR_COVERAGE ?= verilator_coverage
 
 # The coverage set-up code is one very large function that takes minutes to
-# optimize, so set-up code is compiled at -O0 and evaluation code at -O1.
+# optimize, so set-up code is compiled at -O0 and evaluation code at -O1. The
+# generated files are compiled one by one rather than joined into one file per
+# build job, because the joined files each took longer than all the rest.
 COVERAGE_FLAGS := --binary --timing --assert --coverage-line --coverage-user \
   --coverage-per-instance --x-initial unique -Wno-fatal --build-jobs $(COVERAGE_BUILD_JOBS) \
-  -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1"
+  --output-groups 0 -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1"
 
 COVERAGE_TOP_BIN := $(COVERAGE_BUILD)/top/obj/Vlod_tb_top
 COVERAGE_FPU_BIN := $(COVERAGE_BUILD)/fpu/obj/Vlod_fpu_tb
