@@ -124,6 +124,10 @@
 #define csr_set(csr, val) ({ asm volatile ("csrs " XSTR(csr) ", %0" :: "rK"((uint64_t)(val))); })
 #define csr_clear(csr, val) ({ asm volatile ("csrc " XSTR(csr) ", %0" :: "rK"((uint64_t)(val))); })
 
+// Zero arrays placed in the image rather than in .bss. Start-up code clears
+// .bss one store at a time, which costs a slow-memory refill per line.
+#define IN_IMAGE __attribute__((section(".data.image")))
+
 static inline void dev_write(uint64_t address, uint64_t value)
 {
   *(volatile uint64_t *)address = value;

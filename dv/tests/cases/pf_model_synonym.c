@@ -9,10 +9,10 @@
 #define TEST_VA 0xc0000000ul
 #define ROUNDS 8
 
-static uint64_t root[512] __attribute__((aligned(PAGE)));
-static uint64_t level1_test[512] __attribute__((aligned(PAGE)));
-static uint64_t level0_test[512] __attribute__((aligned(PAGE)));
-static uint8_t frame[PAGE] __attribute__((aligned(4 * PAGE)));
+static uint64_t root[512] __attribute__((aligned(PAGE))) IN_IMAGE;
+static uint64_t level1_test[512] __attribute__((aligned(PAGE))) IN_IMAGE;
+static uint64_t level0_test[512] __attribute__((aligned(PAGE))) IN_IMAGE;
+static uint8_t frame[PAGE] __attribute__((aligned(4 * PAGE))) IN_IMAGE;
 static volatile uint64_t mismatches;
 static volatile uint64_t first_mismatch;
 

@@ -7,7 +7,7 @@
 #define WORDS (80u * 1024u / 8u)
 #define QUARTER (4u * 1024u / 8u)
 
-static uint64_t array[WORDS] __attribute__((aligned(4096)));
+static uint64_t array[WORDS] __attribute__((aligned(4096))) IN_IMAGE;
 
 static uint64_t value(uint64_t index)
 {

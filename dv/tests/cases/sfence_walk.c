@@ -9,10 +9,10 @@
 #define MISS_BASE 0x83000000ul
 #define MISS_STEP (4096ul + 64)
 
-static uint64_t root[512] __attribute__((aligned(PAGE)));
-static uint64_t level1_test[512] __attribute__((aligned(PAGE)));
-static uint64_t level0_test[512] __attribute__((aligned(PAGE)));
-static uint8_t frames[FRAMES][PAGE] __attribute__((aligned(PAGE)));
+static uint64_t root[512] __attribute__((aligned(PAGE))) IN_IMAGE;
+static uint64_t level1_test[512] __attribute__((aligned(PAGE))) IN_IMAGE;
+static uint64_t level0_test[512] __attribute__((aligned(PAGE))) IN_IMAGE;
+static uint8_t frames[FRAMES][PAGE] __attribute__((aligned(PAGE))) IN_IMAGE;
 static uint64_t results[32];
 
 extern char code_page[];

@@ -3,10 +3,10 @@
 
 #define TEST_VA 0xc0000000ul
 
-static uint64_t root[512] __attribute__((aligned(PAGE)));
-static uint64_t level1_test[512] __attribute__((aligned(PAGE)));
-static uint64_t level0_test[512] __attribute__((aligned(PAGE)));
-static uint8_t frame[PAGE] __attribute__((aligned(4 * PAGE)));
+static uint64_t root[512] __attribute__((aligned(PAGE))) IN_IMAGE;
+static uint64_t level1_test[512] __attribute__((aligned(PAGE))) IN_IMAGE;
+static uint64_t level0_test[512] __attribute__((aligned(PAGE))) IN_IMAGE;
+static uint8_t frame[PAGE] __attribute__((aligned(4 * PAGE))) IN_IMAGE;
 static uint64_t results[4];
 
 uint64_t handle_trap(uint64_t cause, uint64_t epc, uint64_t tval, uint64_t *regs)

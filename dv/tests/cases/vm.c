@@ -16,13 +16,13 @@
 #define PAGE      4096
 #define PAGES     9
 
-static uint64_t root[512] __attribute__((aligned(PAGE)));
-static uint64_t level1_test[512] __attribute__((aligned(PAGE)));
-static uint64_t level0_test[512] __attribute__((aligned(PAGE)));
-static uint64_t level1_user[512] __attribute__((aligned(PAGE)));
-static uint64_t level0_user[512] __attribute__((aligned(PAGE)));
-static uint64_t level1_main[512] __attribute__((aligned(PAGE)));
-static uint8_t pages[PAGES][PAGE] __attribute__((aligned(PAGE)));
+static uint64_t root[512] __attribute__((aligned(PAGE))) IN_IMAGE;
+static uint64_t level1_test[512] __attribute__((aligned(PAGE))) IN_IMAGE;
+static uint64_t level0_test[512] __attribute__((aligned(PAGE))) IN_IMAGE;
+static uint64_t level1_user[512] __attribute__((aligned(PAGE))) IN_IMAGE;
+static uint64_t level0_user[512] __attribute__((aligned(PAGE))) IN_IMAGE;
+static uint64_t level1_main[512] __attribute__((aligned(PAGE))) IN_IMAGE;
+static uint8_t pages[PAGES][PAGE] __attribute__((aligned(PAGE))) IN_IMAGE;
 
 static volatile uint64_t fault_count;
 static volatile uint64_t last_cause;

@@ -18,8 +18,8 @@ struct space {
   uint64_t next_level0[512];
 };
 
-static struct space space_a __attribute__((aligned(PAGE)));
-static struct space space_b __attribute__((aligned(PAGE)));
+static struct space space_a __attribute__((aligned(PAGE))) IN_IMAGE;
+static struct space space_b __attribute__((aligned(PAGE))) IN_IMAGE;
 static uint64_t results[ROUNDS][2];
 
 // The end of the code page, global in both spaces. Round r enters at
