@@ -2389,9 +2389,10 @@ Everything goes to ``build/cov`` (``COVERAGE_BUILD``).
      - the table, the cover points and the verdict
 
 The runs take about 49 minutes of CPU time, 11 of them for the native tests,
-and the longest one (``walk_handover``) about 6, so on 8 cores they need at
-least 7 minutes after the builds. The longest tests are listed in
-``TOP_LONG_TESTS`` (``dv/tests.mk``) and start first, in ``make test`` as well.
+and the longest ones (``synonym`` and ``walk_handover``) about 5, so on 8
+cores they need at least 7 minutes after the builds. The longest tests are
+listed in ``TOP_LONG_TESTS`` (``dv/tests.mk``) and start first, in ``make
+test`` as well.
 Most of the build time of the top-level model goes to one large generated
 file, which more build jobs do not shorten, so CI starts the builds right
 after its install step.

@@ -372,8 +372,8 @@ $(TOP_RUN)/compare_selftest.result: $(TOP_PROG)/sort.spike $(TOP_SCRIPTS)/compar
 # The longest runs, by their time in the coverage model, start first in a
 # parallel run, so that the run does not end on one of them
 TOP_LONG_TESTS := late_read_rewrite_native late_read_rewrite late_read_distance_native \
-  walk_handover sfence_walk synonym pte_store_walk walk_asid_restart runahead_bundles \
-  profile_hot native_commit_regions tc_guest_paths vm asid_walk native_interrupt
+  synonym walk_handover runahead_bundles profile_hot native_commit_regions tc_guest_paths \
+  asid_walk native_interrupt
 TOP_RESULTS := $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(TOP_LONG_TESTS) \
   $(filter-out $(TOP_LONG_TESTS),$(TOP_TESTS)) mem_selftest compare_selftest))
 
