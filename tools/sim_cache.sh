@@ -11,8 +11,8 @@
 # With every slot taken, or SLOTS 0, it runs without a cache.
 #
 # --warm fills DIR/warm, one run at a time. Once the rule that ran the warm-up
-# has written DIR/warm.done, --shared runs all read that one folder at the
-# same time. A folder per run would hold the same compiled code once per
+# has written DIR/warm.done, --shared runs all read that one folder's files
+# at the same time. Copies per run would hold the same compiled code once per
 # core, and the host reclaims the pages of such large files under load.
 set -u
 
@@ -38,8 +38,17 @@ shift
 [ "$slots" -gt 0 ] || exec "$@"
 mkdir -p "$dir" || exit 5
 
+# Each shared run gets a folder of hard links to the warm one. The simulator
+# replaces a file that it extends and may delete the compiled code of a
+# folder under load, and either would otherwise reach every later run.
 if [ "$mode" = shared ] && [ -f "$dir/warm.done" ]; then
-  exec "$@" --cache "$dir/warm"
+  private=$(mktemp -d "$dir/run.XXXXXX") || exit 5
+  trap 'rm -rf "$private"' EXIT
+  trap 'exit 143' TERM
+  trap 'exit 130' INT
+  cp -al "$dir/warm/." "$private/" || exit 5
+  "$@" --cache "$private"
+  exit
 fi
 
 for ((slot = 0; slot < slots; slot++)); do
