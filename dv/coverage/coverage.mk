@@ -67,10 +67,14 @@ coverage_run = $(1) $(2) +verilator+seed+$(3) +verilator+coverage+file+$(4) > $(
   else echo "FAILED $(coverage_name) (status $$status, see $(4:.dat=.log))"; fi > $(4:.dat=.verdict); \
   touch $(4)
 
+# Files that a test's plusargs write (the W trace of the distance checks) go
+# to the coverage folder, because the coverage runs go beside the tests
+coverage_outputs = $(subst $(TOP_RUN)/,$(COVERAGE_BUILD)/top/,$(1))
+
 # Top-level tests with their own plusargs and seeds. A random start fills
 # every variable without a reset from the seed, bench included.
 coverage_top_args = +image=$(TOP_PROG)/$(call top_program,$(1)).hex \
-  +commit_log=$(COVERAGE_BUILD)/top/$(1).commit $(TOP_ARGS_$(1)) \
+  +commit_log=$(COVERAGE_BUILD)/top/$(1).commit $(call coverage_outputs,$(TOP_ARGS_$(1))) \
   $$(cat $(TOP_PROG)/$(call top_program,$(1)).window) \
   $(if $(filter random,$(TOP_START_$(1))),+verilator+rand+reset+2)
 
@@ -83,7 +87,7 @@ $(foreach test,$(TOP_TESTS),$(eval $(call coverage_top_rule,$(test))))
 # Native tests: guest image, translation and plusargs as in their own runs
 coverage_native_args = +image=$(NATIVE_PROG)/$(call native_program,$(1)).hex \
   +native_image=$(NATIVE_PROG)/$(1).tc.hex +commit_log=$(COVERAGE_BUILD)/top/$(1).commit \
-  $(NATIVE_ARGS_$(1)) $$$$(cat $(NATIVE_PROG)/$(1).tc.window)
+  $(call coverage_outputs,$(NATIVE_ARGS_$(1))) $$$$(cat $(NATIVE_PROG)/$(1).tc.window)
 
 define coverage_native_rule
 $(COVERAGE_BUILD)/top/$(1).dat: $(COVERAGE_TOP_BIN) $(NATIVE_PROG)/$(call native_program,$(1)).hex \
