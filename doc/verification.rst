@@ -1762,7 +1762,8 @@ clone the tree gained ``pf_check_cost`` (which kills M33), ``pf_drop_late``,
 the proof of M38 and documents. Those two tests, ``pf_held_check``, the
 mutants M29, M33 and M38, the proof of M38, ``make lint`` and ``make elab``
 were run on the final tree and pass, and no RTL or testbench file changed
-after the clone. A whole ``.ci/run`` of the final tree was not run.
+after the clone. A whole ``.ci/run`` of the final tree was not run before it
+was merged, and CI then passed on it (section "Run time").
 
 Continuous integration
 ----------------------
@@ -1770,151 +1771,210 @@ Continuous integration
 ``bash .ci/run`` is the check that every change must pass. It installs the
 cross compiler, Spike and softfloatpy, then runs lint, the design check, the
 tests, coverage, the mutants with the proofs of the rows marked equivalent,
-and the formal proofs. Jobs that need nothing from each other overlap. The
-formal proofs, the mutant proofs and the build of the coverage models start
-right after the install, lint, the design check and the tests follow, and the
-coverage runs go beside the mutants once the tests are done. Every job but
-the mutant proofs runs at a lower priority, because a proof must close within
-its wall-clock budget.
+and the formal proofs. Jobs that need nothing from each other overlap:
 
-Each job writes its wall time and its user and system CPU time, children
-included, to ``build/ci/NAME.time``, and the run ends with all of them and
-with the CPU time of the whole run. On a shared host the wall time of a job
-says as much about the other jobs as about ours, so we compare runs by CPU
-time.
+#. The formal proofs, the mutant proofs and the build of the coverage models
+   start in the background right after the install.
+#. Lint and the design check run, and then every program that the tests load
+   is built once (``make coverage-programs``).
+#. The tests run. The coverage runs start beside them as soon as the coverage
+   models are built. The two make calls read the same programs, which is why
+   these are built first, and write nothing in common.
+#. The mutants run once the tests are done, and the run then waits for
+   coverage and the proofs.
+
+The mutant proofs and the build of the coverage models run at normal
+priority and everything else at a lower one. A proof must close within its
+wall-clock budget, and the coverage runs wait for their models. Each job
+writes its wall time and its user and system CPU time, children included, to
+``build/ci/NAME.time``, and the run ends with all of them and with the CPU
+time of the whole run.
 
 Simulator runs
 ^^^^^^^^^^^^^^
 
-Most of a run is simulator runs: about 150 in ``make test``, 137 of them of
-the core, and for the mutants one baseline per test named in the table and one
-run per row. Two changes cut their CPU time without changing what runs or how
-long any test simulates.
+Most of a run is simulator runs: 237 results in ``make test``, 217 of them
+from runs of the core, and for the mutants one run per row and three unit
+baselines. Every run gets one simulator
+thread, because the parallel make jobs already fill the cores. With its
+default threads ``vm`` took 66 s of CPU time and ``native_basic`` 55 s,
+against 56 s and 39 s with one thread, with identical commit logs (measured
+before the start-up change below).
 
-* Every run gets one simulator thread. The parallel make jobs already fill the
-  cores, and the simulator's own threads cost CPU time. With its default
-  threads ``vm`` took 66 s of CPU time and ``native_basic`` 55 s, against
-  56 s and 39 s with one thread, with identical commit logs.
-* Every run gets a compile cache of its own. The top-level tests all simulate
-  the same design with the same options and differ only in image, plusargs
-  and seed, yet each run compiled the design again. Run after run in one
-  cache, ``hello`` took 18 s, 12 s and then 7 s of CPU time as the cache
-  warmed. One cache folder serves one run at a time (two runs that share it
-  both compile), so there is one folder per core under ``build/sim-cache``,
-  and each run takes a free one. The simulator compiles again when the
-  sources differ from what the cache holds, so a changed design never runs
-  from a stale compile. The mutant trees turn the cache off, because each
-  compiles its own design once, and their baselines must compile the same way
-  to set the mutants' time limits.
+The core runs of ``make test`` share the simulator's compile cache. Three
+short runs (``sort``, ``vm`` and ``native_basic``) fill one cache folder one
+after another, and then every core run reads it through hard links of its
+own, so no run can spoil it for the others. Each run also keeps to one
+compiled form whatever the load of the host. Without that, the simulator
+gave up the compiled code of a cache folder under load, and every later run
+of that folder compiled again. The details are in ``tools/README.rst``. The
+simulator compiles again when the sources differ from what the cache holds,
+so a changed design never runs from a stale compile. The mutant trees and
+the netlist runs compile their design once and have no cache.
 
-The options are in ``tools/`` (``tools/README.rst``). A new test needs
-nothing for either: every rule that runs the simulator through the
-simulation macros gets both.
+Run time
+^^^^^^^^
 
-Measured cost
-^^^^^^^^^^^^^
-
-We could not time a whole run before and after the change. Other work kept
-the host (eight cores) at a load average between 60 and 150 throughout, and a
-whole run of the previous script, started for the comparison, had 8 test
-results after about 30 minutes of its test step and was stopped. Whether a
-whole run now stays within half an hour on a quiet host is therefore not
-known. The figures below are therefore
-CPU times of a sample of tests run both ways side by side, and of the jobs
-that finished in that run. CPU time varies far less with load than wall time,
-but on a host this full it still moves by 10 to 20 % from one run of a test
-to the next.
-
-The sample is 24 top-level tests (``hello``, ``sort``, ``crc``, ``matmul``,
-``compressed``, ``memcpy``, ``atomics``, ``fp``, ``traps``, ``fencei``,
-``store_load``, ``miss_write``, ``random_1``, ``random_2``, ``device``,
-``interrupts``, ``dbt_csr``, ``ipc``, ``branch_nfp``, ``native_basic``,
-``native_device``, ``native_loop_a0``, ``native_lookup`` and
-``alias_cases``), run by ``make -j4`` into two result folders at the same
-time, once with the simulator's default threads and no cache
-(``SIM_THREADS= SIM_CACHE_SLOTS=0``) and once as ``make test`` now runs them
-(one thread, four cache folders, all cold at the start). Each simulator run was
-timed by ``/usr/bin/time`` through ``SIMULATOR``, and the whole make call by
-the same. Every test passed both ways, with identical commit logs.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Sample of 24 tests
-     - Before
-     - After
-   * - simulator CPU time, sum of the runs
-     - 897 s
-     - 580 s
-   * - CPU time of the make call (programs, reference runs, checks)
-     - 909 s
-     - 592 s
-   * - wall time of the make call
-     - 1,010 s
-     - 921 s
-
-The cache alone, with the default threads, took the same sample from 979 s
-to 873 s of simulator CPU time in an earlier pair of runs. A warm cache helps
-most on short tests (``ipc`` went from 25 s to 4 s), and little on the long
-ones, whose time is in simulation. Scaled to the 137 runs of the core, the
-test step goes from about 87 to about 56 minutes of CPU time. That is an
-estimate from the sample, not a measurement, and it likely understates the
-gain of the cache, which in ``make test`` warms over about 19 runs per folder
-against 6 here.
-
-The whole test step after the change was then timed once, in a fresh clone of
-the tree on the same loaded host: ``make -k -j8 test`` at normal priority took
-2,599 s of wall time and 4,515 s of CPU time (4,122 s user and 393 s system).
-All 153 results passed but ``exit_to_guest``, a known failure, and the eight
-cache folders then held 1.6 GB. That is more than the estimate of 56 minutes,
-because the long tests, which gain least, weigh more in the whole step than
-in the sample. No whole test step before the change was timed, so its gain is
-known only from the sample.
-
-The mutant rows of the FPU, the MMU and the commit unit (M05, M06, M10, M21,
-M23, M24, M25 and M28, with the baselines of ``test-unit-fpu``, ``vm``,
-``interrupts`` and ``dbt_csr``), run both ways side by side with three jobs
-each (``make mutants MUTANT_UNITS="mmu fpu commit"``), took 371 s of CPU time
-and 221 s of wall time before, and 353 s and 213 s after. All eight were
-killed both ways. Most mutants fail early, so their runs are short and spend
-much of their time compiling, which the cache, off in the mutant trees, does
-not shorten.
-
-The jobs of the previous script that finished before it was stopped took the
-times below. The changes leave them as they were.
+On the tree before the changes of this section (commit ``9742cf3``) CI passed
+in 3,307 s. A run of ``.ci/run`` on a clean clone of that tree, on the same
+kind of host (eight cores) with nothing else running, took 3,059 s and ended
+with 275 passed and 0 failed. The tests and the coverage runs took most of
+it, one after the other. The same run on the tree with the changes took
+2,663 s and ended with 275 passed and 1 failed, with every test, mutant,
+proof and coverage run of the run before. The failure was
+``late_read_distance_native_cover``: its coverage run, now beside the test,
+wrote the same W trace file while the distance check read it. The coverage
+runs now write their traces to their own folder. That fix came after the
+run, and a whole run with it was not made. The aim of half an hour is not
+met on this host.
 
 .. list-table::
    :header-rows: 1
 
    * - Job
-     - Wall time
-     - CPU time
+     - Before, wall
+     - Before, CPU
+     - After, wall
+     - After, CPU
    * - ``lint``
-     - 91 s
-     - 40 s
+     - 36 s
+     - 52 s
+     - 69 s
+     - 59 s
    * - ``elab``
-     - 9 s
      - 3 s
-   * - mutant proof M09 (equivalence checker on ``lod_issue``)
-     - 813 s
-     - 644 s
-   * - mutant proof M15 (equivalence checker on ``lod_gdec``)
-     - 106 s
-     - 75 s
-   * - mutant proof M16 (induction)
-     - 623 s
-     - 514 s
-   * - mutant proof M17 (induction)
-     - 166 s
-     - 117 s
+     - 2 s
+     - 3 s
+     - 3 s
+   * - programs
+     - part of ``test``
+     - part of ``test``
+     - 120 s
+     - 204 s
+   * - ``test``
+     - 1,563 s
+     - 10,376 s
+     - 1,549 s
+     - 7,492 s
+   * - coverage build
+     - 1,286 s
+     - 1,018 s
+     - 370 s
+     - 1,117 s
+   * - coverage runs
+     - 1,430 s
+     - 6,887 s
+     - 2,287 s
+     - 6,249 s
+   * - mutants
+     - 424 s
+     - 2,625 s
+     - 376 s
+     - 2,235 s
+   * - formal proofs
+     - 369 s
+     - 221 s
+     - 299 s
+     - 236 s
+   * - mutant proof M16
+     - 634 s
+     - 628 s
+     - 724 s
+     - 701 s
+   * - mutant proofs M15, M17 and M38, each
+     - 57 to 133 s
+     - 79 to 128 s
+     - 61 to 138 s
+     - 83 to 133 s
+   * - whole run
+     - 3,059 s
+     - 22,130 s
+     - 2,663 s
+     - 18,605 s
 
-Not measured: the build of the coverage models and the formal proofs, which
-had not finished when that run was stopped, and the coverage runs (about 49
-minutes of CPU time by an earlier count, see Coverage). Not done:
-cutting the simulated cycles of long tests, because each long test that was
-read sweeps a timing, a position or a cause round by round, or measures a
-figure over its rounds, and taking the mutant baselines from the results of
-``make test`` instead of running them again.
+CPU time is user and system time, children included. The jobs overlap, so
+the wall times do not add up to the run's. What changed:
+
+* **Compile cache.** In the run before, seven of the eight cache folders of
+  the test step were given up by the simulator within the first ten minutes,
+  and a run of ``crc`` from such a folder took about 60 s of CPU time against
+  7 s from a filled one. The warm folder, the private links and the one
+  compiled form (above) took the test step from 10,376 s to 7,492 s of CPU
+  time. A run in which the core runs read and extended the warm folder
+  itself, without links of their own, took the test step to 5,050 s, but in
+  another run of that scheme a core run gave the folder up seven minutes into
+  the test step, and every later run compiled again. With the links each run
+  compiles what the warm folder lacks and keeps none of it, which costs the
+  difference.
+* **Mutant baselines.** A top-level test that ``make test`` has passed on the
+  same sources is not run again as a baseline. The runner takes the result
+  when ``make -q`` finds it current and its last line passes, and takes the
+  time limit from the run's wall time, which each top-level run now writes to
+  ``NAME.seconds``. The mutant trees start from hard links to the programs of
+  that build. Only the three unit targets (``test-unit-fpu``,
+  ``test-unit-ndec`` and ``unit-fetch-itlb``) still get a baseline run, where
+  21 baselines ran before.
+* **Coverage models.** The generated files are compiled one by one instead
+  of joined into one file per build job, and the build runs at normal
+  priority, so it took 370 s instead of 1,286 s. The coverage runs start when
+  the models are built, beside the tests, instead of after them.
+* **Shorter tests.** Eight tests with large zero arrays (page tables, frames
+  and prefetch arrays) now place them in the image, so the start-up code no
+  longer clears them one store at a time, each line a refill from slow
+  memory. ``walk_handover`` runs 5 rounds instead of 8 (``c_walk_handover``
+  4 times instead of 7), and ``late_read_rewrite_native`` calls each routine
+  twice before its checked round instead of four times, because the third
+  and fourth calls took the same cycles as the second. Each cut was checked
+  in the coverage model against the test's earlier coverage file. No cover
+  point, line or branch that the suite reached before is lost, but the
+  points that a test reached only while its start-up cleared memory (dirty
+  evictions and write-backs, mostly) are now reached only by other tests.
+  Line 504 of ``lod_lsu_fill.sv`` (a probe that meets a dirty line while the
+  write-back path is busy) is now reached only by ``sfence_walk`` and
+  ``pte_store_walk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles before
+     - Cycles after
+   * - ``sfence_walk``
+     - 731,587
+     - 92,107
+   * - ``pte_store_walk``
+     - 603,024
+     - 54,321
+   * - ``walk_handover``
+     - 1,065,547
+     - 391,881
+   * - ``synonym``
+     - 663,194
+     - 374,171
+   * - ``late_read_rewrite_native``
+     - 595,085
+     - 471,034
+   * - ``walk_asid_restart``
+     - 362,540
+     - 103,964
+   * - ``pf_model_synonym``
+     - 271,729
+     - 40,712
+   * - ``pf_smoke``
+     - 220,826
+     - 158,734
+   * - ``vm``
+     - 131,982
+     - 16,241
+
+Not done: the same placement for tests whose start-up clear is estimated at
+under 100,000 cycles (``pf_join_error``, ``reset_traffic`` and
+``codemod_guest`` are the largest), a faster optimization level for the
+coverage model, whose run and build times were not measured against each
+other, and rounds of the other long tests, which sweep a timing, a position
+or a cause, or measure a figure over their rounds. ``late_read_distance_native``
+with two warm-up calls and ``synonym`` with one pass were tried and each lost
+coverage points, so both stay as they were.
 
 Netlist simulation
 ------------------
@@ -2388,14 +2448,13 @@ Everything goes to ``build/cov`` (``COVERAGE_BUILD``).
    * - ``report.txt``
      - the table, the cover points and the verdict
 
-The runs take about 49 minutes of CPU time, 11 of them for the native tests,
-and the longest ones (``synonym`` and ``walk_handover``) about 5, so on 8
-cores they need at least 7 minutes after the builds. The longest tests are
+In the last whole CI run the coverage runs took 6,249 s of CPU time beside
+the tests (section "Run time"), and the longest ones (``synonym`` and
+``walk_handover``) about 5 minutes each. The longest tests are
 listed in ``TOP_LONG_TESTS`` (``dv/tests.mk``) and start first, in ``make
 test`` as well.
-Most of the build time of the top-level model goes to one large generated
-file, which more build jobs do not shorten, so CI starts the builds right
-after its install step.
+The generated files of the models are compiled one by one, and CI starts the
+builds right after its install step.
 
 Unit testbenches and the native reference model
 -----------------------------------------------

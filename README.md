@@ -79,10 +79,14 @@ CI (`bash .ci/run`) installs the cross compiler, Spike and softfloatpy, then
 runs `make lint`, `make elab`, `make formal`, `make test`, `make coverage` and
 `make mutants`. Steps that do not depend on each other overlap. The formal
 proofs, the equivalence proofs of the mutant rows marked equivalent and the
-build of the coverage models start right after the install, and the coverage
-runs go beside the mutants once the tests are done. The mutant proofs run at
+build of the coverage models start right after the install. The programs are
+built once, and the coverage runs then go beside the tests as soon as their
+models are built. The mutants follow the tests and take the tests' passing
+results as their baselines. The mutant proofs and the coverage build run at
 normal priority and everything else at a lower one, because each proof must
-close within its wall-clock budget. Each step prints its wall and CPU time
+close within its wall-clock budget. All core runs of the tests read one
+compile cache that three short runs fill first (`tools/README.rst`). Each step
+prints its wall and CPU time
 (Lodi-DBT verification, section "Continuous integration"). Lint includes a
 check that every RTL file is in the Verible layout given by
 `rtl/verible.flags`, and `make format` applies it. `make model` runs the
