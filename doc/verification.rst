@@ -1820,13 +1820,13 @@ in 3,307 s. A run of ``.ci/run`` on a clean clone of that tree, on the same
 kind of host (eight cores) with nothing else running, took 3,059 s and ended
 with 275 passed and 0 failed. The tests and the coverage runs took most of
 it, one after the other. The same run on the tree with the changes took
-2,663 s and ended with 275 passed and 1 failed, with every test, mutant,
-proof and coverage run of the run before. The failure was
-``late_read_distance_native_cover``: its coverage run, now beside the test,
-wrote the same W trace file while the distance check read it. The coverage
-runs now write their traces to their own folder. That fix came after the
-run, and a whole run with it was not made. The aim of half an hour is not
-met on this host.
+2,390 s and ended with 276 passed and 0 failed (the programs are now a step of
+their own), with every test, mutant, proof and coverage run of the run before
+and the same coverage (98.4 % of lines and 97.4 % of branches over 225 runs).
+An earlier run of the changes failed ``late_read_distance_native_cover``,
+because its coverage run, now beside the test, wrote the W trace file that the
+distance check was reading. The coverage runs now write their traces to their
+own folder. The aim of half an hour is not met on this host.
 
 .. list-table::
    :header-rows: 1
@@ -1839,8 +1839,8 @@ met on this host.
    * - ``lint``
      - 36 s
      - 52 s
-     - 69 s
-     - 59 s
+     - 75 s
+     - 60 s
    * - ``elab``
      - 3 s
      - 2 s
@@ -1849,48 +1849,48 @@ met on this host.
    * - programs
      - part of ``test``
      - part of ``test``
-     - 120 s
-     - 204 s
+     - 142 s
+     - 212 s
    * - ``test``
      - 1,563 s
      - 10,376 s
-     - 1,549 s
-     - 7,492 s
+     - 1,334 s
+     - 6,769 s
    * - coverage build
      - 1,286 s
      - 1,018 s
-     - 370 s
-     - 1,117 s
+     - 395 s
+     - 1,135 s
    * - coverage runs
      - 1,430 s
      - 6,887 s
-     - 2,287 s
-     - 6,249 s
+     - 1,991 s
+     - 6,265 s
    * - mutants
      - 424 s
      - 2,625 s
-     - 376 s
-     - 2,235 s
+     - 364 s
+     - 2,233 s
    * - formal proofs
      - 369 s
      - 221 s
-     - 299 s
-     - 236 s
+     - 367 s
+     - 242 s
    * - mutant proof M16
      - 634 s
      - 628 s
-     - 724 s
-     - 701 s
+     - 788 s
+     - 748 s
    * - mutant proofs M15, M17 and M38, each
      - 57 to 133 s
      - 79 to 128 s
-     - 61 to 138 s
-     - 83 to 133 s
+     - 66 to 181 s
+     - 86 to 160 s
    * - whole run
      - 3,059 s
      - 22,130 s
-     - 2,663 s
-     - 18,605 s
+     - 2,390 s
+     - 18,006 s
 
 CPU time is user and system time, children included. The jobs overlap, so
 the wall times do not add up to the run's. What changed:
@@ -1899,7 +1899,7 @@ the wall times do not add up to the run's. What changed:
   the test step were given up by the simulator within the first ten minutes,
   and a run of ``crc`` from such a folder took about 60 s of CPU time against
   7 s from a filled one. The warm folder, the private links and the one
-  compiled form (above) took the test step from 10,376 s to 7,492 s of CPU
+  compiled form (above) took the test step from 10,376 s to 6,769 s of CPU
   time. A run in which the core runs read and extended the warm folder
   itself, without links of their own, took the test step to 5,050 s, but in
   another run of that scheme a core run gave the folder up seven minutes into
@@ -1916,7 +1916,7 @@ the wall times do not add up to the run's. What changed:
   21 baselines ran before.
 * **Coverage models.** The generated files are compiled one by one instead
   of joined into one file per build job, and the build runs at normal
-  priority, so it took 370 s instead of 1,286 s. The coverage runs start when
+  priority, so it took 395 s instead of 1,286 s. The coverage runs start when
   the models are built, beside the tests, instead of after them.
 * **Shorter tests.** Eight tests with large zero arrays (page tables, frames
   and prefetch arrays) now place them in the image, so the start-up code no
@@ -2448,7 +2448,7 @@ Everything goes to ``build/cov`` (``COVERAGE_BUILD``).
    * - ``report.txt``
      - the table, the cover points and the verdict
 
-In the last whole CI run the coverage runs took 6,249 s of CPU time beside
+In the last whole CI run the coverage runs took 6,265 s of CPU time beside
 the tests (section "Run time"), and the longest ones (``synonym`` and
 ``walk_handover``) about 5 minutes each. The longest tests are
 listed in ``TOP_LONG_TESTS`` (``dv/tests.mk``) and start first, in ``make
