@@ -246,7 +246,10 @@ TOP_ARGS_runahead_4k := $(TOP_ARGS_runahead_64)
 top_program = $(or $(TOP_PROGRAM_$(1)),$(1))
 top_check = $(or $(TOP_CHECK_$(1)),$(if $(filter $(1),$(TOP_SELF_TESTS)),self,spike))
 top_seed = $(or $(TOP_SEED_$(1)),1)
-top_sim_args = -f $(TOP_CORE_LIST) $(addprefix -f ,$(TOP_CHECKER_LIST)) -f $(TOP_TB_LIST) +image=$(TOP_PROG)/$(call top_program,$(1)).hex \
+# Design, checkers and bench of every core run, the warm-up's included, so
+# that all of them compile to the same cache entry
+TOP_SIM_FILES = -f $(TOP_CORE_LIST) $(addprefix -f ,$(TOP_CHECKER_LIST)) -f $(TOP_TB_LIST)
+top_sim_args = $(TOP_SIM_FILES) +image=$(TOP_PROG)/$(call top_program,$(1)).hex \
   +commit_log=$(TOP_RUN)/$(1).commit +store_log=$(TOP_RUN)/$(1).stores $(TOP_ARGS_$(1)) $$(cat $(TOP_PROG)/$(call top_program,$(1)).window)
 top_simulate = $(if $(filter random,$(TOP_START_$(1))),\
   $(call sim_run_random,$(call top_sim_args,$(1)),lod_tb_top,$(call top_seed,$(1)),lod_core),\
@@ -1054,7 +1057,7 @@ $(NATIVE_PROG)/pf_drop_late.elf: $(PF_HEADERS)
 
 native_program = $(or $(NATIVE_PROGRAM_$(1)),$(1))
 native_check = $(or $(NATIVE_CHECK_$(1)),$(if $(filter $(1),$(NATIVE_SELF_TESTS)),nself,nspike))
-native_sim_args = -f $(TOP_CORE_LIST) $(addprefix -f ,$(TOP_CHECKER_LIST)) -f $(TOP_TB_LIST) \
+native_sim_args = $(TOP_SIM_FILES) \
   +image=$(NATIVE_PROG)/$(call native_program,$(1)).hex +native_image=$(NATIVE_PROG)/$(1).tc.hex \
   +commit_log=$(TOP_RUN)/$(1).commit $(NATIVE_ARGS_$(1)) $$$$(cat $(NATIVE_PROG)/$(1).tc.window)
 
@@ -1109,16 +1112,14 @@ $(foreach test,$(NATIVE_TESTS),$(eval $(call native_test_rule,$(test))))
 # Compile cache warm-up: a guest, a virtual memory and a native program run
 # one after another, and every core run starts from what they compiled
 # (tools/README.rst). Their verdicts are the tests' own business.
-TOP_WARM_ARGS := -f $(TOP_CORE_LIST) $(addprefix -f ,$(TOP_CHECKER_LIST)) -f $(TOP_TB_LIST) \
-  +commit_log=$(SIM_CACHE)/warm.commit +store_log=$(SIM_CACHE)/warm.stores
-TOP_WARM_IMAGES := $(TOP_PROG)/sort.hex $(TOP_PROG)/vm.hex $(NATIVE_PROG)/native_basic.hex \
-  $(NATIVE_PROG)/native_basic.tc.hex
+TOP_WARM_ARGS = $(TOP_SIM_FILES) +commit_log=$(SIM_CACHE)/warm.commit +store_log=$(SIM_CACHE)/warm.stores
 
-$(SIM_CACHE)/warm.done: $(TOP_WARM_IMAGES) $(TOP_SOURCES)
-	@mkdir -p $(SIM_CACHE); for images in "+image=$(TOP_PROG)/sort.hex" "+image=$(TOP_PROG)/vm.hex" \
-	  "+image=$(NATIVE_PROG)/native_basic.hex +native_image=$(NATIVE_PROG)/native_basic.tc.hex"; do \
-	  $(call sim_warm,$(TOP_WARM_ARGS) $$images,lod_tb_top,1) > $(SIM_CACHE)/warm.log 2>&1; \
-	done; touch $@
+$(SIM_CACHE)/warm.done: $(TOP_PROG)/sort.hex $(TOP_PROG)/vm.hex $(NATIVE_PROG)/native_basic.hex \
+  $(NATIVE_PROG)/native_basic.tc.hex $(TOP_SOURCES)
+	@mkdir -p $(SIM_CACHE); for images in "+image=$(word 1,$^)" "+image=$(word 2,$^)" \
+	  "+image=$(word 3,$^) +native_image=$(word 4,$^)"; do \
+	  $(call sim_warm,$(TOP_WARM_ARGS) $$images,lod_tb_top,1); \
+	done > $(SIM_CACHE)/warm.log 2>&1; touch $@
 
 $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(TOP_TESTS) $(NATIVE_TESTS))): | $(SIM_CACHE_WARM)
 

@@ -63,10 +63,14 @@ def plant(tree, row):
 
 
 def seed_build(baseline_tree, tree):
-    """Start from the baseline's build folder, with the RTL copy newer than its results."""
-    source = os.path.join(baseline_tree, "build") if baseline_tree else ""
-    if source and os.path.isdir(source):
+    """Start from the baseline's build folder."""
+    source = os.path.join(baseline_tree, "build")
+    if os.path.isdir(source):
         shutil.copytree(source, os.path.join(tree, "build"), symlinks=True)
+
+
+def touch_rtl(tree):
+    """Make the RTL copy newer than every result seeded into the tree."""
     now = time.time()
     for folder, _, files in os.walk(os.path.join(tree, "rtl")):
         for name in files:
@@ -205,7 +209,7 @@ class Runner:
             seed_build(baseline["tree"], tree)
         else:
             link_build(self.root, tree, TOP_PROGRAMS)
-            seed_build(None, tree)
+        touch_rtl(tree)
         timeout = max(options.timeout_floor, options.timeout_factor * baseline["seconds"])
         status, output, seconds = run_command(self.command(options.command, tree, row["test"]),
                                               log, timeout)
