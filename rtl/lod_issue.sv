@@ -330,6 +330,73 @@ module lod_issue
   end
 
   // ---------------------------------------------------------------------------
+  // Held bundle for runahead
+  // ---------------------------------------------------------------------------
+
+  // The oldest bundle in E3 to W, once every older bundle has left W
+  logic [NUM_STAGES-1:0] held_stage;
+  logic                  held_waiting_load;
+  logic                  held_native;
+  stage_e                held_stage_index;
+  logic                  write_register_busy;
+
+  // A bundle with a pending load always holds in W, and E6 and E7 never stall
+  // on their own. E4 and E5 use their own stall rather than the hold, which
+  // reads commit and the kills and so depends on entry. E3 uses its hold of
+  // the cycle before, because its stall comes from the load/store unit's E3
+  // decision, which reads the kills.
+  logic e3_held_q;
+  logic stall_e4;
+  logic stall_e5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      e3_held_q <= 1'b0;
+    end else begin
+      e3_held_q <= valid[ST_E3] & hold[ST_E3] & ~kill[ST_E3];
+    end
+  end
+
+  always_comb begin
+    logic older;
+    logic stage_holds;
+    older = 1'b0;
+    held_stage = '0;
+    held_waiting_load = 1'b0;
+    held_native = 1'b0;
+    held_stage_index = ST_W;
+    for (int s = NUM_STAGES - 1; s >= int'(ST_E3); s--) begin
+      held_stage[s] = valid[s] & ~older;
+      older = older | valid[s];
+      if (s == int'(ST_W)) begin
+        stage_holds = 1'b1;
+      end else if (s == int'(ST_E3)) begin
+        stage_holds = e3_held_q;
+      end else if (s == int'(ST_E4)) begin
+        stage_holds = stall_e4;
+      end else if (s == int'(ST_E5)) begin
+        stage_holds = stall_e5;
+      end else begin
+        stage_holds = 1'b0;
+      end
+      if (held_stage[s]) begin
+        held_waiting_load = stage_holds & (stage_result[s][SLOT_LS0].pending
+                                           | stage_result[s][SLOT_LS1].pending);
+        held_native = stage_bundle[s].native;
+        held_stage_index = stage_e'(s);
+      end
+    end
+  end
+
+  // Entry waits until the last bundle that left W has written the files
+  always_comb begin
+    write_register_busy = 1'b0;
+    for (int k = 0; k < NUM_SLOTS; k++) begin
+      write_register_busy = write_register_busy | register_write_wr[k].valid;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Result delivery
   // ---------------------------------------------------------------------------
 
@@ -485,10 +552,11 @@ module lod_issue
         end
       end
 
-      // Runahead entry turns the loads that W waits for into invalid results
-      if (s == int'(ST_W) && runahead_ctrl.enter) begin
+      // Runahead entry turns the pending loads of the held bundle into
+      // invalid results, and its consumers and the bypass read them as such
+      if (held_stage[s] && runahead_ctrl.enter) begin
         for (int p = 0; p < NUM_LS; p++) begin
-          if (stage_result[s][p].pending) begin
+          if (result_upd[s][p].pending) begin
             result_upd[s][p].pending = 1'b0;
             result_upd[s][p].ready = 1'b1;
             result_upd[s][p].invalid = 1'b1;
@@ -515,18 +583,22 @@ module lod_issue
     end
   end
 
+  // E4 and E5 stalls are kept apart from the stall vector for the held bundle
+  assign stall_e4 = valid[ST_E4] &
+                    (~(&ready_e4) |
+                     (is_int_divide(e4_bundle.slot[SLOT_MD]) & (int_issue_div_busy | div_in_flight)) |
+                     ((is_fp_divsqrt(e4_bundle.slot[SLOT_FP0]) | is_fp_divsqrt(e4_bundle.slot[SLOT_FP1])) &
+                      (fpu_issue_divsqrt_busy | divsqrt_in_flight)));
+  assign stall_e5 = valid[ST_E5] & ~(&ready_e5);
+
   always_comb begin
     stage_stall = '0;
     stage_stall[ST_IS] = valid[ST_IS] & (serial_in_flight | (is_bundle.serialize & any_in_flight));
     stage_stall[ST_E1] = valid[ST_E1] & ~(&ready_e1);
     stage_stall[ST_E2] = valid[ST_E2] & lsu_issue_status.e2_stall;
     stage_stall[ST_E3] = valid[ST_E3] & lsu_issue_status.e3_stall;
-    stage_stall[ST_E4] = valid[ST_E4] &
-                         (~(&ready_e4) |
-                          (is_int_divide(e4_bundle.slot[SLOT_MD]) & (int_issue_div_busy | div_in_flight)) |
-                          ((is_fp_divsqrt(e4_bundle.slot[SLOT_FP0]) | is_fp_divsqrt(e4_bundle.slot[SLOT_FP1])) &
-                           (fpu_issue_divsqrt_busy | divsqrt_in_flight)));
-    stage_stall[ST_E5] = valid[ST_E5] & ~(&ready_e5);
+    stage_stall[ST_E4] = stall_e4;
+    stage_stall[ST_E5] = stall_e5;
     stage_stall[ST_W] = valid[ST_W] & (~w_complete | commit_issue_ctrl.w_hold);
   end
 
@@ -593,9 +665,9 @@ module lod_issue
   );
 
   always_comb begin
-    issue_runahead.w_valid = valid[ST_W];
-    issue_runahead.w_waiting_load = valid[ST_W] &
-                                    (stage_result[ST_W][SLOT_LS0].pending | stage_result[ST_W][SLOT_LS1].pending);
+    issue_runahead.held_waiting_load = held_waiting_load & ~write_register_busy;
+    issue_runahead.held_native = held_native;
+    issue_runahead.held_stage = held_stage_index;
   end
 
 endmodule

@@ -664,13 +664,29 @@ module lod_lsu
   logic [NUM_LS-1:0][XLEN-1:0]    rsc_write_data_e5;
   logic [NUM_LS-1:0]              rsc_write_invalid_e5;
 
+  logic [NUM_LS-1:0]              rsc_mark_valid_entry;
+  logic [NUM_LS-1:0][DWORD_W-1:0] rsc_mark_dword_entry;
+  logic [NUM_LS-1:0][7:0]         rsc_mark_mask_entry;
+  logic [NUM_LS-1:0]              rsc_mark_valid;
+  logic [NUM_LS-1:0][DWORD_W-1:0] rsc_mark_dword;
+  logic [NUM_LS-1:0][7:0]         rsc_mark_mask;
+
+  // E3 marks belong to runahead, entry marks to the cycle before it
+  always_comb begin
+    for (int p = 0; p < NUM_LS; p++) begin
+      rsc_mark_valid[p] = rsc_mark_valid_e3[p] || rsc_mark_valid_entry[p];
+      rsc_mark_dword[p] = rsc_mark_valid_e3[p] ? e3_dword[p] : rsc_mark_dword_entry[p];
+      rsc_mark_mask[p] = rsc_mark_valid_e3[p] ? e3_mask[p] : rsc_mark_mask_entry[p];
+    end
+  end
+
   lod_lsu_rsc u_rsc (
     .clk              (clk),
     .rst_n            (rst_n),
     .clear            (commit_lsu_ctrl.clear_runahead),
-    .mark_valid_e3    (rsc_mark_valid_e3),
-    .mark_dword_e3    (e3_dword),
-    .mark_mask_e3     (e3_mask),
+    .mark_valid_e3    (rsc_mark_valid),
+    .mark_dword_e3    (rsc_mark_dword),
+    .mark_mask_e3     (rsc_mark_mask),
     .write_valid_e5   (rsc_write_valid_e5),
     .write_dword_e5   (rsc_write_dword_e5),
     .write_mask_e5    (rsc_write_mask_e5),
@@ -718,6 +734,9 @@ module lod_lsu
     .rsc_write_mask_e5    (rsc_write_mask_e5),
     .rsc_write_data_e5    (rsc_write_data_e5),
     .rsc_write_invalid_e5 (rsc_write_invalid_e5),
+    .rsc_mark_valid_entry (rsc_mark_valid_entry),
+    .rsc_mark_dword_entry (rsc_mark_dword_entry),
+    .rsc_mark_mask_entry  (rsc_mark_mask_entry),
     .issue_lsu_e5         (issue_lsu_e5),
     .lookup_valid         (lookup_valid),
     .lookup_atomic        (lookup_atomic),

@@ -43,6 +43,9 @@ module lod_lsu_pending
   output logic [NUM_LS-1:0][7:0]                rsc_write_mask_e5,
   output logic [NUM_LS-1:0][XLEN-1:0]           rsc_write_data_e5,
   output logic [NUM_LS-1:0]                     rsc_write_invalid_e5,
+  output logic [NUM_LS-1:0]                     rsc_mark_valid_entry,
+  output logic [NUM_LS-1:0][LSU_DWORD_W-1:0]   rsc_mark_dword_entry,
+  output logic [NUM_LS-1:0][7:0]                rsc_mark_mask_entry,
 
   // Store data from issue
   input  ls_data_t [NUM_LS-1:0]                 issue_lsu_e5,
@@ -125,6 +128,21 @@ module lod_lsu_pending
 
   logic oldest_in_w;
   assign oldest_in_w = oldest_valid && oldest_stage == 4'(LAST);
+
+  // Stage of the oldest bundle in E3 to W, which runahead entry releases
+  logic [LAST:FIRST] held_stage;
+
+  always_comb begin
+    logic older;
+    older = 1'b0;
+    for (int s = LAST; s >= FIRST; s--) begin
+      held_stage[s] = issue_pipe.valid[s] && !older;
+      older = older || issue_pipe.valid[s];
+    end
+  end
+
+  logic oldest_held;
+  assign oldest_held = oldest_valid && held_stage[oldest_stage];
 
   // Reservation of LR/SC
   logic                  reservation_q;
@@ -313,10 +331,14 @@ module lod_lsu_pending
         if (owner && lsu_issue_return.valid) begin
           current[s][p].pend.kind = PEND_NONE;
         end
-        // At runahead entry issue marks the loads that W waits for invalid
-        // itself, so they are dropped here without a return
-        if (runahead_ctrl.enter && s == LAST) begin
+        // At runahead entry issue marks the pending loads of the held bundle
+        // invalid itself, so they are dropped here without a return. Its
+        // stores that still wait for data write it to the runahead store cache.
+        if (runahead_ctrl.enter && held_stage[s]) begin
           current[s][p].pend.kind = PEND_NONE;
+          if (s <= int'(ST_E5) && current[s][p].valid && current[s][p].sb_valid) begin
+            current[s][p].runahead_store = 1'b1;
+          end
         end
         // AMO operand and SC data come with the store data in E5
         if (s == int'(ST_E5) && issue_lsu_e5[p].valid && current[s][p].pend.atomic) begin
@@ -360,6 +382,23 @@ module lod_lsu_pending
       rsc_write_mask_e5[p] = record_q[ST_E5][p].mask;
       rsc_write_data_e5[p] = sb_data_e5[p];
       rsc_write_invalid_e5[p] = issue_lsu_e5[p].data_invalid;
+    end
+  end
+
+  // The held bundle's stores take their runahead store cache entries at entry,
+  // in a cycle when no runahead store marks one in E3
+  always_comb begin
+    for (int p = 0; p < NUM_LS; p++) begin
+      rsc_mark_valid_entry[p] = 1'b0;
+      rsc_mark_dword_entry[p] = '0;
+      rsc_mark_mask_entry[p] = '0;
+      for (int s = FIRST; s <= int'(ST_E5); s++) begin
+        if (held_stage[s]) begin
+          rsc_mark_valid_entry[p] = runahead_ctrl.enter && current[s][p].valid && current[s][p].sb_valid;
+          rsc_mark_dword_entry[p] = current[s][p].dword;
+          rsc_mark_mask_entry[p] = current[s][p].mask;
+        end
+      end
     end
   end
 
@@ -418,7 +457,7 @@ module lod_lsu_pending
       if (runahead_ctrl.enter) begin
         trigger_q <= 1'b1;
         trigger_line_q <= oldest.paddr[PADDR_W-1:LINE_OFFSET_W];
-        trigger_arrived_q <= !(oldest_in_w && oldest.kind == PEND_REFILL)
+        trigger_arrived_q <= !(oldest_held && oldest.kind == PEND_REFILL)
                              || (fill_done && fill_line == oldest.paddr[PADDR_W-1:LINE_OFFSET_W]);
       end else if (runahead_ctrl.exit || lsu_runahead.trigger_returned) begin
         trigger_q <= 1'b0;
@@ -442,6 +481,10 @@ module lod_lsu_pending
   end
 
   assign lsu_runahead.w_miss_wait = oldest_in_w && oldest.kind == PEND_REFILL && !device_sent_w_q;
+  // The runahead control matches the stage with the held bundle, which keeps
+  // the pipe control off the entry path
+  assign lsu_runahead.oldest_miss_wait = oldest_valid && oldest.kind == PEND_REFILL && !device_sent_w_q;
+  assign lsu_runahead.oldest_stage = stage_e'(oldest_stage);
   assign w_miss_mshr = oldest.mshr;
   assign lsu_runahead.trigger_returned = trigger_q
                                          && (trigger_arrived_q

@@ -779,6 +779,8 @@ package lod_pkg;
 
   typedef struct packed {
     logic              w_miss_wait;
+    logic              oldest_miss_wait;
+    stage_e            oldest_stage;
     logic              trigger_returned;
   } lsu_runahead_t;
 
@@ -794,8 +796,9 @@ package lod_pkg;
   } runahead_bpu_t;
 
   typedef struct packed {
-    logic              w_valid;
-    logic              w_waiting_load;
+    logic              held_waiting_load;
+    logic              held_native;
+    stage_e            held_stage;
   } issue_runahead_t;
 
   typedef struct packed {

@@ -1,21 +1,21 @@
-// Runahead control: counts the cycles the W bundle waits on a cacheable
-// data miss and enters runahead when the count reaches the CSR miss timer.
-// Entry is a one-cycle pulse taken in the same cycle as the wait it ends, so
-// the held load is still outstanding. The exit is registered, and the commit
-// unit performs it as a rollback to the checkpoint. After an exit, runahead
-// stays off until the next commit point. In native mode the checkpoint is the
-// last commit point, and entry needs that commit point to be a native one.
+// Runahead control. We count the cycles that the oldest bundle in E3 to W
+// holds on a cacheable data miss and enter runahead when the count reaches the
+// CSR miss timer. Entry is a one-cycle pulse taken while the held load is still
+// outstanding. The exit is registered, and the commit unit performs it as a
+// rollback to the checkpoint. After an exit, runahead stays off until the next
+// commit point.
 module lod_runahead
   import lod_pkg::*;
 (
   input  logic clk,
   input  logic rst_n,
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the runahead enable, firmware flag and miss timer are read here
+  // Only the runahead enable, mode, firmware flag and miss timer are read here
   input  csr_cfg_t csr_cfg,
-  /* verilator lint_on UNUSEDSIGNAL */
   input  issue_runahead_t issue_runahead,
+  // The W-only wait is for the load/store unit's own use
   input  lsu_runahead_t lsu_runahead,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  commit_runahead_t commit_runahead,
   output runahead_ctrl_t runahead_ctrl,
   output runahead_bpu_t runahead_bpu_ctrl
@@ -31,8 +31,16 @@ module lod_runahead
   logic                 exit_q;
   logic                 enter;
   logic                 exit_request;
+  logic                 mode_allowed;
 
-  assign waiting = issue_runahead.w_valid & issue_runahead.w_waiting_load & lsu_runahead.w_miss_wait;
+  assign waiting = issue_runahead.held_waiting_load & lsu_runahead.oldest_miss_wait
+                 & (lsu_runahead.oldest_stage == issue_runahead.held_stage);
+
+  // The episode takes the mode of the last bundle that left W, so the held
+  // bundle must be in that mode. A native one also needs a native checkpoint.
+  assign mode_allowed = issue_runahead.held_native
+                      ? (csr_cfg.native_mode & commit_runahead.native_checkpoint)
+                      : ~csr_cfg.native_mode;
   assign timer_expired = (timer_q >= csr_cfg.miss_timer);
 
   // Miss timer, saturating
@@ -47,8 +55,7 @@ module lod_runahead
   end
 
   // A pending interrupt is taken at W after the miss rather than in runahead
-  assign enter = csr_cfg.runahead_enable & ~commit_runahead.firmware
-               & (~csr_cfg.native_mode | commit_runahead.native_checkpoint)
+  assign enter = csr_cfg.runahead_enable & ~commit_runahead.firmware & mode_allowed
                & waiting & timer_expired & allowed_q & ~active_q & ~commit_runahead.interrupt_pending;
 
   // The trigger may come back in the entry cycle itself
