@@ -827,6 +827,18 @@ $(NATIVE_PROG)/runahead_native_same_bundle_copy.elf: $(TOP_CASES)/runahead_nativ
   $(TOP_CASES)/native.h $(TOP_CASES)/native_link.ld | $(NATIVE_PROG)
 	$(RISCV_CC) $(NATIVE_CFLAGS) -DCOPY $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(NATIVE_LDFLAGS)
 
+# Runahead entered from a native bundle held in E4 or E5 on its own load: a
+# gated store before it, two misses with the ALU reading the second, store
+# data into the runahead store cache and an FP consumer, over a miss timer
+# sweep that makes the trigger return in the entry cycle
+NATIVE_SPIKE_TESTS += runahead_held_native
+NATIVE_XLATE_runahead_held_native := --native $(TOP_CASES)/runahead_held_native.nat
+NATIVE_ARGS_runahead_held_native := $(TOP_ARGS_runahead_64)
+NATIVE_EXPECT_runahead_held_native := --expect "runahead: native episodes [1-9][0-9]" \
+  --expect "runahead: [1-9][0-9]* episodes ended two cycles after entry"
+$(NATIVE_PROG)/runahead_held_native.tc.hex: $(TOP_CASES)/runahead_held_native.nat
+$(NATIVE_PROG)/runahead_held_native.elf: $(TOP_CASES)/native_runahead.h
+
 # The same sum with the add one bundle later, which must meet the figure
 NATIVE_FIGURE_TESTS += runahead_native_next_bundle
 NATIVE_PROGRAM_runahead_native_next_bundle := runahead_native_same_bundle

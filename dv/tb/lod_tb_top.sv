@@ -87,6 +87,8 @@ module lod_tb_top;
   int unsigned  prefetch_episode [$];
   bit           runahead_native = 0;
   int unsigned  native_episodes = 0;
+  int unsigned  short_episodes = 0;
+  int unsigned  cycles_since_entry = 0;
   int unsigned  runahead_native_max = 0;
   bit           finished = 0;
   logic         rst_n_previous = 1'b0;
@@ -349,6 +351,17 @@ module lod_tb_top;
     end
     runahead_was_active = rst_n && core_runahead_ctrl.active;
 
+    // Shortest episodes: the trigger returned in the entry cycle or the next,
+    // and the registered exit follows two cycles after entry
+    if (rst_n && core_runahead_ctrl.exit && cycles_since_entry == 1) begin
+      short_episodes++;
+    end
+    if (rst_n && core_runahead_ctrl.enter) begin
+      cycles_since_entry = 0;
+    end else if (cycles_since_entry != '1) begin
+      cycles_since_entry++;
+    end
+
     if (!finished) begin
       if (exit_valid) begin
         finished = 1;
@@ -396,6 +409,7 @@ module lod_tb_top;
     lod_tb_line_pkg::report();
     $display("runahead: native episodes %0d, most refills outstanding in one native episode %0d",
              native_episodes, runahead_native_max);
+    $display("runahead: %0d episodes ended two cycles after entry", short_episodes);
     $display("tb: %0d reads and %0d writes accepted", u_memory.reads_accepted,
              u_memory.writes_accepted);
     u_core.u_commit.u_commit_monitor.report();
