@@ -785,6 +785,16 @@ NATIVE_EXPECT_runahead_native_interrupt = \
 $(NATIVE_PROG)/runahead_native_interrupt.tc.hex: $(TOP_CASES)/runahead_native_interrupt.nat
 $(NATIVE_PROG)/runahead_native_interrupt.elf: $(TOP_CASES)/native_runahead.h
 
+# The same with the load and its consumer in one bundle, which holds in E4
+NATIVE_SELF_TESTS += runahead_held_interrupt
+NATIVE_PROGRAM_runahead_held_interrupt := runahead_native_interrupt
+NATIVE_XLATE_runahead_held_interrupt := --native $(TOP_CASES)/runahead_held_interrupt.nat
+NATIVE_ARGS_runahead_held_interrupt := $(TOP_ARGS_runahead_64)
+NATIVE_EXPECT_runahead_held_interrupt = \
+  --expect "rollback to 0x$(call native_symbol,runahead_native_interrupt,ra_irq_checkpoint) cause" \
+  --expect "runahead: native episodes [1-9]" --expect "monitor: [1-9][0-9]* interrupts taken that ended runahead"
+$(NATIVE_PROG)/runahead_held_interrupt.tc.hex: $(TOP_CASES)/runahead_held_interrupt.nat
+
 # A miss returning while native runahead resolves a mispredicted branch, the
 # timer swept so the return falls on every cycle around the branch; returns
 # after the exit must find the return stack of the checkpoint
