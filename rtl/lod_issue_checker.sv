@@ -25,7 +25,9 @@ module lod_issue_checker
   input  int_result_t                                                  int_issue_div,
   input  fp_result_t                                                   fpu_issue_divsqrt,
   input  logic                                                         issue_dec_stall,
-  input  csr_cfg_t                                                     csr_cfg
+  input  csr_cfg_t                                                     csr_cfg,
+  input  runahead_ctrl_t                                               runahead_ctrl,
+  input  issue_runahead_t                                              issue_runahead
   /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -391,6 +393,72 @@ module lod_issue_checker
   assert property (@(posedge clk) disable iff (in_reset)
     issue_dec_stall == (pipe.valid[ST_IS] && pipe.hold[ST_IS]));
 
+  // Runahead entry from the held bundle. Every older bundle has left W and
+  // the write register is empty. In the next cycle the held bundle, where it
+  // has moved to, waits for no load, and its loads that were pending read
+  // as invalid through the bypass.
+  logic                         entered_q;
+  logic [3:0]                   released_stage_q;
+  logic [NUM_LS-1:0]            dropped_q;
+  logic                         older_valid;
+
+  always_comb begin
+    older_valid = 1'b0;
+    for (int s = int'(ST_E3); s < NUM_STAGES; s++) begin
+      if (s > int'(issue_runahead.held_stage) && pipe.valid[s]) begin
+        older_valid = 1'b1;
+      end
+    end
+  end
+
+  a_entry_oldest :
+  assert property (@(posedge clk) disable iff (in_reset)
+    runahead_ctrl.enter |-> (issue_runahead.held_stage >= ST_E3 && pipe.valid[issue_runahead.held_stage]
+                             && !older_valid))
+  else $error("runahead entry with a bundle older than the held one in the pipe");
+
+  logic write_register_busy;
+
+  always_comb begin
+    write_register_busy = 1'b0;
+    for (int k = 0; k < NUM_SLOTS; k++) begin
+      write_register_busy = write_register_busy | register_write_wr[k].valid;
+    end
+  end
+
+  a_entry_write_register_empty :
+  assert property (@(posedge clk) disable iff (in_reset) runahead_ctrl.enter |-> !write_register_busy)
+  else $error("runahead entry while the write register holds results");
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entered_q <= 1'b0;
+      released_stage_q <= '0;
+      dropped_q <= '0;
+    end else begin
+      entered_q <= runahead_ctrl.enter && !pipe.kill[issue_runahead.held_stage];
+      released_stage_q <= pipe.hold[issue_runahead.held_stage] ? 4'(issue_runahead.held_stage)
+                                                                 : 4'(issue_runahead.held_stage) + 4'd1;
+      for (int p = 0; p < NUM_LS; p++) begin
+        dropped_q[p] <= stage_result[issue_runahead.held_stage][p].pending;
+      end
+    end
+  end
+
+  a_entry_releases_held :
+  assert property (@(posedge clk) disable iff (in_reset)
+    entered_q |-> !(stage_result[released_stage_q][SLOT_LS0].pending
+                    || stage_result[released_stage_q][SLOT_LS1].pending))
+  else $error("the held bundle still waits for a load after runahead entry");
+
+  a_entry_drops_invalid :
+  assert property (@(posedge clk) disable iff (in_reset)
+    entered_q |-> ((!dropped_q[0] || (stage_result[released_stage_q][SLOT_LS0].ready
+                                      && stage_result[released_stage_q][SLOT_LS0].invalid))
+                   && (!dropped_q[1] || (stage_result[released_stage_q][SLOT_LS1].ready
+                                         && stage_result[released_stage_q][SLOT_LS1].invalid))))
+  else $error("a load dropped at runahead entry did not become an invalid result");
+
 endmodule
 
 bind lod_issue lod_issue_checker u_issue_checker (
@@ -414,5 +482,7 @@ bind lod_issue lod_issue_checker u_issue_checker (
   .int_issue_div     (int_issue_div),
   .fpu_issue_divsqrt (fpu_issue_divsqrt),
   .issue_dec_stall   (issue_dec_stall),
-  .csr_cfg           (csr_cfg)
+  .csr_cfg           (csr_cfg),
+  .runahead_ctrl     (runahead_ctrl),
+  .issue_runahead    (issue_runahead)
 );

@@ -9,6 +9,11 @@ module lod_lsu_checker
   input  logic                               clk,
   input  logic                               rst_n,
   input  logic                               runahead_active,
+  input  logic                               runahead_enter,
+  input  logic [NUM_STAGES-1:0]              pipe_valid,
+  input  logic                               pending_oldest_valid,
+  input  logic [3:0]                         pending_oldest_stage,
+  input  pend_kind_e                         pending_oldest_kind,
   input  axi_ar_t                            lsu_biu_ar,
   input  logic                               biu_lsu_ar_ready,
   input  axi_aw_t                            lsu_biu_aw,
@@ -130,6 +135,24 @@ module lod_lsu_checker
   a_sb_drain_committed :
   assert property (@(posedge clk) disable iff (!rst_n) sb_head_pop |-> sb_head_ready)
   else $error("store buffer drained an entry that is gated or has no data");
+
+  // Runahead starts on a refill of the oldest bundle in the pipe
+  logic older_than_oldest_pending;
+
+  always_comb begin
+    older_than_oldest_pending = 1'b0;
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      if (s > int'(pending_oldest_stage) && pipe_valid[s]) begin
+        older_than_oldest_pending = 1'b1;
+      end
+    end
+  end
+
+  a_enter_oldest_refill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    runahead_enter |-> (pending_oldest_valid && pending_oldest_kind == PEND_REFILL
+                        && !older_than_oldest_pending))
+  else $error("runahead entry without a refill of the oldest bundle in the pipe");
 
   a_sb_no_runahead :
   assert property (@(posedge clk) disable iff (!rst_n) runahead_active |-> !(|sb_alloc_valid_e3))
@@ -321,6 +344,11 @@ bind lod_lsu lod_lsu_checker u_lsu_checker (
   .clk               (clk),
   .rst_n             (rst_n),
   .runahead_active   (runahead_ctrl.active),
+  .runahead_enter    (runahead_ctrl.enter),
+  .pipe_valid        (issue_pipe.valid),
+  .pending_oldest_valid (u_pending.oldest_valid),
+  .pending_oldest_stage (u_pending.oldest_stage),
+  .pending_oldest_kind  (u_pending.oldest.kind),
   .lsu_biu_ar        (lsu_biu_ar),
   .biu_lsu_ar_ready  (biu_lsu_ar_ready),
   .lsu_biu_aw        (lsu_biu_aw),
