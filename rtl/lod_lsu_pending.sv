@@ -132,17 +132,20 @@ module lod_lsu_pending
   // Stage of the oldest bundle in E3 to W, which runahead entry releases
   logic [LAST:FIRST] held_stage;
 
+  logic oldest_held;
+
   always_comb begin
     logic older;
     older = 1'b0;
+    oldest_held = 1'b0;
     for (int s = LAST; s >= FIRST; s--) begin
       held_stage[s] = issue_pipe.valid[s] && !older;
       older = older || issue_pipe.valid[s];
+      if (held_stage[s] && oldest_valid && oldest_stage == 4'(s)) begin
+        oldest_held = 1'b1;
+      end
     end
   end
-
-  logic oldest_held;
-  assign oldest_held = oldest_valid && held_stage[oldest_stage];
 
   // Reservation of LR/SC
   logic                  reservation_q;
