@@ -390,7 +390,8 @@ ipc: $(addprefix $(TOP_RUN)/,ipc.result branch_nfp.result branch_btb.result pf_i
 
 runahead-figure: $(addprefix $(TOP_RUN)/,runahead_64.result runahead_4k.result \
   runahead_native_64.result runahead_native_4k.result pf_runahead_64.result pf_runahead_4k.result \
-  pf_runahead_native_64.result pf_runahead_native_4k.result)
+  pf_runahead_native_64.result pf_runahead_native_4k.result runahead_native_same_bundle.result \
+  runahead_native_same_bundle_copy.result)
 	@grep -H '^figure' $^ | sed 's#^$(TOP_RUN)/##; s#\.result:# #'
 
 prefetch-figure: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(PF_FIGURE_TESTS)))
@@ -826,8 +827,8 @@ NATIVE_EXPECT_runahead_lookup_guest := --expect "runahead: episodes 12," \
 $(NATIVE_PROG)/runahead_lookup_guest.elf: $(TOP_CASES)/native_runahead.h
 
 # A native loop whose ALU or store-data micro-op reads the missing load of
-# its own bundle: the bundle holds in E4 or E5 and never waits in W, so no
-# episode starts and the runahead figure is not met (a known failure)
+# its own bundle: the bundle holds in E4 or E5 while W drains, and runahead
+# starts from there
 RA_SAME_BUNDLE_TESTS := runahead_native_same_bundle runahead_native_same_bundle_copy
 NATIVE_FIGURE_TESTS += $(RA_SAME_BUNDLE_TESTS)
 $(foreach t,$(RA_SAME_BUNDLE_TESTS),$(eval NATIVE_CHECK_$(t) := runahead-native))
