@@ -433,15 +433,22 @@ test is not yet in the suite says so.
        while W drains, so the miss timer, which counts only while W waits on
        a miss, never starts runahead, and each iteration waits for memory.
      - missed target (runahead on such translations)
-     - Not fixed. Entry from E4 or E5 needs the load/store unit to drop the
-       pending loads of a bundle outside W. Translations that keep the
-       load's consumer in a later bundle reach runahead as before. Listed in
-       the known issues.
+     - The miss timer counts while the oldest bundle in E3 to W holds on a
+       cacheable data miss, once every older bundle has left W and the write
+       register is empty. At entry the load/store unit drops every pending
+       load of that bundle wherever it stands, issue makes their results
+       invalid, and the held stage proceeds. A store of the bundle that still
+       waits for its data goes to the runahead store cache as well. The
+       checkpoint rules do not change.
      - ``top.runahead_native_same_bundle`` and ``_copy``: the strided kernel
        translated with the load's consumer (an add, or the store of a copy) in
-       the load's own bundle, against the runahead target. Both are known
-       failures, and ``top.runahead_native_next_bundle``, the same sum with the
-       add one bundle later, passes
+       the load's own bundle, against the runahead target, and
+       ``top.runahead_native_next_bundle`` with the add one bundle later.
+       ``top.runahead_held_native``: a gated store before the held bundle,
+       two misses with the ALU reading the second, store data in E5 and an FP
+       consumer, over a miss timer sweep that meets the trigger's return in
+       the entry cycle, against the reference. ``top.runahead_held_interrupt``:
+       interrupts at and after entry from E4
    * - 31
      - A runahead bundle is complete in W in the cycle of the runahead exit.
        With the write register, its write of ``a0`` would be loaded in that

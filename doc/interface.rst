@@ -811,6 +811,14 @@ its own record of the translation that contains that native address.
 Runahead
 --------
 
+The miss timer counts the cycles that the oldest bundle in the pipe waits on
+a cacheable data miss, after every older bundle has retired. The bundle may
+wait at W, or earlier in a native bundle where one of its own micro-ops reads
+the missing load. An episode starts when the count reaches ``dbtmisstimer``,
+with the held bundle in the mode of the last retired bundle. A native held
+bundle also needs a native checkpoint, so a region entered from guest code
+waits for its miss until its first commit point.
+
 A runahead episode runs in the mode of the bundle that waits on the miss, and
 its exit returns to the checkpoint of that mode: the held instruction's guest
 PC in guest mode, or the native address after the last commit point in native

@@ -1658,31 +1658,84 @@ TLB flush advance the generation count.
 Runahead
 --------
 
-``lod_runahead`` counts the cycles that the W bundle waits on a cacheable miss
-and pulses ``enter`` when the count reaches ``dbtmisstimer``. That pulse tells
-issue to mark the missing destinations invalid, the load/store unit to drop the
-pending loads, and the predictor to save its global history. While
-runahead is active, bundles pass W without committing, trapping or counting,
-and their writes reach only the working registers. The returning miss or an
-enabled interrupt causes a registered ``exit`` pulse, which ``lod_commit``
-performs as a rollback to the checkpoint. Runahead then stays off until the
-next commit point, so the re-executed load always makes progress.
+``lod_runahead`` counts the cycles that the held bundle waits on a cacheable
+data miss and pulses ``enter`` when the count reaches ``dbtmisstimer``. The
+held bundle is the oldest one in E3 to W, once every older bundle has left W.
+It can wait in W for its load, or hold earlier when one of its own micro-ops
+reads the missing load: an ALU, multiply or FMA operand in E4, or store data
+in E5. Translations put a load and its consumer in one bundle whenever they
+can, so in native mode the E4 and E5 cases are the common ones. The entry
+pulse tells issue to mark the held bundle's pending loads ready and invalid,
+the load/store unit to drop them, and the predictor to save its global
+history. In the next cycle the held stage proceeds. While runahead is active,
+bundles pass W without committing, trapping or counting, and their writes
+reach only the working registers. The returning miss or an enabled interrupt
+causes a registered ``exit`` pulse, which ``lod_commit`` performs as a
+rollback to the checkpoint. Runahead then stays off until the next commit
+point, so the re-executed load always makes progress.
 
-Only a bundle that waits in W starts an episode. A native bundle whose own ALU,
-FP or store-data micro-op reads its missing load holds in E4 or E5 instead,
-while W drains and stays empty, so such a miss never starts runahead and the
-bundle waits for the refill. Entry from E4 or E5 would need the load/store unit
-to drop the pending loads of a bundle outside W. This is listed in the known
-issues. The test ``runahead_native_same_bundle`` shows it: the strided sum
-with the add beside its load starts no native episode, and with the add one
-bundle later (``runahead_native_next_bundle``) one episode has 8 data refills
-outstanding.
+The count runs while all of the following hold, and restarts from zero when
+one of them fails:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Condition
+     - Source
+   * - the held bundle has a pending load and holds
+     - issue: ``held_waiting_load``. W always holds while a load is pending,
+       E4 and E5 use their own stall, and E3 its hold of the cycle before
+   * - the write register is empty
+     - issue: no ``register_write_wr`` entry is valid, so the checkpoint copy
+       of the last commit point is complete (design review row 21)
+   * - the oldest pending load waits for a refill
+     - load/store unit: ``oldest_miss_wait`` (kind ``PEND_REFILL``, and no
+       device read sent for a W bundle)
+   * - that load belongs to the held bundle
+     - ``oldest_stage`` equals ``held_stage``
+
+E4 and E5 use their stall, not the hold, and the load/store unit reports the
+stage of its oldest load rather than matching it against the pipe itself.
+Both keep the pipe control and commit, which depend on ``enter``, off the
+entry path, so that no combinational loop forms.
+
+The held bundle's loads are all dropped, the trigger (the oldest one) and any
+other pending load of the bundle. Their results become invalid in place, and
+every select that points at them, from the same bundle or a younger one,
+reads an invalid operand from the next cycle on. An ALU or FMA consumer then
+produces an invalid result, and a branch with an invalid operand follows its
+prediction. For example, in the loop bundle ``ld x5, 0(x10)`` in LS0 and
+``add x11, x11, x5`` in ALU0, the add issues in the cycle after entry with an
+invalid ``x5`` and writes an invalid ``x11``. A store of the held bundle that
+waits for its data in E5 got a store buffer entry in E3, before runahead. At
+entry its record becomes a runahead store, and the runahead store cache marks
+its bytes through the E3 mark port, which no runahead store uses in the entry
+cycle. When its data comes in E5, invalid or not, it goes to the runahead
+store cache with its invalid bit, so a later runahead load of those bytes
+returns invalid. The same data also reaches the store buffer entry, which is
+never committed, because commit is suppressed, and which the exit discards
+with the other gated stores. Stores of younger bundles that got their
+entries before runahead write their data to the store buffer alone, as
+before.
+
+The trigger can return in the entry cycle. The load/store unit then records
+it as arrived at entry, ``trigger_returned`` is raised in the next cycle, and
+the episode ends with the shortest possible length (``exit`` two cycles
+after ``enter``). An interrupt pending in the entry cycle blocks entry, so it
+is taken at W after the miss. A bus error on the trigger's refill also counts
+as its return and ends the episode; the load runs again after the exit and
+takes its access fault there. Clearing the runahead bit of ``dbtctrl`` while
+a bundle waits only stops entry, because the CSR write leaves W before the
+held bundle.
 
 In guest mode the checkpoint is the state just before the held bundle. In
 native mode it is the last commit point, and runahead starts only when that
 commit point was a native one, so that the checkpoint has a native address; a
 region entered from guest code waits for its miss until its first commit
-point. Invalid bits cover all 64 registers of both files and every slot.
+point. The mode is that of the last bundle that left W, so the held bundle
+must be in it: a native held bundle behind a guest one waits for its miss.
+Invalid bits cover all 64 registers of both files and every slot.
 ``lod_commit`` latches the mode of the episode at entry: it is native when the
 held bundle is native and the checkpoint has a native address. The bundles
 that pass W during the episode can leave the region through its exit, so

@@ -1075,6 +1075,16 @@ at ``0x8050_0000``. On a code modification it clears the page's bitmap bit, and
 on every entry it can empty one named hash bucket, cleans it, and flushes the
 L1 TLBs and the lookup cache.
 
+Runahead entry is also checked in every test by the bound checkers. The
+runahead checker asserts that each entry finds the oldest pending load waiting
+for a refill in the held bundle, at E3 or later, in the mode of the last
+bundle that left W, and with no interrupt pending. The issue checker asserts
+that no bundle older than the held one is in the pipe and the write register
+is empty at entry, and that in the next cycle the held bundle, in its stage or
+the next, waits for no load and has an invalid ready result for each load it
+was waiting for. The load/store unit's checker asserts that the oldest pending
+load at entry is a refill and that no valid stage is older than its own.
+
 .. list-table::
    :header-rows: 1
 
@@ -1123,6 +1133,12 @@ L1 TLBs and the lookup cache.
    * - ``runahead_native_interrupt``
      - self
      - interrupts at entry, in mid-episode and around the return during a native episode; rollback to the region's checkpoint and the interrupt taken at its guest PC. The run needs a rollback to ``ra_irq_checkpoint``, a native episode and an interrupt that ended runahead
+   * - ``runahead_held_native``
+     - Spike
+     - runahead entered from native bundles that hold in E4 or E5 on their own missing load: a region with a gated store before the held bundle, whose ALU adds the loaded value; two misses in one bundle with ALU0 reading the one in LS1; a store in LS1 whose data comes from the load in LS0 of its bundle, followed by a load of the stored word; an FP add reading an FP load of its bundle. Each routine is called on fresh lines with the miss timer swept one cycle at a time from 120 to 176, across the refill, so that entry meets the trigger's return in its own cycle. The run needs at least 10 native episodes and one episode that ends two cycles after entry, the shortest possible
+   * - ``runahead_held_interrupt``
+     - self
+     - the program of ``runahead_native_interrupt`` with the missing load and its add in one bundle, so that each episode starts from E4, with the same checks
    * - ``uint_privilege``
      - self
      - software micro-interrupts taken from U-, S- and M-mode code, with the privilege recorded in ``fwresumemode`` and the return at that privilege, at a different privilege written by the firmware for all six pairs of privileges, at U for the reserved value 2, and with bits 63:3 written as ones, ``sepc`` unchanged (below)
@@ -1580,7 +1596,7 @@ Figures
      - ``runahead_native_64`` and ``runahead_native_4k``: the same sum translated into a native loop with a commit point each iteration; only episodes that start while ``csr_cfg.native_mode`` is set count
      - at least 4
    * - native runahead misses, load read in its own bundle
-     - ``runahead_native_same_bundle``: a sum over 256 lines 64 bytes apart whose native loop holds the load in LS0, the add of its value in ALU0 and the address step in ALU1 of one bundle, with a commit point each iteration; ``runahead_native_same_bundle_copy``: a copy loop whose LS1 store takes its data from the LS0 load of its bundle. Both are known failures, because such a bundle holds in E4 or E5 on its miss and never waits in W, so no episode starts. ``runahead_native_next_bundle`` runs the sum with the add one bundle after the load and must meet the target
+     - ``runahead_native_same_bundle``: a sum over 256 lines 64 bytes apart whose native loop holds the load in LS0, the add of its value in ALU0 and the address step in ALU1 of one bundle, with a commit point each iteration; ``runahead_native_same_bundle_copy``: a copy loop whose LS1 store takes its data from the LS0 load of its bundle. Such a bundle holds in E4 or E5 on its miss and starts runahead from there. ``runahead_native_next_bundle`` runs the sum with the add one bundle after the load. The first two are part of ``make runahead-figure``
      - at least 4
    * - prefetch figure
      - ``pf_figure_base``, ``_prefetch``, ``_runahead`` and ``_both``: a sum over 512 lines 64 bytes apart that all miss, 150-cycle memory, the prefetcher (distance 4, four MSHRs) and runahead off and on; cycles per iteration, demand loads that waited for a refill, and the prefetch counters
