@@ -796,6 +796,17 @@ NATIVE_EXPECT_runahead_held_interrupt = \
   --expect "runahead: native episodes [1-9]" --expect "monitor: [1-9][0-9]* interrupts taken that ended runahead"
 $(NATIVE_PROG)/runahead_held_interrupt.tc.hex: $(TOP_CASES)/runahead_held_interrupt.nat
 
+# A bus error on the refill that started runahead from a bundle held in E4:
+# the episode ends, the region replays and the fault is taken in guest mode
+NATIVE_SELF_TESTS += runahead_held_bus_error
+NATIVE_XLATE_runahead_held_bus_error := --native $(TOP_CASES)/runahead_held_bus_error.nat
+NATIVE_ARGS_runahead_held_bus_error := $(TOP_ARGS_runahead_64) +slverr_low=80800000 +slverr_high=808000ff
+NATIVE_MIN_COMMITS_runahead_held_bus_error := 0
+NATIVE_EXPECT_runahead_held_bus_error := --expect-rollback ra_error_region:5 \
+  --expect "^\# runahead enter at cycle [0-9]+\n\# rollback to [^\n]* cause 0 [^\n]*\n\# rollback to [^\n]* cause 5 "
+$(NATIVE_PROG)/runahead_held_bus_error.tc.hex: $(TOP_CASES)/runahead_held_bus_error.nat
+$(NATIVE_PROG)/runahead_held_bus_error.elf: $(TOP_CASES)/native_runahead.h
+
 # A miss returning while native runahead resolves a mispredicted branch, the
 # timer swept so the return falls on every cycle around the branch; returns
 # after the exit must find the return stack of the checkpoint
