@@ -448,7 +448,8 @@ test is not yet in the suite says so.
        two misses with the ALU reading the second, store data in E5 and an FP
        consumer, over a miss timer sweep that meets the trigger's return in
        the entry cycle, against the reference. ``top.runahead_held_interrupt``:
-       interrupts at and after entry from E4
+       interrupts at and after entry from E4. ``top.runahead_held_bus_error``:
+       a bus error on the trigger of an episode entered from E4
    * - 31
      - A runahead bundle is complete in W in the cycle of the runahead exit.
        With the write register, its write of ``a0`` would be loaded in that

@@ -1139,6 +1139,9 @@ load at entry is a refill and that no valid stage is older than its own.
    * - ``runahead_held_interrupt``
      - self
      - the program of ``runahead_native_interrupt`` with the missing load and its add in one bundle, so that each episode starts from E4, with the same checks
+   * - ``runahead_held_bus_error``
+     - self
+     - a region whose load and add share a bundle, called alternately on fresh lines and on a line that the bench answers with SLVERR. Each call on the failing line starts an episode from E4, the error ends it, the region replays and rolls back with cause 5, and the access fault is taken precisely in guest mode with ``mtval`` at the line; the calls on good lines find them brought in by those episodes. The run needs that sequence of entry, exit and fault rollback in the commit log
    * - ``uint_privilege``
      - self
      - software micro-interrupts taken from U-, S- and M-mode code, with the privilege recorded in ``fwresumemode`` and the return at that privilege, at a different privilege written by the firmware for all six pairs of privileges, at U for the reserved value 2, and with bits 63:3 written as ones, ``sepc`` unchanged (below)
