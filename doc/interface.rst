@@ -202,8 +202,9 @@ M-mode writes. ``SEIP`` reads as the OR of the bit written by M-mode and
 ``dbtstatus.BUSERR`` is set and enabled by ``mie`` bit 16; it is never
 delegated.
 
-Interrupts are taken between bundles, so at a guest instruction boundary in
-guest mode. Their priority is MEI, MSI, MTI, SEI, SSI, STI, then interrupt 16,
+Interrupts are taken between bundles at a guest instruction boundary, so in
+guest mode never between the parts of one vector instruction (see "Vector
+extension"). Their priority is MEI, MSI, MTI, SEI, SSI, STI, then interrupt 16,
 and delegation follows ``mideleg`` as the privileged architecture defines. WFI
 waits until an interrupt is pending and enabled in ``mie``, whatever the global
 enables. In native mode an interrupt first rolls the region back to its
@@ -239,6 +240,22 @@ RISC-V privileged architecture (version 1.12) and the Sstc extension.
      - ``fcsr``
      - 0
      - 
+   * - 0x008
+     - ``vstart``
+     - 0
+     - vector extension, see "Vector state"
+   * - 0x009
+     - ``vxsat``
+     - 0
+     - 
+   * - 0x00A
+     - ``vxrm``
+     - 0
+     - 
+   * - 0x00F
+     - ``vcsr``
+     - 0
+     - 
    * - 0xC00
      - ``cycle``
      - 0
@@ -251,6 +268,18 @@ RISC-V privileged architecture (version 1.12) and the Sstc extension.
      - ``instret``
      - 0
      - counts retired guest instructions
+   * - 0xC20
+     - ``vl``
+     - 0
+     - read-only
+   * - 0xC21
+     - ``vtype``
+     - ``vill`` set
+     - read-only
+   * - 0xC22
+     - ``vlenb``
+     - 16
+     - read-only
    * - 0x100
      - ``sstatus``
      - none
@@ -305,7 +334,7 @@ RISC-V privileged architecture (version 1.12) and the Sstc extension.
      - ``UXL = SXL = 2``
    * - 0x301
      - ``misa``
-     - RV64 IMAFDC S U, read-only
+     - RV64 IMAFDCV S U, read-only
      - 
    * - 0x302
      - ``medeleg``
@@ -405,7 +434,8 @@ RISC-V privileged architecture (version 1.12) and the Sstc extension.
      - 
 
 ``mstatus`` resets to ``0x0000_000A_0000_0000`` (``UXL = SXL = 2``, every
-other field 0, so ``MPP`` reads U until the first trap). ``misa`` reads ``0x8000_0000_0014_112D``.
+other field 0, so ``MPP`` reads U until the first trap, and ``FS`` and ``VS``
+are Off). ``misa`` reads ``0x8000_0000_0034_112D``, with ``V`` (bit 21) set.
 ``medeleg`` has the writable mask ``0xB3FF`` and ``mideleg`` bits 1, 5 and 9.
 ``hpmcounter3`` to ``hpmcounter31`` read zero under the counter-enable rules. Any other CSR number, a CSR above the current privilege, a write to a
 read-only CSR, ``satp`` or SFENCE.VMA in S-mode with ``TVM`` set, and a counter
@@ -1123,6 +1153,357 @@ Ordering
      - never: no request allocates an MSHR for a line in device memory or in the range in force in its allocation cycle. A range written after the allocation does not stop the refill, and its clean line is as harmless as a line cached before a range write
 
 
+Vector extension
+----------------
+
+The core implements the RISC-V V extension, version 1.0, with VLEN = 128 and
+ELEN = 64, so the guest ISA is RV64GCV (``Zvl128b`` and ``Zve64d`` are
+included). Every V instruction runs in hardware, in guest mode and through
+native micro-ops, and none traps for emulation. The reference simulator is run
+with ``--isa=rv64gcv_zvl128b``. Where V 1.0 leaves a choice, this section
+states the one we made, and "Choices checked against the reference" lists the
+runs that confirmed that the reference makes the same one.
+
+Vector state
+^^^^^^^^^^^^
+
+``misa.V`` (bit 21) reads 1 and cannot be cleared. ``mstatus.VS`` (bits 10:9)
+is Off after reset. ``sstatus`` shows ``VS`` at the same bits, and writes
+through ``sstatus`` change it. ``mstatus.SD`` (bit 63, also seen in
+``sstatus``) reads 1 while ``FS`` or ``VS`` is Dirty.
+
+While ``VS`` is Off, every vector instruction (``vsetvl``, ``vsetvli`` and
+``vsetivli`` included) and every access to a vector CSR raises an
+illegal-instruction exception, and in native mode every vector micro-op makes
+its bundle illegal. Otherwise ``VS`` becomes Dirty when a vector instruction
+retires, when a vector load or store traps after it began, and when a CSR
+instruction writes a vector CSR. Vector stores count, because each vector
+instruction writes ``vstart``. A CSR read leaves ``VS`` alone. In native mode
+``VS`` becomes Dirty when a bundle with a vector micro-op or a set-length
+micro-op passes W, and a rollback restores the checkpoint's ``mstatus`` as
+before.
+
+A vector FP instruction needs ``FS`` not Off as well. It sets ``FS`` to Dirty
+only when it raises a flag, because that is when it writes ``fflags``.
+
+The vector CSRs are user-level CSRs. The file ``v0`` to ``v31`` is not reset,
+like the scalar files.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Number
+     - Name
+     - Bits
+     - Access
+     - Reset
+     - Contents
+   * - 0x008
+     - ``vstart``
+     - 6:0
+     - read/write
+     - 0
+     - first element (for a segment access, the first segment) that the next
+       load or store executes; bits 63:7 read 0 and ignore writes
+   * - 0x009
+     - ``vxsat``
+     - 0
+     - read/write
+     - 0
+     - fixed-point saturation flag, set by a saturating instruction, cleared
+       only by a write
+   * - 0x00A
+     - ``vxrm``
+     - 1:0
+     - read/write
+     - 0
+     - fixed-point rounding mode: 0 ``rnu``, 1 ``rne``, 2 ``rdn``, 3 ``rod``
+   * - 0x00F
+     - ``vcsr``
+     - 2:0
+     - read/write
+     - 0
+     - bits 2:1 are ``vxrm`` and bit 0 is ``vxsat``
+   * - 0xC20
+     - ``vl``
+     - 7:0
+     - read-only
+     - 0
+     - vector length, 0 to 128
+   * - 0xC21
+     - ``vtype``
+     - 63, 7:0
+     - read-only
+     - ``0x8000_0000_0000_0000``
+     - bit 63 ``vill``, bit 7 ``vma``, bit 6 ``vta``, bits 5:3 ``vsew``, bits
+       2:0 ``vlmul``
+   * - 0xC22
+     - ``vlenb``
+     - 
+     - read-only
+     - 16
+     - VLEN in bytes
+
+A write of ``vl``, ``vtype`` or ``vlenb`` raises an illegal-instruction
+exception, as for every read-only CSR number. A CSR write of ``vstart``,
+``vxsat``, ``vxrm`` or ``vcsr`` flushes the pipeline like every CSR write, so
+the next instruction is decoded with the new value. ``vxsat`` and ``vxrm`` are
+the same bits in every view. After reset ``vtype`` holds ``vill`` alone and
+``vl`` is 0, so a vector instruction other than a set-length instruction is
+illegal until software runs ``vsetvli``, ``vsetivli`` or ``vsetvl``.
+
+vtype and vl
+^^^^^^^^^^^^
+
+``vsew`` 0 to 3 selects SEW = 8, 16, 32 or 64, and ``vlmul`` 5, 6, 7, 0, 1, 2
+and 3 select LMUL = 1/8, 1/4, 1/2, 1, 2, 4 and 8. A ``vtype`` is supported when
+LMUL ≥ SEW/64 and every other bit is zero, and VLMAX is then LMUL × 128 / SEW
+(for example 16 at ``e8,m1``, 2 at ``e64,m1``, 128 at ``e8,m8`` and 2 at
+``e8,mf8``). ``e16,mf8``, ``e32,mf8``, ``e32,mf4``, ``e64,mf8``, ``e64,mf4`` and
+``e64,mf2`` are not supported, nor are ``vlmul = 4``, ``vsew`` of 4 or more,
+and any bit of 62:8 set. A set-length instruction that asks for an unsupported
+``vtype`` writes ``vtype`` with ``vill`` alone and ``vl = 0``, and writes 0
+to its ``rd``.
+
+A set-length instruction computes ``vl`` from the application vector length
+(AVL) as follows, and writes the new ``vl`` to ``rd``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Form
+     - AVL
+     - New ``vl``
+   * - ``vsetvli``/``vsetvl`` with ``rs1`` not ``x0``
+     - ``rs1`` value, unsigned
+     - min(AVL, VLMAX)
+   * - ``vsetivli``
+     - the 5-bit immediate
+     - min(AVL, VLMAX)
+   * - ``rs1 = x0``, ``rd`` not ``x0``
+     - infinite
+     - VLMAX
+   * - ``rs1 = x0``, ``rd = x0``
+     - the current ``vl``
+     - ``vl`` unchanged when the new SEW/LMUL ratio equals the old one;
+       otherwise ``vill`` is set and ``vl = 0``
+
+So an AVL between VLMAX and 2 × VLMAX gives VLMAX (AVL 6 at ``e32,m1`` gives 4),
+never ceil(AVL / 2). The last row keeps ``vl`` only when VLMAX stays the same,
+and V 1.0 reserves the other case. We set ``vill`` there. A set-length
+instruction also sets ``vstart`` to 0, and it is legal while ``vstart`` is not
+zero and while ``vill`` is set.
+
+Element policies
+^^^^^^^^^^^^^^^^
+
+Elements are body, prestart, tail or masked off as V 1.0 defines them. Only
+active body elements are computed, loaded or stored. We treat both agnostic
+policies as undisturbed: a tail element, a masked-off element and a prestart
+element keep the old value of the destination, whatever ``vta`` and ``vma``
+say. A mask result also keeps its tail bits (bits ``vl`` and above) from the
+old destination. With ``vl = 0``, or with ``vstart ≥ vl`` for a load or store,
+an instruction writes no element and no scalar result, accesses no memory,
+raises nothing and sets ``vstart`` to 0. The instructions that V 1.0 runs
+regardless of ``vl`` (``vmv.x.s``, ``vfmv.f.s``, the whole-register moves,
+loads and stores, and ``vmv.s.x`` and ``vfmv.s.f`` at ``vl = 0``, which write
+nothing) follow V 1.0.
+
+Vector FP instructions round with ``frm`` and accumulate ``fflags`` at W, and
+fixed-point instructions round with ``vxrm`` and set ``vxsat`` at W. An FP
+reduction, ordered or unordered, adds its elements in element order, starting
+from element 0 of ``vs1``, so ``vfredusum`` gives the same result as
+``vfredosum``.
+
+Illegal instructions
+^^^^^^^^^^^^^^^^^^^^
+
+Each case below raises an illegal-instruction exception in guest mode with
+``mtval`` (or ``stval``) holding the instruction, and changes nothing, so
+``vstart`` keeps its value. In native mode the same case makes the bundle
+illegal (see the native code contract). The decoder checks every case before
+the first part issues, so no part of an illegal instruction executes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Illegal instructions
+   * - ``mstatus.VS`` Off
+     - every vector instruction and vector CSR access
+   * - ``mstatus.FS`` Off, or ``frm`` holding 5, 6 or 7
+     - every vector FP instruction (``.vf`` forms, ``vfmv.f.s`` and
+       ``vfmv.s.f`` included)
+   * - ``vtype.vill`` set
+     - every vector instruction except the set-length instructions
+   * - ``vstart`` not zero
+     - every vector instruction except loads, stores and the set-length
+       instructions: arithmetic, reductions, mask operations, permutations,
+       ``vmv.x.s``, ``vmv.s.x``, ``vfmv.f.s``, ``vfmv.s.f`` and the
+       whole-register moves, also when ``vstart ≥ vl``
+   * - reserved encoding
+     - a ``funct6`` that V 1.0 does not assign in its ``funct3`` group; a load
+       or store with ``mew = 1`` or a reserved ``lumop`` or ``sumop``; a
+       whole-register load, store or move of a register count other than 1,
+       2, 4 or 8; the ``vm`` value that V 1.0 reserves for an instruction
+       (``vadc.vvm`` with ``vm = 1``, or ``vm = 0`` on a mask-register logical
+       instruction, ``vcompress.vm``, a whole-register move, ``vmv.x.s`` or
+       ``vmv.s.x``)
+   * - unsupported element width
+     - an FP operand or result that is not single or double (every FP
+       instruction at SEW 8 or 16, widening FP from SEW 16, ``vfwcvt.f.x.v``
+       and ``vfwcvt.f.xu.v`` at SEW 8, ``vfncvt`` to half precision); an
+       integer operand wider than 64 bits (widening and narrowing at SEW 64,
+       ``vzext``/``vsext`` whose source EEW would be below 8); a load or store
+       EEW above 64
+   * - unsupported EMUL
+     - an operand whose EMUL = (EEW / SEW) × LMUL lies outside 1/8 to 8
+       (widening and narrowing at LMUL 8, an index or data group of a load or
+       store, ``vrgatherei16`` at SEW 8 with LMUL 8); a segment access with
+       NF × EMUL above 8, counting a fractional EMUL as 1
+   * - register group not aligned
+     - a vector operand with EMUL 2, 4 or 8 whose register number is not a
+       multiple of its EMUL; a whole-register access or move whose register is
+       not a multiple of its register count; a segment access whose group
+       would pass ``v31``
+   * - destination overlapping ``v0``
+     - a masked instruction (``vm = 0``) whose destination group holds ``v0``,
+       unless the destination is a mask or the scalar of a reduction (so
+       ``vadc``, ``vsbc``, ``vmerge`` and ``vfmerge`` with ``vd = v0`` too)
+   * - destination overlapping a source of another EEW
+     - any overlap, except a narrower destination in the lowest-numbered
+       register of the source group, or a wider destination in the
+       highest-numbered register of its group when the source EMUL is at least
+       1 (a mask destination counts as the narrower one)
+   * - other reserved overlaps
+     - ``vrgather``, ``vrgatherei16``, ``vslideup``, ``vslide1up``,
+       ``vfslide1up``, ``vcompress``, ``viota``, ``vmsbf``, ``vmsif`` and
+       ``vmsof`` whose destination overlaps a source group (``vs1`` and
+       ``vs2`` where they are vectors); an indexed segment load whose
+       destination overlaps its index group
+
+Loads and stores
+^^^^^^^^^^^^^^^^
+
+Every addressing mode of V 1.0 is supported: unit-stride, strided, indexed
+ordered and unordered, segment of NF 2 to 8 in each of these, whole-register,
+mask (``vlm.v``, ``vsm.v``) and fault-only-first. An element is accessed,
+translated and checked like a scalar access of its width: privilege, ``SUM``,
+``MXR``, translation cache protection, code modification of a translated page,
+and the store buffer and alias rules of native regions. Only active body
+elements access memory, so a tail or masked-off element never faults and
+never reaches the bus. Indexed-unordered accesses are performed in element
+order, which V 1.0 allows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Element
+     - Outcome
+   * - address not a multiple of its EEW
+     - load or store address-misaligned exception (cause 4 or 6), ``tval`` the
+       element's virtual address
+   * - any byte in device memory (below ``0x8000_0000``)
+     - load or store access fault (cause 5 or 7) at that element; vector
+       accesses never reach a device
+   * - page fault, access fault or translation cache range
+     - the scalar exception of that element, ``tval`` the address of the first
+       faulting byte of the element
+   * - guest-class store to a translated page
+     - the code-modification micro-interrupt at the store's part, before any
+       of that part's elements is written to the store buffer
+
+A trap inside a load or store is precise. It is taken at the lowest element
+that faults (for a segment access, the lowest segment), with ``vstart`` at that
+element and ``mepc`` at the instruction. Every active element below ``vstart``
+has completed: its loaded value is in the destination, or its store is
+performed. No store at or past ``vstart`` is performed. A load may have written
+destination elements at or past ``vstart``, which V 1.0 allows, and the
+restart writes them again. When the handler returns to the instruction, it
+resumes at ``vstart``, leaves the prestart elements undisturbed and clears
+``vstart`` when it completes.
+
+Segment accesses are executed one range of segments at a time, a range being
+the segments whose fields lie in one register of each field's group. Within a
+range every field of a load runs up to its own first faulting segment, and the
+trap is taken after the range's last field with ``vstart`` at the lowest
+faulting segment over all fields. For example, ``vlseg4e8.v v4,(a0)`` with
+``vl = 16`` and bytes from segment 8 on in an unmapped page traps with
+``vstart = 8`` after all four fields have loaded segments 0 to 7, so the
+restart finds ``v4`` to ``v7`` complete below segment 8 (design review, row
+V1). A segment store performs the stores of a range only when no field of the
+range faults, and otherwise the stores of the segments below the lowest
+faulting one, so no segment at or past ``vstart`` is stored. The segment at
+``vstart`` is stored by none of its fields before the trap, which V 1.0
+allows.
+
+A fault-only-first load (``vle8ff.v`` to ``vle64ff.v``, segment forms
+included) that faults at element 0 traps like any load. When the first fault
+is at an element above 0, it raises nothing and sets ``vl`` to the
+index of that element, and the elements below it are loaded. The next guest
+instruction sees the shorter ``vl``, also when it directly follows the load
+(design review, row V2). The load sets ``vl`` only when it shortens it.
+
+Instruction boundaries
+^^^^^^^^^^^^^^^^^^^^^^
+
+A vector instruction retires as a whole: ``minstret`` and ``instret`` count it
+once, when its last element has completed, and not for a trap inside it.
+Interrupts are taken between guest instructions only, never between two
+elements of one instruction. An interrupt that becomes pending while a vector
+instruction executes, in runahead included, is taken after that instruction
+has completed or trapped (row V6). A micro-interrupt is taken at the same
+boundaries. A code modification by a vector store is taken at the part that
+holds the store, with ``fwresumepc`` at the instruction and ``vstart`` at the
+first element of that part.
+
+In native mode the translation lookup is not used while ``vstart`` is not zero,
+so a restarted load or store always runs in guest mode. A region runs with
+the ``vtype`` in force when it was entered, and a region that depends on it
+checks it with a ``vtype`` guard, which rolls the region back when it differs.
+The native code contract gives the micro-ops.
+
+Choices checked against the reference
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The choices above were run on the reference simulator (Spike from its Python
+package, ``--isa=rv64gcv_zvl128b --priv=msu``) with a hand-written program and
+its commit log, and it behaves as stated in each case below.
+
+* With ``vstart = 1``, ``vadd.vv``, ``vmv.x.s``, ``vmv.s.x``, ``vmv1r.v``,
+  ``vcpop.m``, ``vfmv.f.s``, ``vredsum.vs``, ``vid.v`` and ``vcompress.vm``
+  raise an illegal instruction and leave ``vstart`` at 1, also with
+  ``vstart ≥ vl``. ``vle32.v``, ``vse32.v``, ``vlse32.v``, ``vl1re32.v`` and
+  ``vsetvli`` execute and clear ``vstart``.
+* ``vfredusum.vs`` over single elements ``1e30, 1, -1e30, 1`` with a zero start
+  gives 1.0, the element-order sum, where a pairwise tree gives 0 or 2.
+* A masked ``vadd.vv`` with ``ta, ma`` at ``vl = 2`` leaves the masked-off
+  element and the tail as they were, and ``vmseq.vv`` keeps the tail bits of
+  its destination.
+* ``vstart`` keeps bits 6:0 of a write of all ones (0x7F). ``vtype`` reads
+  ``vill`` alone after reset, with ``vl = 0``. AVL 6 at ``e32,m1`` gives
+  ``vl = 4``.
+* ``vsetvl`` with ``vlmul = 4``, ``vsew = 4``, bit 8 set, ``e64`` at ``mf8``,
+  ``mf4`` and ``mf2``, and ``e32`` at ``mf8`` and ``mf4`` sets ``vill`` with
+  ``vl = 0``, and ``e8,mf8`` is accepted with ``vl = 2``. ``vsetvli x0,x0``
+  from ``e32,m1`` to ``e16,m1`` sets ``vill``.
+* ``vle32.v`` at an address one byte past a word raises a load
+  address-misaligned exception with ``vstart = 0``.
+* ``vle8.v`` of 16 bytes whose last 8 lie past the end of memory takes a load
+  access fault with ``vstart = 8`` and elements 0 to 7 loaded, ``vle8ff.v`` on
+  the same bytes sets ``vl = 8`` and raises nothing, and ``vlseg2e8.v`` with
+  its segment 6 past the end traps with ``vstart = 6``.
+* With ``VS`` Off, ``vadd.vv`` and reads of ``vl`` and ``vlenb`` are illegal.
+  ``vsetvli`` and ``vse32.v`` set ``VS`` to Dirty. A ``vfadd.vv`` that raises
+  no flag leaves ``FS`` at Initial, and with ``FS`` Off or ``frm = 5`` it is
+  illegal.
+
+The reference stores the fields of a faulting segment that precede the
+faulting field, where we store none of that segment. The two differ in memory
+only in the bytes of that segment, until the restart stores it. The reference
+also treats device memory as memory, so a vector access to a device is
+checked by self-checking tests rather than against the reference.
+
 Memory ordering
 ---------------
 
@@ -1182,3 +1563,38 @@ wherever two requests meet on one address or resource.
      - performed in the D-cache after the store buffer has drained; one reservation, lost on a trap, an SC, or an eviction of its line; an atomic to device memory raises a store access fault
    * - misaligned load, store or atomic
      - raises the misaligned exception of its kind; there is no hardware misaligned access
+   * - vector store, then a scalar or vector load of some of its bytes
+     - the store buffer rule above, applied to each pass of a vector load: it
+       forwards only when one older entry covers every active byte of the
+       pass. A unit-stride vector store takes one entry per doubleword of its
+       window, so a vector load of a whole window that a vector store has just
+       written waits for the drain (guest mode) or rolls the region back while
+       the store is gated (native mode)
+   * - vector store and load in one native bundle, the load in ``LS1``,
+       overlapping
+     - illegal bundle, as for scalar accesses
+   * - elements of one vector store to the same bytes (an indexed store with a
+       repeated index, a stride of 0)
+     - performed in element order, so the highest active element's data is
+       left in memory, for ordered and unordered indexed stores alike
+   * - parts of one vector instruction in ``LS0`` and ``LS1`` of one bundle
+     - ``LS0`` holds the lower elements and is older in memory order
+   * - vector store whose part meets a full store buffer
+     - guest mode: the part waits in E3 for entries to drain; native mode: a
+       part whose gated entries do not fit rolls the region back
+   * - protected vector load, then a checking store that names its entry
+     - the part holds its entry and the next one, one per pass, and the store
+       is checked against both (design review, row V3), with the alias fault
+       outcome of a scalar protected load
+   * - segment store whose range faults
+     - only the segments below the lowest faulting one are stored; none at or
+       past ``vstart`` reaches the cache or the bus
+   * - fault-only-first load that shortens ``vl``, and younger instructions
+     - every younger bundle is discarded and fetch restarts after the load, so
+       no younger instruction runs with the old ``vl``; in native mode the
+       region rolls back and the load runs again in guest mode
+   * - vector access to device memory
+     - access fault at the element; never performed
+   * - vector store in runahead
+     - written to the runahead store cache element by element; never reaches
+       the store buffer, the cache or the bus
