@@ -134,6 +134,8 @@ BEQ to BGEU     0x10 to 0x15  INT    INT    NONE   X required  0
 JAL             0x16          NONE   NONE   INT    X required  1
 JALR            0x17          INT    NONE   INT    optional    1
 EXIT            0x18          INT    NONE   NONE   optional    1
+SETVL           0x19          INT    NONE   INT    X required  1
+VGUARD          0x1A          NONE   NONE   NONE   X required  0
 ADDW, SUBW      0x20, 0x21    INT    INT    INT    as ADD/SUB  as ADD/SUB
 SLLW            0x22          INT    INT    INT    optional    when I or X
 SRLW, SRAW      0x26, 0x27    INT    INT    INT    optional    when I or X
@@ -143,7 +145,8 @@ In the immediate form ``rs2`` is not read (``rs2_type = RT_NONE``). Shift
 amounts are ``imm[5:0]``, or ``imm[4:0]`` for the W forms. LUI writes the
 sign-extended ``imm`` and AUIPC adds it to the bundle address, so a 32-bit
 constant takes one micro-op and its extension word. ``RD`` must be zero for the
-branches and EXIT. An immediate marked "required" must come from ``I`` or
+branches, and holds the guest ``vtype`` field for EXIT (see "Control
+transfers"). An immediate marked "required" must come from ``I`` or
 ``X``, "X required" only from ``X``, and "none" from neither. Any other
 combination is an unknown opcode.
 
@@ -169,6 +172,17 @@ EXIT                           guest address ``rs1 + imm``       CT_EXIT
 JALR is ``CT_CALL`` when ``RD`` is 1 or 5, ``CT_RETURN`` when ``RD`` is 0 and
 ``RS1`` is 1 or 5, and ``CT_JALR`` otherwise, as for the guest instructions.
 Native targets must be 4-byte aligned.
+
+EXIT also tells the guest decoder the ``vtype`` in force at its target, in its
+``RD`` field, because the region may have changed it and the decoder cracks
+vector instructions by it (design review, row V5). With ``RD[5] = 1``,
+``RD[4:3]`` is ``vsew`` and ``RD[2:0]`` is ``vlmul``, and ``vlmul = 4`` stands
+for ``vill``. The guest decoder loads the field when the EXIT passes D2,
+predicted or not, and the EXIT's bundle carries it for a later redirect. With
+``RD = 0`` the decoder keeps the ``vtype`` it held when native execution was
+entered, which is right only when no SETVL can have run since then, so a
+translation with vector code gives the field on every EXIT. ``vta``, ``vma``
+and ``vl`` are not needed to crack, and commit holds them.
 
 EXIT leaves native mode. Its target is a guest virtual address, which is
 looked up in the translation lookup cache like any guest redirect, so an exit
@@ -290,6 +304,216 @@ zero otherwise. ``fp.rm`` is decoded as written. The operations that round
 single format) check it: 5 and 6 are illegal, and 7 selects ``frm``, which is
 illegal when it holds 5, 6 or 7 at decode. Other operations ignore it.
 
+Vector micro-ops
+^^^^^^^^^^^^^^^^
+
+A vector micro-op works on one part of a V instruction: one 128-bit register
+of each register group it touches, or a fraction of one. It keeps the V
+instruction's own fields, so the guest and native decoders share one operation
+decode, and adds the part fields in its extension word, which is always
+present (``X = 1``). Register fields are six bits wide as everywhere in the
+contract. A vector register number uses bits 4:0 with bit 5 zero, and a scalar
+register operand or destination names any of the 64 registers of its file.
+
+Vector micro-ops never read ``vtype``. Their SEW, LMUL and part are static, so
+a translation is correct only for the ``vtype`` that its firmware assumed, and
+the ``vtype`` guard below checks it. They read ``vl`` as a source operand (see
+"Same-bundle rules") and neither read nor write ``vstart``. A native region
+always runs with ``vstart = 0``, because the lookup is not used while it is
+not zero.
+
+Vector arithmetic
+^^^^^^^^^^^^^^^^^
+
+Vector arithmetic micro-ops are placed in ``FP0`` (pipe V0) or ``FP1`` (pipe
+V1), with ``unit = UNIT_VPU``. They use ``OPC`` values that no scalar FP
+operation uses (bits 4:3 both set with ``R4 = 0``).
+
+=========  =======  ===========================================================
+Field      Bits     Meaning
+=========  =======  ===========================================================
+``X``      0        1
+``M``      1        0
+``OPC``    4:2      ``OPC[2:0]``: ``funct3`` of the V instruction (OPIVV to
+                    OPMVX; 7 is an unknown opcode here)
+``OPC``    6:5      ``OPC[4:3]``: ``2'b11``
+``OPC``    7        ``OPC[5]``: ``vm``
+``RD``     13:8     ``vd``, or the scalar destination of ``vmv.x.s``,
+                    ``vcpop.m``, ``vfirst.m`` (integer) and ``vfmv.f.s`` (FP)
+``RS1``    19:14    ``vs1``; the scalar source of the ``.vx`` and ``.vf``
+                    forms, ``vmv.s.x`` and ``vfmv.s.f``; ``simm5`` or
+                    ``uimm5`` in bits 18:14 for the ``.vi`` forms; the
+                    sub-opcode of the unary groups (``VWXUNARY0``,
+                    ``VXUNARY0``, ``VFUNARY0`` and the others)
+``RS2``    25:20    ``vs2``
+``F``      31:26    ``funct6``
+=========  =======  ===========================================================
+
+So ``vfmacc.vf v8, fa0, v4`` at part 1 is a word with ``OPC = {vm, 2'b11,
+3'b101}``, ``RD = 8``, ``RS1`` the FP register that holds ``fa0``, ``RS2 = 4``
+and ``F = 0b101100``, followed by its part fields. The registers it touches are
+``v9`` and ``v5`` at ``e32,m2``. Register types follow the operation:
+``RT_VEC`` for vector operands, ``RT_INT`` or ``RT_FP`` for the scalar ones,
+and ``RT_NONE`` for an immediate in ``RS1``. ``imm`` is the sign-extended
+``simm5`` (the ``uimm5`` zero-extended for the unsigned forms) of a ``.vi``
+form and zero otherwise, and ``use_imm`` is set for the ``.vi`` forms.
+
+Both pipes run integer and fixed-point add, subtract, logic, shift, compare,
+min and max, merge, move, extension, averaging, saturating and clipping
+operations, and the FP add, multiply, fused multiply-add, min and max, sign
+injection, compare, classify, estimate and conversion operations. Only
+``FP0`` runs integer multiply and multiply-add (``vsmul`` included), divide and
+remainder, FP divide and square root, reductions, mask-register logical
+operations, ``vcpop``, ``vfirst``, ``viota``, ``vid``, ``vmsbf``, ``vmsif``,
+``vmsof``, slides, ``vrgather``, ``vrgatherei16``, ``vcompress``, the
+whole-register moves and the moves between a scalar and element 0. One of these
+in ``FP1`` makes the bundle illegal.
+
+Vector loads and stores
+^^^^^^^^^^^^^^^^^^^^^^^
+
+Vector loads and stores are placed in ``LS0`` or ``LS1`` with
+``unit = UNIT_LSU``. They use the FP-register byte access, which has no scalar
+meaning: ``OPC[3:0]`` is ``4'b1000``.
+
+=========  =======  ===========================================================
+Field      Bits     Meaning
+=========  =======  ===========================================================
+``X``      0        1
+``M``      1        ``P``: protected load (unit-stride only) or checking store
+``OPC``    5:2      ``OPC[3:0]``: ``4'b1000``
+``OPC``    6        ``OPC[4]``: ``native_class``
+``OPC``    7        ``OPC[5]``: store
+``RD``     13:8     ``vd`` of a load, ``vs3`` (the data) of a store
+``RS1``    19:14    base address register (integer)
+``RS2``    25:20    ``lumop`` or ``sumop`` (bits 24:20 of the V instruction)
+                    for unit-stride, the stride register (integer) for
+                    strided, ``vs2`` (the index group) for indexed
+``F``      28:26    ``vm``, then ``mop``: bit 26 ``vm``, bits 28:27 ``mop``
+``F``      31:29    ``nf``
+=========  =======  ===========================================================
+
+The address is the base register, with no immediate. ``mop`` and ``nf`` keep
+their V meaning: unit-stride, indexed unordered, strided, indexed ordered, and
+NF - 1 fields (or registers for a whole-register access). A native-class vector
+access is allowed under the same rules as a scalar one and uses physical
+addresses. With ``P = 1`` a load holds alias entries ``ext[19:16]`` and the
+next one (entry 15 pairs with entry 0), and a store checks the entries set in
+``ext[31:16]``. A protected load that is not unit-stride, or whose mode is
+whole-register, mask or fault-only-first, is an unknown opcode.
+
+Vector part fields
+^^^^^^^^^^^^^^^^^^
+
+The extension word of every vector micro-op holds its part fields in bits 15:0.
+Bits 31:16 are zero except for the alias attribute of a vector access with
+``P = 1``.
+
+=========  =======  ===========================================================
+Field      Bits     Meaning
+=========  =======  ===========================================================
+``PART``   2:0      element range of the part, see below
+``SRC``    5:3      source register of a pairwise part, or field of a segment
+                    part; zero otherwise
+``SEW``    7:6      SEW: 8, 16, 32 or 64 bits (``vsew`` 0 to 3)
+``LMUL``   10:8     ``vlmul`` as in ``vtype``; 4 is reserved
+``EEW``    12:11    accesses: the data EEW of a unit-stride or strided access,
+                    the index EEW of an indexed one (``width`` of the V
+                    instruction); zero for arithmetic
+``TA``     13       ``vta``
+``MA``     14       ``vma``
+``RSV``    15       zero
+=========  =======  ===========================================================
+
+A part covers a contiguous range of elements. With ``W`` the widest element
+width among the instruction's vector group operands (a mask and the
+single-element operands of a reduction do not count), a part holds
+``N = 128 / W`` elements and part ``p`` covers elements ``p × N`` to
+``(p + 1) × N - 1``. Each group operand finds those elements in one register,
+register ``floor(p × N × EEW / 128)`` of its group, where they fill the whole
+register (EEW = ``W``) or a half, quarter or eighth of it. A fractional group
+holds one part. The instruction has as many parts as its widest group has
+registers, at least one. Widening and narrowing instructions therefore have
+twice as many parts as LMUL, and an indexed access whose index EEW is four
+times its SEW has four times as many. A segment access has one part for each
+range and field (``SRC`` the field), and a pairwise operation one part for each
+destination range and source register (``SRC`` the source register).
+
+For example, ``vwadd.vv v8, v2, v4`` at ``e16,m1`` has two parts. Part 0 adds
+elements 0 to 3 of ``v2`` and ``v4`` (the low half) into ``v8``, and part 1
+adds elements 4 to 7 into ``v9``. ``vluxei64.v v1, (a0), v8`` at ``e8,m1`` has
+eight parts of two elements, part ``p`` reading index register ``v(8 + p)``
+and writing bytes ``2p`` and ``2p + 1`` of ``v1``. A ``PART`` or ``SRC`` past
+the instruction's own count is an unknown opcode.
+
+A part writes its destination register whole. Elements of that register that
+the part does not compute (other parts' elements, prestart, tail and masked-off
+elements) are taken from the old destination, which the part reads as an
+operand, so ``TA`` and ``MA`` change nothing in this design. A part whose
+elements all lie at or past ``vl`` writes the old value back. A mask result is
+written the same way, one part's bits at a time.
+
+Set length and vtype guard
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Both are ALU micro-ops in ``ALU0`` or ``ALU1`` with ``unit = UNIT_ALU``.
+
+===========  ======  =====  =====  =====  ===================================
+Operation    OPC     rs1    rs2    rd     Extension word
+===========  ======  =====  =====  =====  ===================================
+SETVL        0x19    INT    NONE   INT    ``vtype`` bits 7:0 in 7:0, AVL
+                                          source in 9:8, the rest zero
+VGUARD       0x1A    NONE   NONE   NONE   ``vtype`` bits 7:0 in 7:0, the
+                                          rest zero
+===========  ======  =====  =====  =====  ===================================
+
+SETVL sets ``vtype`` to its immediate and ``vl`` from the AVL source: 0 the
+register ``RS1``, 1 the unsigned value of ``RS1`` itself (as ``vsetivli``), 2
+VLMAX, 3 the current ``vl``. The new ``vl`` is written to ``RD`` (register 0
+for none) and is its ALU result, and ``vl`` and ``vtype`` are written at W.
+``rs1_type`` is ``RT_INT`` for source 0 and ``RT_NONE`` otherwise.
+Source 3 needs the new SEW/LMUL ratio to equal the one in force. SETVL
+checks this at W and rolls the region back when it differs, since the guest
+instruction would set ``vill``. An immediate ``vtype`` that is not supported
+(see the interface specification, section "Vector extension") is an unknown
+opcode, so native code never sets ``vill``. ``I`` must be zero, ``X`` one.
+
+VGUARD compares its immediate with ``vtype`` at W, where every older bundle has
+written it. When ``vill`` is set, or ``vsew`` or ``vlmul`` differ, the region
+rolls back with ``EVT_VTYPE_GUARD``. ``vta`` and ``vma`` are not compared. A
+region whose vector micro-ops depend on the ``vtype`` at its entry starts with
+a guard, in its first bundle or before any of them. For example, a translation
+of a loop body that the guest enters after ``vsetvli t0, a0, e32, m2`` starts
+with ``VGUARD e32,m2``. When it is entered after ``vsetvli ... e8, m8`` the
+guard rolls it back, and the guest decoder runs the body with the right parts.
+The rollback marks the entry point, so the lookup is not repeated there until
+an instruction has retired in guest mode (design review, row 11).
+
+Iterative vector operations
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Divide, remainder, square root and FP reductions run in ``FP0``, element by
+element, and their bundle waits in W for the result, as for a scalar divide. A
+part's result comes ``S + n × C`` cycles after its bundle leaves E4, where
+``n`` is the number of the part's elements below ``vl``, active or masked off,
+and a part with ``n = 0`` gives its result at E7 like any other. There is no
+early finish for special operands.
+
+=================================================  =====  ===================
+Operation                                          S      C (per element)
+=================================================  =====  ===================
+integer divide and remainder, SEW 8, 16, 32, 64    2      6, 10, 18, 34
+FP divide, single / double                         2      18 / 33
+FP square root, single / double                    2      19 / 33
+FP reduction, ordered or unordered, widening too   2      2
+=================================================  =====  ===================
+
+An FP reduction adds in element order, one element every two cycles, so its
+result equals the reference bit for bit. An integer reduction runs in the pipe
+and gives its part's result at E7. For example, ``vfredosum.vs v1, v8, v1`` at
+``e32,m1`` with ``vl = 4`` gives its result 10 cycles after leaving E4, and a
+consumer in the next bundle reads it from W.
+
 Firmware operations
 ^^^^^^^^^^^^^^^^^^^
 
@@ -336,13 +560,20 @@ micro-op of the same bundle only where that result is complete first.
 Result of               Seen in the same bundle by
 ======================  ======================================================
 load                    ALU, MD and FP operands, store data
-ALU operation           store data
+vector load             store data (a vector store's data)
+ALU operation           store data, SETVL's ``RD`` included
 anything else           nothing: the value from before the bundle is read
 ======================  ======================================================
 
 For example, ``LS0: ld r40, 0(r10)`` with ``ALU0: add r41, r40, r11`` adds the
 loaded value, but ``ALU0: addi r10, r10, 8`` with ``LS0: ld r40, 0(r10)`` loads
 from the old ``r10``. Address operands never see a result of their own bundle.
+
+Vector micro-ops read ``vl`` as it was before their bundle, so a SETVL changes
+``vl`` for the bundles after it and not for its own. Vector arithmetic reads
+its vector operands in E4, vector loads and stores read ``vl``, their base,
+stride and index in E1, and vector store data is read in E5. The bypass
+distances are in the microarchitecture description.
 
 In memory order ``LS0`` is older than ``LS1``. A load in ``LS1`` that overlaps a
 store in ``LS0`` makes the bundle illegal. The load/store unit finds this at run
@@ -419,7 +650,23 @@ EXIT without the commit attribute              native decoder
 5 to 7, on an operation that rounds
 bundle address not 4-byte aligned              native decoder
 divide or square root in both ``FP0`` and      native decoder
-``FP1`` (they share one unit)
+``FP1`` (they share one unit; vector
+operations do not count)
+vector micro-op, SETVL or VGUARD while         native decoder
+``mstatus.VS`` is Off
+vector FP micro-op while ``mstatus.FS`` is     native decoder
+Off or ``frm`` holds 5 to 7
+vector micro-op whose V instruction the        native decoder
+interface specification makes illegal for its
+encoding, element widths, EMUL, register
+alignment or overlaps (``vill`` and
+``vstart`` do not apply)
+``FP0``-only vector operation in ``FP1``       native decoder
+two SETVL micro-ops                            native decoder
+SETVL with AVL source 3 and another            commit, at W
+SEW/LMUL ratio, or VGUARD that does not
+match (rollback with ``EVT_VTYPE_GUARD``, not
+an illegal bundle)
 load in ``LS1`` overlapping a store in         load/store unit, at run time
 ``LS0``
 =============================================  ===============================
@@ -460,6 +707,9 @@ Decoded bundle
 ``fault_seq``       0
 ``inst_first``      header word
 ``inst_second``     first micro-op word, or zero
+``vec``             ``vtype_after`` is the guest decoder's ``vtype``, loaded
+                    from an EXIT's field when it has one; the other fields
+                    are zero
 ==================  ==========================================================
 
 Translation lookup tables
@@ -613,4 +863,41 @@ CSRRW, CSRRS, CSRRC     UNIT_SYS, ``imm`` is the zero-extended CSR address;
 ECALL, EBREAK, MRET,    UNIT_SYS with the ``sys_op_e`` of the instruction and
 SRET, WFI, FENCE,       no register operand; SFENCE.VMA reads ``rs1`` and
 FENCE.I, SFENCE.VMA     ``rs2``; FENCE keeps bits 31:20 in ``imm``
+OP-V arithmetic         one vector micro-op per part, with the fields the
+                        native word would hold, SEW, LMUL, ``TA`` and ``MA``
+                        from the decoder's ``vtype`` and scalar registers in
+                        0 to 31
+LOAD-FP, STORE-FP       as vector loads and stores, ``EEW`` from ``width``
+with a vector width
+``vsetvli``,            SETVL, AVL source 0, 1, 2 or 3 by the table of the
+``vsetivli``            interface specification; an unsupported immediate
+                        gives a SETVL whose ``vtype`` has ``vill``, which
+                        writes ``vl = 0``
+``vsetvl``              ``ALU_SETVL_REG``: as SETVL with ``vtype`` taken from
+                        ``rs2`` (``rs2_type = RT_INT``); it has no native
+                        encoding
 ======================  ======================================================
+
+The decoded vector fields are ``uop.vec`` (``vec_attr_t``), filled as
+follows for both decoders.
+
+======================  ======================================================
+``vec_attr_t`` field    Value
+======================  ======================================================
+``funct6``, ``funct3``  arithmetic: ``F`` and ``OPC[2:0]``; accesses: zero
+``vm``                  ``OPC[5]`` for arithmetic, ``F[0]`` for accesses
+``mode``                ``mop`` of an access
+``unit_kind``           from ``lumop`` or ``sumop``: normal, whole register,
+                        mask, fault-only-first
+``nf``                  ``nf`` of an access
+``part``, ``source``    ``PART`` and ``SRC``
+``sew``, ``lmul``,      from the part fields
+``eew``, ``ta``,
+``ma``
+``vtype``, ``avl``      SETVL and VGUARD: the immediate ``vtype`` and AVL
+                        source
+======================  ======================================================
+
+Guest cracking sets ``rd``, ``rs1``, ``rs2`` to the group's base registers as
+the instruction names them, exactly as a native micro-op would, and the units
+add the part's register offset themselves.
