@@ -641,7 +641,7 @@ neither register. The outcome for each cause is given below.
    * - illegal bundle (cause 33)
      - ``fwckptpc`` in guest mode
      - 1
-   * - other internal event at a native bundle (causes 34 to 37)
+   * - other internal event at a native bundle (causes 34 to 39)
      - ``fwckptpc`` in guest mode
      - 1
    * - internal event other than a code modification at a guest instruction

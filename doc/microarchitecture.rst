@@ -31,6 +31,8 @@ Unit                      Holds
 ``lod_mmu``               page walker, L2 TLB, TLB flushes
 ``lod_commit``            checkpoint, commit and rollback, CSRs, traps,
                           interrupts, micro-interrupts
+``lod_vpu``               vector register file and its shadow copy, vector
+                          pipes V0 and V1, vector bypass
 ``lod_runahead``          miss timer, runahead entry and exit
 ``lod_biu``               AXI4 master
 ========================  ====================================================
@@ -1468,6 +1470,531 @@ access joined. ``make formal`` proves the page, device and range property on
 the table and queue alone at four entries and two places, as an immediate
 assertion, and the checker runs the same property as a concurrent assertion
 in every simulation.
+
+Vector unit
+-----------
+
+The vector extension adds one unit, ``lod_vpu``, and work in five others. The
+FP slots become FP/vector slots: ``FP0`` and ``FP1`` each hold a scalar FP
+micro-op for ``lod_fpu`` or a vector arithmetic micro-op for ``lod_vpu``, whose
+pipes V0 and V1 belong to those slots. Vector loads and stores use ``LS0`` and
+``LS1`` and the load/store pipes. ``lod_issue`` keeps the scoreboard of the
+vector registers, of ``vl`` and of the reduction carry and moves vector
+micro-ops with their bundles like any others. ``lod_vpu`` holds the data: the
+register file, its copy of ``v0``, the per-stage result registers, the bypass
+multiplexers, the write register and the shadow copy. So issue decides when an
+operand is ready and where it comes from, and the vector unit moves the 128-bit
+values.
+
+=============================  =================================================
+Block                          Holds
+=============================  =================================================
+``lod_vpu``                    file, ``v0`` copy, shadow copy, result registers
+                               E5 to W, write register, bypass, reduction carry
+``lod_vpu_lane`` (V0, V1)      integer, fixed-point, mask and FP lanes of one
+                               pipe, E4 to E7
+``lod_vpu_permute`` (V0)       slides, gathers, compress, ``viota``, ``vid``,
+                               element 0 moves, population count and first set
+``lod_vpu_iterate`` (V0)       divide, remainder, square root and FP reduction
+                               steps, one element at a time
+=============================  =================================================
+
+The lane datapaths live in their own packages (``lod_vpu_pkg`` for the
+integer, fixed-point and mask lanes, ``lod_vpu_fp_pkg`` for the FP lanes). The
+types that ``lod_vpu`` exchanges with the other units are in ``lod_pkg``.
+
+Parts
+^^^^^
+
+A vector instruction runs as a sequence of parts, each a micro-op on one
+register of each group it touches (the native code contract gives the
+encoding and the element range of a part). The guest decoder cracks each
+instruction into its parts, and a native translation holds the parts itself.
+Every part writes its destination register whole, taking the elements it does
+not compute from the old destination, which it reads as an operand. A part
+with no element below ``vl`` writes the old value back. This keeps the
+register write a plain 128-bit write, and it is why a part that writes a
+register another part of the same instruction also writes must wait for it.
+
+The decoders give each part the registers it touches, so the scoreboard and
+the file never add offsets. ``uop.vec.vd_part``, ``vs1_part``, ``vs2_part``
+and ``v0_read`` are computed in D2 from the instruction's base registers,
+``PART``, ``SRC`` and the EMUL of each operand. ``rd``, ``rs1`` and ``rs2`` keep
+the base registers for the illegal-instruction checks.
+
+Cracking
+^^^^^^^^
+
+``L`` below is the number of registers of the widest group, at least 1
+(LMUL, or 2 × LMUL for widening and narrowing). Parts run in the order given.
+"Paired" parts go two to a bundle, ``2j`` and ``2j + 1`` in ``FP0`` and
+``FP1`` or in ``LS0`` and ``LS1``. Every other part is alone in its bundle. A
+vector instruction is never paired with another instruction. Every part also
+reads ``vl`` and, when it is masked or uses ``v0`` as an operand, ``v0``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 16 46
+
+   * - Instruction class
+     - Parts
+     - Pipes, pairing
+     - Each part reads
+   * - single-width integer, fixed-point and FP arithmetic, merges, moves
+       (``.vv``, ``.vx``, ``.vf``, ``.vi``)
+     - L
+     - V0, V1, paired
+     - register ``p`` of ``vs1`` and ``vs2``, the scalar, old ``vd`` register ``p``
+   * - integer multiply, multiply-add, ``vsmul``
+     - L
+     - V0, alone
+     - as above, old ``vd`` as the addend of the multiply-adds
+   * - FP fused multiply-add
+     - L
+     - V0, V1, paired
+     - as above, old ``vd`` as the addend
+   * - widening (``vw*``, ``vfw*``, the widening multiply-adds)
+     - 2 × LMUL
+     - paired (V0 alone for multiplies)
+     - half ``p mod 2`` of source register ``p / 2``, a wide source's register
+       ``p``, old ``vd`` register ``p``
+   * - narrowing (``vn*``, ``vnclip*``, ``vfncvt``)
+     - 2 × LMUL
+     - V0, V1, alone
+     - wide ``vs2`` register ``p``, half ``p mod 2`` of ``vs1`` register
+       ``p / 2``, old ``vd`` register ``p / 2`` (written by part ``p - 1``
+       when ``p`` is odd)
+   * - ``vzext``, ``vsext`` (``.vf2``, ``.vf4``, ``.vf8``)
+     - LMUL
+     - V0, V1, paired
+     - fraction ``p mod f`` of ``vs2`` register ``p / f``, old ``vd`` register ``p``
+   * - compares, ``vmadc``, ``vmsbc``, FP compares (mask result)
+     - LMUL
+     - V0, V1, alone
+     - register ``p`` of the sources, old ``vd`` (written by part ``p - 1``)
+   * - ``vadc``, ``vsbc``, ``vmerge``, ``vfmerge``
+     - LMUL
+     - V0, V1, paired
+     - as single-width, with ``v0`` as carry or select
+   * - integer reductions, ``vwredsum[u]``
+     - LMUL
+     - V0, alone
+     - ``vs2`` register ``p``; part 0 ``vs1`` element 0, later parts the
+       reduction carry; the last part old ``vd``
+   * - FP reductions, ordered, unordered and widening
+     - LMUL
+     - V0, alone, iterative
+     - as integer reductions
+   * - mask-register logical (``vmand.mm`` to ``vmxnor.mm``)
+     - 1
+     - V0
+     - ``vs1``, ``vs2``, old ``vd``
+   * - ``vcpop.m``, ``vfirst.m``
+     - 1
+     - V0
+     - ``vs2``; writes an integer register
+   * - ``vmsbf``, ``vmsif``, ``vmsof``
+     - 1
+     - V0
+     - ``vs2``, old ``vd``
+   * - ``viota.m``
+     - LMUL
+     - V0, alone
+     - ``vs2`` (one register), old ``vd`` register ``p``
+   * - ``vid.v``
+     - LMUL
+     - V0, alone
+     - old ``vd`` register ``p``
+   * - ``vmv.x.s``, ``vfmv.f.s``
+     - 1
+     - V0
+     - ``vs2`` register 0; writes an integer or FP register
+   * - ``vmv.s.x``, ``vfmv.s.f``
+     - 1
+     - V0
+     - the scalar, old ``vd`` register 0
+   * - ``vslideup``, ``vslidedown`` ``.vx``
+     - one per pair ``(d, s)``: ``s ≤ d`` up, ``s ≥ d`` down; L(L+1)/2
+     - V0, alone
+     - ``vs2`` register ``s``, the offset, old ``vd`` register ``d``; by ``d``,
+       then by ``s``
+   * - ``vslideup``, ``vslidedown`` ``.vi``
+     - the pairs the immediate reaches, at most 2 per ``d``
+     - V0, alone
+     - as above
+   * - ``vslide1up``, ``vslide1down``, ``vfslide1up``, ``vfslide1down``
+     - 2L - 1: ``(d, d)`` and ``(d, d ∓ 1)``
+     - V0, alone
+     - as above; the part ``(d, d)`` holding element 0 (up) or element
+       ``vl - 1`` (down) also inserts the scalar
+   * - ``vrgather.vv``, ``vrgatherei16.vv``, ``vrgather.vx``
+     - one per destination part and source register: L × LMUL
+     - V0, alone
+     - the index part (``vs1`` or the scalar), ``vs2`` register ``s``, old
+       ``vd`` register of the part
+   * - ``vrgather.vi``
+     - L
+     - V0, alone
+     - the one source register that holds the immediate's element
+   * - ``vcompress.vm``
+     - pairs ``s ≥ d``: L(L+1)/2
+     - V0, alone
+     - ``vs1`` (the mask), ``vs2`` register ``s``, old ``vd`` register ``d``
+   * - ``vmv1r.v`` to ``vmv8r.v``
+     - 1, 2, 4, 8
+     - V0, alone
+     - ``vs2`` register ``p``
+   * - unit-stride load or store, fault-only-first
+     - EMUL (1 if fractional)
+     - LS0, LS1, paired
+     - base, old ``vd`` register ``p`` (load) or ``vs3`` register ``p`` (store)
+   * - whole-register load or store
+     - NF
+     - LS0, LS1, paired
+     - as above; no mask and no ``vl``
+   * - ``vlm.v``, ``vsm.v``
+     - 1
+     - LS0
+     - as above, with ``ceil(vl / 8)`` byte elements
+   * - strided
+     - EMUL
+     - LS0, LS1, paired
+     - as unit-stride, and the stride
+   * - indexed, ordered and unordered
+     - max(data EMUL, index EMUL)
+     - LS0, LS1, paired
+     - as unit-stride, and the index register of the part
+   * - segment (unit-stride, strided, indexed)
+     - NF × L, range by range, field by field
+     - LS0, LS1, fields paired
+     - as the mode, for field ``SRC`` of range ``p``
+   * - ``vsetvli``, ``vsetivli``, ``vsetvl``
+     - 1 SETVL
+     - ALU0
+     - ``rs1`` (and ``rs2`` for ``vsetvl``), ``vl`` for AVL source 3
+
+The reduction carry is one 64-bit register in ``lod_vpu``. A reduction part
+other than the last writes its running value to the carry at W instead of to
+``vd``, and the next part reads it. The carry is needed because V 1.0 lets the
+destination of a reduction be a register of the ``vs2`` group: a running
+value kept in element 0 of ``vd`` would overwrite a source element that a later
+part still reads (design review, row V10). The parts of one reduction therefore
+follow each other with no other reduction part between them, which the guest
+decoder always does, and which native code must do as well.
+
+For example, ``vsetvli t0, a0, e32, m2`` followed by ``vwadd.vv v8, v2, v4``
+gives four parts in two bundles: parts 0 and 1 (``v8`` and ``v9`` from ``v2`` and
+``v4``) in ``FP0`` and ``FP1``, then parts 2 and 3 (``v10`` and ``v11`` from
+``v3`` and ``v5``). ``vmslt.vv v0, v8, v16`` at ``m4`` gives four bundles, each
+reading the ``v0`` that the one before wrote, so they issue four cycles
+apart.
+
+Guest decoder
+^^^^^^^^^^^^^
+
+``lod_gdec`` keeps the ``vtype`` (``vsew``, ``vlmul`` and ``vill``) and the
+``vstart`` that its next instruction sees. It cracks a vector instruction at
+the head of its instruction buffer, one bundle a cycle, and takes the
+instruction out of the buffer with its last part. Each bundle carries
+``bundle.vec``: the decoder's ``vtype`` after it (``vtype_after``), the
+``vstart`` that commit writes when the bundle retires (``vstart_next``: for a
+load or store the first element, or segment, of the next part, and 0 after the
+last part and for arithmetic), whether it
+is a later part of its instruction (``later_part``) and whether it is the last part
+of a segment range (``range_last``). Only the last part has
+``guest_count = 1``, and every other part has ``pc_next`` equal to its own
+``pc``, so the checkpoint of a part is the instruction itself with
+``vstart_next``.
+
+``vsetvli`` and ``vsetivli`` set the decoder's ``vtype`` in D2, so the next
+instruction is cracked with it. ``vsetvl`` takes its ``vtype`` from a register,
+so the decoder stops after it until the bundle has left W, and commit's flush
+then loads the new value. The copy is loaded on every redirect. A mispredict
+takes ``vtype_after`` of the redirecting bundle (``issue_dec_vtype`` beside
+``issue_dec_flush``) and clears ``vstart``. A flush from ``lod_commit``
+(rollback, trap, xRET, CSR write, runahead exit, micro-interrupt and its
+return) takes the committed ``vtype`` and ``vstart`` from ``csr_cfg``. An EXIT
+with a ``vtype`` field loads it when the EXIT passes the native decoder's D2,
+predicted or not (design review, row V5).
+
+The decoder's ``vstart`` is cleared when it has cracked a vector instruction.
+So a return to a load or store with ``vstart`` not zero cracks from the part
+that holds ``vstart``, and every later instruction sees 0. The decoder raises
+the illegal-instruction cases of the interface specification from its own
+copies and ``csr_cfg`` (``vs_off``, ``fs_off``, ``frm``): ``vill``, VS Off, FS
+Off, an arithmetic instruction while its ``vstart`` is not zero (row V8),
+reserved encodings, EMUL, alignment and overlaps. A vector instruction that
+would need more parts than its cracking allows cannot occur, because the
+illegal cases leave at most 64 parts (``vrgather.vv`` at LMUL 8).
+
+Issue, vl and the reduction carry
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The vector registers are a third file in the scoreboard, with register type
+``RT_VEC``. The producers of vector results are ``FP0`` and ``FP1`` (result at
+E7, or at W for the iterative operations) and ``LS0`` and ``LS1`` (a load
+part's result at E4, or at W when it missed). Selects follow their producers
+as for the scalar files.
+
+``vl`` is one more scoreboard entry with one producer slot at a time. SETVL
+computes the new ``vl`` in its ALU in E4, and the value is forwarded from E5 to
+W like its ``rd`` result. ``vl`` itself is held in ``lod_commit`` and written at
+the end of the producer's W cycle, so a reader whose select has reached WR, or
+that has none, reads commit's copy (``csr_cfg.vl``). Vector arithmetic reads
+``vl`` in E4 and loads and stores read it in E1 (design review, row V7). A
+fault-only-first load that shortens ``vl`` writes it at W and flushes every
+younger bundle, so no reader of the old value survives it and it needs no
+forwarding. The reduction carry has a scoreboard entry in the same way, with
+``FP0`` as its producer from W (the iterative parts) or E7 (integer parts).
+
+Register file and ports
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The file is 32 × 128 bits in flops. Each read port reads the file in the stage
+before its read stage into a flop of the read stage, and is write-through from
+the write register, as for the scalar files. The mask is read from the ``v0``
+copy, which is written with the file and needs no port.
+
+================================  ==========  ==========  =====================
+Operand                           Port stage  Read stage  Ports
+================================  ==========  ==========  =====================
+V0, V1: ``vs1``, ``vs2``, old     E3          E4          6
+``vd``
+LS0, LS1: old ``vd`` of a load    E3          E4          2
+LS0, LS1: index register          IS          E1          2
+LS0, LS1: store data (``vs3``)    E4          E5          2
+================================  ==========  ==========  =====================
+
+That makes 12 read ports of 128 bits. The scalar operand of a ``.vx`` or
+``.vf`` part uses the existing ``FP0``/``FP1`` first-source port, which reads
+both scalar files. A strided part reads its stride through one new integer
+port per load/store slot (port IS, read E1), beside the base.
+
+The write register holds four vector entries (``FP0``, ``FP1``, ``LS0``,
+``LS1``), loaded when the W bundle leaves with commit's ``write_mask``, so the
+file has four 128-bit write ports, written in WR. Scalar results of vector
+micro-ops (``vmv.x.s``, ``vfmv.f.s``, ``vcpop.m``, ``vfirst.m``, SETVL's
+``rd``) go through the scalar write register of their slot. A load part that
+faults keeps its slot in ``write_mask``, because it writes its elements below
+the faulting one.
+
+Pipes
+^^^^^
+
+Both pipes start in E4 and give every result at the end of E7, so one bypass
+rule covers every vector result, and a dependent chain issues every four
+cycles. In E4 the operands come from the bypass or their flops and the mask is
+expanded to a byte mask. The element operations run in E4 to E6, with
+multiplies and fused multiply-adds over E4 to E6 as in the FP unit. E7 rounds,
+merges the computed elements with the old destination under the body, mask
+and tail byte mask, and registers the result with its flags. Each pipe handles
+sixteen 8-bit, eight 16-bit, four 32-bit or two 64-bit elements a cycle (FP at
+32 and 64 bits only).
+
+V0 also runs the cross-element operations and, through ``lod_vpu_iterate``,
+the divides, square roots and FP reductions. An iterative part starts when its
+bundle leaves E4, makes a younger iterative part wait in E4 while it runs, and
+pulses its result once (``vpu_issue_iterate``), which ``lod_issue`` captures in
+W. The cycle counts are in the native code contract. A kill of the owning
+bundle aborts it.
+
+``vxsat`` and the FP flags of the parts in W are accumulated by ``lod_commit``
+at W, and the pipes read ``vxrm`` and ``frm`` from ``csr_cfg`` in E4. Both can
+only change at a CSR write, which flushes the pipeline.
+
+Bypass distances
+^^^^^^^^^^^^^^^^
+
+A vector load part merges the returned bytes with its old destination in E4,
+so its result is ready at the end of E4. The table gives the smallest distance
+N, in bundles issued one a cycle, at which a consumer reads the result without
+a stall, by the rule of section "Pipeline". N = 0 is the same bundle.
+
+========================  ==============  =============  ===========  ========
+Producer                  Vector operand  Index or mask  Vector       ``vl``
+                          and ``v0``, E4  of an access,  store data,  in E1
+                                          E1             E5           or E4
+========================  ==============  =============  ===========  ========
+vector arithmetic (E7)    4               7              3
+vector load hit (E4)      1               4              0
+SETVL (E4)                                                            4 or 1
+========================  ==============  =============  ===========  ========
+
+A divide, square root, FP reduction or missed vector load is forwarded from the
+cycle after its result arrives, wherever its bundle then is. Scalar results of
+vector parts follow the FP row of the scalar table (ready at E7).
+
+================================  ===========================================  =====
+Operand                           Sources (stage: slots)                       Count
+================================  ===========================================  =====
+V0, V1 operands and ``v0`` (E4)   E4: LS; E5 to W: LS, FP; WR: LS, FP          22
+index and ``v0`` of an access     E4: LS; E5 to W: LS, FP; WR: LS, FP          22
+(E1)
+store data (E5)                   E5 to W: LS, FP; WR: LS, FP                  20
+``vl`` (E1, E4)                   E5 to W: ALU; commit's copy                  8
+================================  ===========================================  =====
+
+For example, ``vle32.v v1, (a1)`` in bundle B0 and ``vfadd.vv v2, v1, v3`` in
+B1 issue back to back with no stall. ``vfadd.vv v2`` in B0 and ``vse32.v v2,
+(a0)`` in B3 meet with no stall, because the store reads its data in E5 while
+the add is in W.
+
+Shadow copy and restore
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The shadow copy is 32 × 128 bits of flops beside the file. ``lod_vpu`` takes
+it from the file merged with its write register on ``commit_vpu.copy``, which
+``lod_commit`` asserts one cycle after a commit point's W together with its own
+copy of the scalar registers, so the copy holds the commit point's own vector
+writes. It restores the file from the copy on ``commit_issue_ctrl.restore``, on
+the same cycle and with the same empty write mask as the scalar files, and a
+restore in the copy cycle reads the merged view instead. ``vl``, ``vtype``,
+``vstart``, ``vxsat``, ``vxrm``, the ``VS`` field and the reduction carry's
+scoreboard entry are reset or restored by ``lod_commit`` and ``lod_issue`` on the
+same signals. The carry itself needs no copy, because a restore never returns into the
+middle of a reduction: runahead starts only at a load, and native commit
+points lie between guest instructions.
+
+In guest mode every part is a commit point (except the field parts of a
+segment store range, see below), so the copy follows every part and a
+runahead episode entered on a part resumes at that part. In runahead each
+vector register has an invalid bit beside its data, in the file, the result
+registers and the write register, and a restore clears them.
+
+Commit
+^^^^^^
+
+``lod_commit`` keeps ``vl``, ``vtype``, ``vstart``, ``vxsat`` and ``vxrm`` in
+its CSR block and in its checkpoint. At W a guest part bundle writes
+``vstart_next`` into ``vstart`` and counts ``guest_count`` into ``minstret``,
+so only the last part counts. SETVL writes ``vl`` and ``vtype``. Any vector
+micro-op at W sets ``mstatus.VS`` to Dirty. An interrupt is not taken at a W
+bundle whose ``vec.later_part`` is set. It waits, and is taken at the first bundle
+of the next instruction (design review, row V6). Micro-interrupts wait in the
+same way.
+
+A trap in a load or store part sets ``vstart`` to the faulting element (for a
+segment part, its segment), which the load/store unit returns with the fault
+(``ls_vresp_t.element``), and the part's slot keeps its write. The other part
+of the bundle writes only when it is older (``LS0``).
+
+A segment part that faults does not trap. It retires like a part that
+completed, and ``lod_commit`` keeps the lowest faulting segment of the range
+with its cause and ``tval``. The bundle with ``range_last`` then traps with
+``vstart`` at that segment. For a load, each field part is a commit point with
+``vstart_next`` at the first segment of the range. For a store, only the range's
+last field part is a commit point, so the stores of its field parts stay gated
+in one region. When the range has no fault they commit together. When it has
+one, ``commit_lsu_ctrl`` commits them with a segment limit
+(``commit_lsu_vec_t``), and the store buffer drops each gated entry of the
+region whose segment is at or past the limit before it commits the rest (design
+review, row V9). Each store buffer entry of a segment store keeps its segment
+number for this.
+
+A fault-only-first load part that finds its first fault above element 0 raises
+nothing. At W commit writes the shorter ``vl`` and flushes IS to W with a
+redirect to the next guest instruction, and the guest decoder takes ``vtype``
+from the load's bundle. In a native region the shortening is a rollback
+(``EVT_VL_SHORTENED``), and the load runs again in guest mode.
+
+A VGUARD or a SETVL with AVL source 3 is checked at W against ``vtype`` and
+rolls the region back with ``EVT_VTYPE_GUARD`` when it does not match.
+
+Unit-stride accesses
+^^^^^^^^^^^^^^^^^^^^
+
+A unit-stride part reads or writes one window of up to 16 bytes, the bytes of
+its element range from its address (the base plus 16 bytes per part, or the
+base for a fractional group). Only active body elements take part: the byte
+mask of the window is built in E1 from ``vl``, ``vstart``, the part's range and
+the mask. A window inside one 16-byte row is one pass of the pipe. A window
+that crosses a row takes two passes, the row of its first byte and then the
+next, and the part holds in E2 for the second pass. A pass with no active byte
+is skipped. Each pass is translated by the DTLB, so a window that crosses a
+page gets one translation per page.
+
+Each pass is checked like a scalar access of its bytes: an element whose
+address is not a multiple of its EEW raises the misaligned exception, a byte in
+device memory raises an access fault, and page faults, protection and the
+translation cache range follow the scalar rules. The fault element is the first
+active element with a byte in the faulting pass, so a load part that faults on
+its second pass writes the elements of the first. A missed pass is pending
+like a scalar miss and returns its row through ``lsu_vpu_return``, and the part
+is complete when both of its passes have returned.
+
+A vector store takes one store buffer entry for each doubleword that holds
+active bytes of its window, up to three for an unaligned window, and writes
+their addresses and byte masks in E3 of each pass. Its data is read in E5 and
+captured into every entry of the part. The entries are gated, commit and drain
+like scalar stores. In guest mode a part waits in E3 while the buffer has too
+few free entries for it. In a native region a part whose gated entries do not
+fit raises ``EVT_SB_FULL_GATED``. A vector load pass forwards under the scalar
+rule, from one older entry that covers every active byte of the pass, and
+otherwise waits for the overlapping stores to drain, or rolls the region back
+while one of them is gated (``EVT_NO_FORWARD``).
+
+A protected part holds the alias entry its micro-op names and the next one.
+Each pass writes the physical row and byte mask of its bytes into its own
+entry, and an aligned part leaves the second entry empty. The alias entries
+hold a 16-byte row with a 16-bit byte mask for this (a scalar protected load
+uses the same form), and a checking store that names the first entry selects
+both (design review, rows V3 and V11).
+
+Strided, indexed and segment parts go through an element sequencer in their
+pipe, one element a cycle while the bundle holds in E1, and each element is
+translated and checked as a scalar access of its width and takes its own store
+buffer entry. The entries of the ``LS0`` part precede those of the ``LS1``
+part, so memory sees the elements of one instruction in element order. In runahead a vector load part that misses starts its refills
+while MSHRs are free and returns invalid, a part with an invalid base or
+index is dropped, and vector stores write the runahead store cache element by
+element. Vector accesses neither train nor use the stride prefetcher.
+
+Ports of the vector unit
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every connection of ``lod_vpu`` is a packed struct of ``lod_pkg``, and it moves
+its stage registers with ``issue_pipe``.
+
+==========================  =====  ==============  ============================
+Port                        Dir    Type            Meaning
+==========================  =====  ==============  ============================
+``issue_pipe``              in     pipe_ctrl_t     stage control
+``issue_vpu_read_is``       in     vpu_read_t      index port numbers, LS0/LS1
+``issue_vpu_read_e3``       in     vpu_read_t      operand and old-``vd`` port
+                                                   numbers, V0, V1, LS0, LS1
+``issue_vpu_read_e4``       in     vpu_read_t      store data port numbers
+``issue_vpu_e4``            in     vpu_req_t [2]   V0 and V1 requests: micro-op,
+                                                   scalar operand, ``vl``,
+                                                   bypass selects
+``issue_vpu_ls_e4``         in     vpu_ls_req_t    load parts to merge in E4,
+                            [2]                    with selects
+``issue_vpu_select_e1``     in     vpu_select_t    index and mask selects of
+                            [2]                    LS0 and LS1 in E1
+``issue_vpu_select_e5``     in     vpu_select_t    store data selects in E5
+                            [2]
+``vpu_lsu_e1``              out    vpu_lsu_e1_t    index register and mask of
+                            [2]                    each access part
+``vpu_lsu_e5``              out    vpu_lsu_e5_t    store data of each access
+                            [2]                    part
+``lsu_vpu_e3``              in     lsu_vpu_data_t  a pass's row and byte mask
+                            [2]                    that hit
+``lsu_vpu_return``          in     lsu_vpu_data_t  a pass's row returned after a
+                                                   miss
+``vpu_issue_e7``            out    vpu_result_t    scalar result, flags and
+                            [2]                    ``vxsat`` of V0 and V1
+``vpu_issue_iterate``       out    vpu_iterate_t   busy and result pulse of the
+                                                   iterative unit
+``commit_issue_ctrl``       in     commit_ctrl_t   ``write_mask`` and
+                                                   ``restore``
+``commit_vpu``              in     commit_vpu_t    shadow copy
+``runahead_ctrl``           in     runahead_ctrl_t invalid bits of the missing
+                                                   load parts at entry
+``csr_cfg``                 in     csr_cfg_t       ``vxrm``, ``frm``
+==========================  =====  ==============  ============================
+
+The testbench reads the file merged with the write register
+(``vpu_commit_regs``, ``v0`` to ``v31``) at each commit point to compare it
+with the reference.
 
 Translation
 -----------

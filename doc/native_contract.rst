@@ -896,8 +896,12 @@ follows for both decoders.
 ``ma``
 ``vtype``, ``avl``      SETVL and VGUARD: the immediate ``vtype`` and AVL
                         source
+``vd_part`` and the     the registers of the part, see below
+other part registers
 ======================  ======================================================
 
-Guest cracking sets ``rd``, ``rs1``, ``rs2`` to the group's base registers as
-the instruction names them, exactly as a native micro-op would, and the units
-add the part's register offset themselves.
+Guest cracking sets ``rd``, ``rs1`` and ``rs2`` to the group's base registers as
+the instruction names them, exactly as a native micro-op would. Both decoders
+then compute the registers that the part touches (``vd_part``, ``vs1_part``,
+``vs2_part`` and ``v0_read``) from those, ``PART``, ``SRC`` and the EMUL of each
+operand, so the units never add offsets.

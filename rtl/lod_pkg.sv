@@ -128,7 +128,9 @@ package lod_pkg;
     EVT_SB_FULL_GATED     = 6'd34,
     EVT_NO_FORWARD        = 6'd35,
     EVT_DEVICE_NATIVE     = 6'd36,
-    EVT_CODE_MODIFIED     = 6'd37
+    EVT_CODE_MODIFIED     = 6'd37,
+    EVT_VTYPE_GUARD       = 6'd38,
+    EVT_VL_SHORTENED      = 6'd39
   } cause_e;
 
   // Interrupt codes
@@ -153,7 +155,8 @@ package lod_pkg;
   typedef enum logic [1:0] {
     RT_NONE = 2'd0,
     RT_INT  = 2'd1,
-    RT_FP   = 2'd2
+    RT_FP   = 2'd2,
+    RT_VEC  = 2'd3
   } reg_type_e;
 
   // One-hot execution unit steering
@@ -162,7 +165,8 @@ package lod_pkg;
     UNIT_ALU = 3'd1,
     UNIT_MD  = 3'd2,
     UNIT_FPU = 3'd3,
-    UNIT_SYS = 3'd4
+    UNIT_SYS = 3'd4,
+    UNIT_VPU = 3'd5
   } unit_e;
 
   localparam int unsigned OP_W = 6;
@@ -190,7 +194,11 @@ package lod_pkg;
     ALU_BGEU   = 6'd21,
     ALU_JAL    = 6'd22,
     ALU_JALR   = 6'd23,
-    ALU_EXIT   = 6'd24
+    ALU_EXIT   = 6'd24,
+    // Vector set-length and vtype guard; SETVL_REG is the guest vsetvl
+    ALU_SETVL     = 6'd25,
+    ALU_VGUARD    = 6'd26,
+    ALU_SETVL_REG = 6'd27
   } alu_op_e;
 
   // Multiply and divide (MD)
@@ -305,6 +313,108 @@ package lod_pkg;
     logic       int_long;
   } fp_attr_t;
 
+  // ---------------------------------------------------------------------------
+  // Vector extension: widths, vtype and the part fields of a micro-op
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned VLEN = 128;
+  localparam int unsigned ELEN = 64;
+  localparam int unsigned VLENB = VLEN / 8;
+  localparam int unsigned NUM_VREGS = 32;
+  localparam int unsigned VREG_W = 5;
+  localparam int unsigned VL_W = 8;
+  localparam int unsigned VSTART_W = 7;
+  localparam int unsigned VPART_W = 3;
+  localparam int unsigned NUM_VPIPES = 2;
+  localparam int unsigned VPIPE_OPERANDS = 3;
+
+  typedef enum logic [1:0] {
+    SEW_8  = 2'd0,
+    SEW_16 = 2'd1,
+    SEW_32 = 2'd2,
+    SEW_64 = 2'd3
+  } vsew_e;
+
+  typedef enum logic [2:0] {
+    LMUL_1        = 3'd0,
+    LMUL_2        = 3'd1,
+    LMUL_4        = 3'd2,
+    LMUL_8        = 3'd3,
+    LMUL_RESERVED = 3'd4,
+    LMUL_F8       = 3'd5,
+    LMUL_F4       = 3'd6,
+    LMUL_F2       = 3'd7
+  } vlmul_e;
+
+  // vtype as the CSR holds it: vill is bit 63, the rest bits 7:0
+  typedef struct packed {
+    logic        vill;
+    logic        vma;
+    logic        vta;
+    logic [2:0]  vsew;
+    vlmul_e      vlmul;
+  } vtype_t;
+
+  // mop of a vector access
+  typedef enum logic [1:0] {
+    VMODE_UNIT    = 2'd0,
+    VMODE_INDEXED = 2'd1,
+    VMODE_STRIDED = 2'd2,
+    VMODE_ORDERED = 2'd3
+  } vmem_mode_e;
+
+  // Unit-stride kinds, from lumop and sumop
+  typedef enum logic [1:0] {
+    VUNIT_NORMAL = 2'd0,
+    VUNIT_WHOLE  = 2'd1,
+    VUNIT_MASK   = 2'd2,
+    VUNIT_FIRST  = 2'd3
+  } vunit_kind_e;
+
+  // AVL source of a set-length micro-op
+  typedef enum logic [1:0] {
+    AVL_REGISTER  = 2'd0,
+    AVL_IMMEDIATE = 2'd1,
+    AVL_VLMAX     = 2'd2,
+    AVL_KEEP      = 2'd3
+  } vavl_e;
+
+  // Vector fields of a micro-op. The *_part registers are the ones this part
+  // touches; rd, rs1 and rs2 keep the instruction's base registers.
+  typedef struct packed {
+    logic [5:0]           funct6;
+    logic [2:0]           funct3;
+    logic                 vm;
+    vmem_mode_e           mode;
+    vunit_kind_e          unit_kind;
+    logic [2:0]           nf;
+    logic [VPART_W-1:0]   part;
+    logic [VPART_W-1:0]   source;
+    vsew_e                sew;
+    vlmul_e               lmul;
+    vsew_e                eew;
+    logic                 ta;
+    logic                 ma;
+    logic [VSTART_W-1:0]  vstart;
+    logic [VREG_W-1:0]    vd_part;
+    logic [VREG_W-1:0]    vs1_part;
+    logic [VREG_W-1:0]    vs2_part;
+    logic                 v0_read;
+    vtype_t               vtype;
+    vavl_e                avl;
+  } vec_attr_t;
+
+  // Vector state carried by a bundle. later_part: a part after the first of
+  // its guest instruction; defer_commit: a field part of a segment store range, which
+  // is not a commit point.
+  typedef struct packed {
+    vtype_t               vtype_after;
+    logic [VSTART_W-1:0]  vstart_next;
+    logic                 later_part;
+    logic                 range_last;
+    logic                 defer_commit;
+  } vec_bundle_t;
+
   // One decoded micro-op, the same for guest and native bundles
   typedef struct packed {
     logic                   valid;
@@ -324,6 +434,7 @@ package lod_pkg;
     logic [31:0]            imm;
     mem_attr_t              mem;
     fp_attr_t               fp;
+    vec_attr_t              vec;
   } uop_t;
 
   // Branch prediction carried with a fetch block and its control transfer
@@ -375,6 +486,7 @@ package lod_pkg;
     logic                      fault_seq;
     logic [31:0]               inst_first;
     logic [31:0]               inst_second;
+    vec_bundle_t               vec;
     uop_t [NUM_SLOTS-1:0]      slot;
   } bundle_t;
 
@@ -845,6 +957,120 @@ package lod_pkg;
   } csr_cfg_t;
 
   // ---------------------------------------------------------------------------
+  // Vector unit ports
+  // ---------------------------------------------------------------------------
+
+  typedef logic [VLEN-1:0] vreg_t;
+  typedef vreg_t [NUM_VREGS-1:0] vreg_file_t;
+
+  // Producer of a vector operand, one-hot in stage (IS to W, then the write
+  // register) and in slot; zero for a read of the file
+  typedef struct packed {
+    logic [NUM_STAGES:0]   stage;
+    logic [NUM_SLOTS-1:0]  slot;
+  } vpu_select_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic [VREG_W-1:0]  vreg;
+  } vpu_port_t;
+
+  // E3 ports: vs1, vs2 and old vd of each pipe, old vd of each load part
+  typedef struct packed {
+    vpu_port_t [NUM_VPIPES-1:0][VPIPE_OPERANDS-1:0] pipe;
+    vpu_port_t [NUM_LS-1:0]                         load_old;
+  } vpu_read_e3_t;
+
+  // IS ports (index registers) and E4 ports (store data) of LS0 and LS1
+  typedef struct packed {vpu_port_t [NUM_LS-1:0] ls;} vpu_read_ls_t;
+
+  // An arithmetic part in E4 of V0 or V1
+  typedef struct packed {
+    logic                                     valid;
+    uop_t                                     uop;
+    logic [XLEN-1:0]                          scalar;
+    logic                                     scalar_invalid;
+    logic [VL_W-1:0]                          vl;
+    vpu_select_t [VPIPE_OPERANDS-1:0]         select;
+    vpu_select_t                              mask_select;
+    vpu_select_t                              carry_select;
+  } vpu_req_t;
+
+  // A load part whose row is merged with its old destination in E4
+  typedef struct packed {
+    logic          valid;
+    uop_t          uop;
+    vpu_select_t   old_select;
+  } vpu_ls_req_t;
+
+  // Index register and mask of an access part in E1
+  typedef struct packed {
+    logic          valid;
+    vreg_t         index;
+    logic          index_invalid;
+    vreg_t         mask;
+  } vpu_lsu_e1_t;
+
+  // Store data of an access part in E5
+  typedef struct packed {
+    logic          valid;
+    vreg_t         data;
+    logic          data_invalid;
+  } vpu_lsu_e5_t;
+
+  // Bytes of a pass, already in register byte order, and the bytes it writes
+  typedef struct packed {
+    logic                 valid;
+    logic                 pipe;
+    vreg_t                data;
+    logic [VLENB-1:0]     byte_write;
+    logic                 data_invalid;
+  } lsu_vpu_data_t;
+
+  // Vector side of an access part's outcome: the element (or segment) of its
+  // fault, a segment fault kept for the end of the range, or a
+  // fault-only-first shortening of vl to that element
+  typedef struct packed {
+    logic                 valid;
+    logic [VSTART_W-1:0]  element;
+    logic                 deferred;
+    logic                 shorten;
+  } ls_vresp_t;
+
+  // Scalar result and flags of an arithmetic part in E7
+  typedef struct packed {
+    logic              valid;
+    logic [XLEN-1:0]   scalar;
+    logic [4:0]        flags;
+    logic              vxsat;
+  } vpu_result_t;
+
+  // Divide, square root and FP reduction steps on V0
+  typedef struct packed {
+    logic              busy;
+    logic              done;
+    logic [4:0]        flags;
+  } vpu_iterate_t;
+
+  // copy: take the shadow copy (one cycle after a commit point's W)
+  typedef struct packed {logic copy;} commit_vpu_t;
+
+  // A segment store range that faulted commits only its entries below the limit
+  typedef struct packed {
+    logic                 limit_valid;
+    logic [VSTART_W-1:0]  segment_limit;
+  } commit_lsu_vec_t;
+
+  // Vector CSR state broadcast from commit
+  typedef struct packed {
+    logic                 vs_off;
+    vtype_t               vtype;
+    logic [VL_W-1:0]      vl;
+    logic [VSTART_W-1:0]  vstart;
+    logic [1:0]           vxrm;
+  } csr_vec_cfg_t;
+
+  // ---------------------------------------------------------------------------
   // AXI4 channels between the units and the bus interface
   // ---------------------------------------------------------------------------
 
@@ -911,6 +1137,15 @@ package lod_pkg;
   localparam logic [CSR_ADDR_W-1:0] CSR_FW_EXC_PRIV = 12'h7E7;
   localparam logic [CSR_ADDR_W-1:0] CSR_FW_CKPT_PC = 12'h7E8;
   localparam logic [CSR_ADDR_W-1:0] CSR_FW_CKPT_NATIVE = 12'h7E9;
+
+  // Vector CSRs
+  localparam logic [CSR_ADDR_W-1:0] CSR_VSTART = 12'h008;
+  localparam logic [CSR_ADDR_W-1:0] CSR_VXSAT = 12'h009;
+  localparam logic [CSR_ADDR_W-1:0] CSR_VXRM = 12'h00A;
+  localparam logic [CSR_ADDR_W-1:0] CSR_VCSR = 12'h00F;
+  localparam logic [CSR_ADDR_W-1:0] CSR_VL = 12'hC20;
+  localparam logic [CSR_ADDR_W-1:0] CSR_VTYPE = 12'hC21;
+  localparam logic [CSR_ADDR_W-1:0] CSR_VLENB = 12'hC22;
 
   // Fields of the DBT control register
   localparam int unsigned DBT_CTRL_GUEST = 0;
