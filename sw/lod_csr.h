@@ -1,4 +1,4 @@
-/* Lodi-DBT custom CSRs: DBT control, stride prefetcher, firmware state, bus-error status and machine timer compare */
+/* Lodi-DBT CSRs: DBT control, stride prefetcher, firmware state, bus-error status, machine timer compare and the vector state */
 #ifndef LOD_CSR_H
 #define LOD_CSR_H
 
@@ -100,6 +100,57 @@
 #define LOD_PRIV_U              0
 #define LOD_PRIV_S              1
 #define LOD_PRIV_M              3
+
+/* Vector CSRs; each is illegal while mstatus.VS is Off, and vl, vtype and vlenb are read-only */
+#define LOD_CSR_VSTART          0x008
+#define LOD_CSR_VXSAT           0x009
+#define LOD_CSR_VXRM            0x00A
+#define LOD_CSR_VCSR            0x00F
+#define LOD_CSR_VL              0xC20
+#define LOD_CSR_VTYPE           0xC21
+#define LOD_CSR_VLENB           0xC22
+
+#define LOD_VLEN                128
+#define LOD_VLENB               16
+#define LOD_ELEN                64
+
+/* misa.V is read-only 1 */
+#define LOD_MISA_V              (1ULL << 21)
+
+/* mstatus.VS, also in sstatus; SD is set while FS or VS is Dirty */
+#define LOD_MSTATUS_VS_SHIFT    9
+#define LOD_MSTATUS_VS_MASK     (3ULL << LOD_MSTATUS_VS_SHIFT)
+#define LOD_MSTATUS_VS_OFF      (0ULL << LOD_MSTATUS_VS_SHIFT)
+#define LOD_MSTATUS_VS_INITIAL  (1ULL << LOD_MSTATUS_VS_SHIFT)
+#define LOD_MSTATUS_VS_CLEAN    (2ULL << LOD_MSTATUS_VS_SHIFT)
+#define LOD_MSTATUS_VS_DIRTY    (3ULL << LOD_MSTATUS_VS_SHIFT)
+#define LOD_MSTATUS_SD          (1ULL << 63)
+
+/* vstart keeps bits 6:0 */
+#define LOD_VSTART_MASK         0x7FULL
+
+/* vxsat, vxrm and their vcsr view */
+#define LOD_VXSAT_MASK          0x1ULL
+#define LOD_VXRM_MASK           0x3ULL
+#define LOD_VXRM_RNU            0
+#define LOD_VXRM_RNE            1
+#define LOD_VXRM_RDN            2
+#define LOD_VXRM_ROD            3
+#define LOD_VCSR_VXSAT          (1ULL << 0)
+#define LOD_VCSR_VXRM_SHIFT     1
+#define LOD_VCSR_VXRM_MASK      (3ULL << LOD_VCSR_VXRM_SHIFT)
+
+/* vtype; reset value is vill alone, with vl = 0 */
+#define LOD_VTYPE_VLMUL_MASK    0x7ULL
+#define LOD_VTYPE_VSEW_SHIFT    3
+#define LOD_VTYPE_VSEW_MASK     (0x7ULL << LOD_VTYPE_VSEW_SHIFT)
+#define LOD_VTYPE_VTA           (1ULL << 6)
+#define LOD_VTYPE_VMA           (1ULL << 7)
+#define LOD_VTYPE_VILL          (1ULL << 63)
+#define LOD_VTYPE_RESET         LOD_VTYPE_VILL
+
+/* vl is 0 to 128 */
+#define LOD_VL_MASK             0xFFULL
 
 #ifndef __ASSEMBLER__
 
