@@ -468,3 +468,154 @@ test is not yet in the suite says so.
        that failed before, no longer reach the file.
      - ``make pnr-issue`` and ``make synth`` of the full core, which time the
        path from the refill return through the rollback decision to the file
+
+Vector extension
+----------------
+
+Rows V1 to V8 come from a review of the vector extension plan by one reviewer
+who had no part in it, and who worked the strip-mined SAXPY loop, a masked
+add, a widening FMA and a unit-stride page fault through it without a fault
+before finding these. Rows V9 to V12 were found while the specification was
+written, by working cases through the plan in the same way. The vector unit is
+not built yet, so every test in the last column is planned and none is in the
+suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 10 30 18
+
+   * - Row
+     - Failing case in the plan
+     - Severity
+     - Fix
+     - Test or run
+   * - V1
+     - ``vlseg4e8.v v4,(a0)`` with ``vl = 16`` and segments 8 to 15 on an
+       unmapped page. Fields 0 and 1 fault at segment 8 and trap with
+       ``vstart = 8`` before fields 2 and 3 run. After the handler maps the
+       page, the restart treats segments 0 to 7 as prestart, so ``v6`` and
+       ``v7`` never get them, and ``vsseg4e8`` never stores them.
+     - data corruption
+     - Segment accesses are cracked range by range. Every field part of a
+       range runs to its own first fault, and the trap is taken after the
+       range's last field part with ``vstart`` at the lowest faulting segment.
+     - planned: ``top.vector_segment_fault``, segment loads and stores of every
+       NF with the fault in each field and at a page boundary inside a
+       segment, restarted after the handler maps the page, against Spike
+   * - V2
+     - ``vsetvli e8,m8`` (``vl = 128``), ``vle8ff.v v8,(a1)`` faulting at
+       element 83 in part 5, then ``vse8.v v8,(a0)``. The store parts read
+       ``vl = 128`` before the load writes 83 at W, so 45 bytes past
+       ``a0 + 83`` are stored.
+     - data corruption
+     - A shortening fault-only-first load flushes every younger bundle at its
+       W and fetch restarts at the next guest instruction. In native mode it
+       rolls the region back (``EVT_VL_SHORTENED``).
+     - planned: ``top.vector_first_fault`` and ``_native``, a fault in every
+       part followed at once by a consumer of ``vl``, against Spike
+   * - V3
+     - A native region hoists ``vle32.v v1,(a1)`` above ``sw t1,8(a1)`` as a
+       protected load on one entry. With ``a1 = ...0FF8`` the window spans two
+       pages (or two rows), the entry records one pass, the store to the
+       second page finds no overlap, and ``v1[2]`` keeps the old word.
+     - data corruption
+     - A protected vector part always takes two consecutive alias entries,
+       one per pass, and a checking store that names the first selects both.
+     - planned: ``top.vector_protected_cross``, an unaligned protected part
+       crossing a row and crossing a page, with an overlapping store on
+       either pass
+   * - V4
+     - ``vfredosum.vs v1,v8,v1`` over four single elements would chain four
+       dependent FP adds in E4 to E7, about 11 ns against 10 ns, and its
+       consumer four cycles later would read an unfinished value.
+     - unbuildable at 400 MHz
+     - FP reduction parts iterate on V0, one element every two cycles, and
+       their bundle waits in W like a divide.
+     - planned: ``make pnr-vpu`` at 400 MHz; ``top.vector_fp_reduction``, FP
+       reductions of every SEW and LMUL with a consumer in the next bundle,
+       against Spike
+   * - V5
+     - Guest decode saw ``e32,m1``. A translated region sets ``e8,m8`` and
+       exits, predicted, to untranslated ``vadd.vv v16,v8,v24``. The guest
+       decoder cracks one 32-bit part where Spike adds bytes across ``v16``
+       to ``v23``.
+     - data corruption
+     - Every EXIT carries the guest ``vtype`` at its target in its ``RD``
+       field and the guest decoder loads it at D2. A region that depends on
+       the entry ``vtype`` starts with a ``vtype`` guard, and native code
+       changes ``vtype`` only by an immediate.
+     - planned: ``top.vector_exit_vtype``, exits predicted and mispredicted
+       into guest vector code after a region that changed ``vtype``, and a
+       translation entered with the wrong ``vtype``
+   * - V6
+     - An interrupt ends a runahead episode entered on part 3 of a vector
+       load. Taken at the checkpoint, it would land inside the instruction,
+       where the reference cannot match.
+     - unmatchable state
+     - Interrupts wait until the instruction's last part retires.
+     - planned: ``top.vector_runahead_interrupt``
+   * - V7
+     - A ``vsetvli`` behind a faulting vector load part would write ``vl`` at
+       its result stage, before the trap, so the restarted part uses the
+       wrong ``vl``.
+     - data corruption
+     - ``vl`` is written at W like every result and forwarded from its
+       result stage.
+     - planned: ``top.vector_vl_trap``, a ``vsetvli`` directly behind a
+       faulting load part
+   * - V8
+     - A reduction, ``vcompress``, ``viota`` or ``vmsbf`` restarted from a
+       part with ``vstart`` not zero. V 1.0 lets an implementation reject
+       these, and the reference rejects every arithmetic instruction with
+       ``vstart`` not zero.
+     - mismatch with the reference
+     - Vector arithmetic with ``vstart`` not zero is illegal, and only loads
+       and stores resume.
+     - planned: ``top.vector_vstart_illegal``, each arithmetic class issued
+       with ``vstart`` not zero, against Spike
+   * - V9
+     - ``vssseg2e32.v v4,(a0),a1`` with ``vl = 4`` and a stride of two pages,
+       where segment 1 straddles into an unmapped page, so field 1 faults at
+       segment 1 and field 0 at none. Under the fix of row V1 field 0 stores
+       segments 2 and 3 before the trap reports ``vstart = 1``, a store past
+       ``vstart`` that V 1.0 does not allow and that the handler may see.
+     - precise trap broken
+     - The field parts of a segment store range are one region: only the
+       range's last field part is a commit point. A range without a fault
+       commits together, and one with a fault commits only the store buffer
+       entries below its lowest faulting segment and drops the rest.
+     - planned: ``top.vector_segment_store_fault``, strided and indexed
+       segment stores with the fault in a later field than a faultless one,
+       checking memory at the trap
+   * - V10
+     - ``vsetvli e32,m2`` then ``vredsum.vs v9, v8, v1``. V 1.0 allows the
+       destination inside the ``vs2`` group. Part 0 writes the running sum to
+       element 0 of ``v9``, and part 1 then reads ``v9`` as the second source
+       register, with its element 0 already replaced.
+     - data corruption
+     - The running value travels in a reduction carry register of the vector
+       unit, scoreboarded like ``vl``. Only the last part writes ``vd``.
+     - planned: ``top.vector_reduction_overlap``, integer and FP reductions
+       whose ``vd`` is each register of the ``vs2`` group, against Spike
+   * - V11
+     - A protected ``vle32.v`` at ``...0010`` covers doublewords ``...0010``
+       and ``...0018`` in one pass. An alias entry holds one doubleword and
+       its byte mask, so a checking store to ``...0018`` is not seen, and the
+       same holds for each pass of an unaligned part.
+     - data corruption
+     - Alias entries hold a 16-byte row and a 16-bit byte mask, which a
+       scalar protected load fills as a doubleword inside its row.
+     - planned: ``top.vector_protected_rows``, aligned and unaligned
+       protected parts with a checking store to each doubleword they cover
+   * - V12
+     - ``vlsseg2e32.v`` with segment 1 straddling into an unmapped page. Field
+       0 loads segments 0 to 3 and field 1 faults at segment 1, so at the trap
+       ``v4`` holds elements 2 and 3 that the reference has not written. The
+       commit comparison, which requires equal state at every commit point,
+       reports a mismatch on a legal outcome.
+     - false test failure
+     - At a trap inside a load, the commit comparison treats the destination
+       elements at or past ``vstart`` as unspecified and checks them again
+       when the restarted instruction completes.
+     - planned: ``top.vector_segment_fault`` (row V1) with the comparison rule
+       in the commit monitor

@@ -1692,8 +1692,8 @@ apart.
 Guest decoder
 ^^^^^^^^^^^^^
 
-``lod_gdec`` keeps the ``vtype`` (``vsew``, ``vlmul`` and ``vill``) and the
-``vstart`` that its next instruction sees. It cracks a vector instruction at
+``lod_gdec`` keeps the ``vtype`` and the ``vstart`` that its next instruction
+sees. It cracks a vector instruction at
 the head of its instruction buffer, one bundle a cycle, and takes the
 instruction out of the buffer with its last part. Each bundle carries
 ``bundle.vec``: the decoder's ``vtype`` after it (``vtype_after``), the
@@ -1713,15 +1713,16 @@ then loads the new value. The copy is loaded on every redirect. A mispredict
 takes ``vtype_after`` of the redirecting bundle (``issue_dec_vtype`` beside
 ``issue_dec_flush``) and clears ``vstart``. A flush from ``lod_commit``
 (rollback, trap, xRET, CSR write, runahead exit, micro-interrupt and its
-return) takes the committed ``vtype`` and ``vstart`` from ``csr_cfg``. An EXIT
+return) takes the committed ``vtype`` and ``vstart`` from ``csr_vec_cfg``. An EXIT
 with a ``vtype`` field loads it when the EXIT passes the native decoder's D2,
-predicted or not (design review, row V5).
+predicted or not (design review, row V5), with ``vta`` and ``vma`` cleared,
+which changes nothing because both policies run as undisturbed.
 
 The decoder's ``vstart`` is cleared when it has cracked a vector instruction.
 So a return to a load or store with ``vstart`` not zero cracks from the part
 that holds ``vstart``, and every later instruction sees 0. The decoder raises
 the illegal-instruction cases of the interface specification from its own
-copies and ``csr_cfg`` (``vs_off``, ``fs_off``, ``frm``): ``vill``, VS Off, FS
+copies, ``csr_vec_cfg.vs_off`` and ``csr_cfg`` (``fs_off``, ``frm``): ``vill``, VS Off, FS
 Off, an arithmetic instruction while its ``vstart`` is not zero (row V8),
 reserved encodings, EMUL, alignment and overlaps. A vector instruction that
 would need more parts than its cracking allows cannot occur, because the
@@ -1740,7 +1741,7 @@ as for the scalar files.
 computes the new ``vl`` in its ALU in E4, and the value is forwarded from E5 to
 W like its ``rd`` result. ``vl`` itself is held in ``lod_commit`` and written at
 the end of the producer's W cycle, so a reader whose select has reached WR, or
-that has none, reads commit's copy (``csr_cfg.vl``). Vector arithmetic reads
+that has none, reads commit's copy (``csr_vec_cfg.vl``). Vector arithmetic reads
 ``vl`` in E4 and loads and stores read it in E1 (design review, row V7). A
 fault-only-first load that shortens ``vl`` writes it at W and flushes every
 younger bundle, so no reader of the old value survives it and it needs no
@@ -1799,7 +1800,8 @@ W. The cycle counts are in the native code contract. A kill of the owning
 bundle aborts it.
 
 ``vxsat`` and the FP flags of the parts in W are accumulated by ``lod_commit``
-at W, and the pipes read ``vxrm`` and ``frm`` from ``csr_cfg`` in E4. Both can
+at W, and the pipes read ``vxrm`` from ``csr_vec_cfg`` and ``frm`` from
+``csr_cfg`` in E4. Both can
 only change at a CSR write, which flushes the pipeline.
 
 Bypass distances
@@ -1883,8 +1885,8 @@ completed, and ``lod_commit`` keeps the lowest faulting segment of the range
 with its cause and ``tval``. The bundle with ``range_last`` then traps with
 ``vstart`` at that segment. For a load, each field part is a commit point with
 ``vstart_next`` at the first segment of the range. For a store, only the range's
-last field part is a commit point, so the stores of its field parts stay gated
-in one region. When the range has no fault they commit together. When it has
+last field part is a commit point (the others have ``vec.defer_commit``), so
+the stores of its field parts stay gated in one region. When the range has no fault they commit together. When it has
 one, ``commit_lsu_ctrl`` commits them with a segment limit
 (``commit_lsu_vec_t``), and the store buffer drops each gated entry of the
 region whose segment is at or past the limit before it commits the rest (design
@@ -1892,9 +1894,10 @@ review, row V9). Each store buffer entry of a segment store keeps its segment
 number for this.
 
 A fault-only-first load part that finds its first fault above element 0 raises
-nothing. At W commit writes the shorter ``vl`` and flushes IS to W with a
-redirect to the next guest instruction, and the guest decoder takes ``vtype``
-from the load's bundle. In a native region the shortening is a rollback
+nothing. At W commit writes the shorter ``vl``, counts the instruction in
+``minstret``, clears ``vstart`` and flushes IS to W with a redirect to the next
+guest instruction, because the later parts that would have done this are
+flushed. The guest decoder takes ``vtype`` from the load's bundle. In a native region the shortening is a rollback
 (``EVT_VL_SHORTENED``), and the load runs again in guest mode.
 
 A VGUARD or a SETVL with AVL source 3 is checked at W against ``vtype`` and
@@ -1955,42 +1958,91 @@ Ports of the vector unit
 Every connection of ``lod_vpu`` is a packed struct of ``lod_pkg``, and it moves
 its stage registers with ``issue_pipe``.
 
-==========================  =====  ==============  ============================
-Port                        Dir    Type            Meaning
-==========================  =====  ==============  ============================
-``issue_pipe``              in     pipe_ctrl_t     stage control
-``issue_vpu_read_is``       in     vpu_read_t      index port numbers, LS0/LS1
-``issue_vpu_read_e3``       in     vpu_read_t      operand and old-``vd`` port
-                                                   numbers, V0, V1, LS0, LS1
-``issue_vpu_read_e4``       in     vpu_read_t      store data port numbers
-``issue_vpu_e4``            in     vpu_req_t [2]   V0 and V1 requests: micro-op,
-                                                   scalar operand, ``vl``,
-                                                   bypass selects
-``issue_vpu_ls_e4``         in     vpu_ls_req_t    load parts to merge in E4,
-                            [2]                    with selects
-``issue_vpu_select_e1``     in     vpu_select_t    index and mask selects of
-                            [2]                    LS0 and LS1 in E1
-``issue_vpu_select_e5``     in     vpu_select_t    store data selects in E5
-                            [2]
-``vpu_lsu_e1``              out    vpu_lsu_e1_t    index register and mask of
-                            [2]                    each access part
-``vpu_lsu_e5``              out    vpu_lsu_e5_t    store data of each access
-                            [2]                    part
-``lsu_vpu_e3``              in     lsu_vpu_data_t  a pass's row and byte mask
-                            [2]                    that hit
-``lsu_vpu_return``          in     lsu_vpu_data_t  a pass's row returned after a
-                                                   miss
-``vpu_issue_e7``            out    vpu_result_t    scalar result, flags and
-                            [2]                    ``vxsat`` of V0 and V1
-``vpu_issue_iterate``       out    vpu_iterate_t   busy and result pulse of the
-                                                   iterative unit
-``commit_issue_ctrl``       in     commit_ctrl_t   ``write_mask`` and
-                                                   ``restore``
-``commit_vpu``              in     commit_vpu_t    shadow copy
-``runahead_ctrl``           in     runahead_ctrl_t invalid bits of the missing
-                                                   load parts at entry
-``csr_cfg``                 in     csr_cfg_t       ``vxrm``, ``frm``
-==========================  =====  ==============  ============================
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 26 42
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``issue_pipe``
+     - in
+     - ``pipe_ctrl_t``
+     - stage control
+   * - ``issue_vpu_read_is``
+     - in
+     - ``vpu_read_ls_t``
+     - index register numbers of LS0 and LS1
+   * - ``issue_vpu_read_e3``
+     - in
+     - ``vpu_read_e3_t``
+     - ``vs1``, ``vs2`` and old ``vd`` of V0 and V1, old ``vd`` of the load parts
+   * - ``issue_vpu_read_e4``
+     - in
+     - ``vpu_read_ls_t``
+     - store data register numbers of LS0 and LS1
+   * - ``issue_vpu_e4``
+     - in
+     - ``vpu_req_t [1:0]``
+     - V0 and V1 parts in E4: micro-op, scalar operand, ``vl``, operand, mask and carry selects
+   * - ``issue_vpu_ls_e4``
+     - in
+     - ``vpu_ls_req_t [1:0]``
+     - load parts to merge in E4, with the select of the old destination
+   * - ``issue_vpu_select_e1``
+     - in
+     - ``vpu_select_t [1:0][1:0]``
+     - index and mask selects of LS0 and LS1 in E1
+   * - ``issue_vpu_select_e5``
+     - in
+     - ``vpu_select_t [1:0]``
+     - store data selects of LS0 and LS1 in E5
+   * - ``vpu_lsu_e1``
+     - out
+     - ``vpu_lsu_e1_t [1:0]``
+     - index register and mask of each access part
+   * - ``vpu_lsu_e5``
+     - out
+     - ``vpu_lsu_e5_t [1:0]``
+     - store data of each access part
+   * - ``lsu_vpu_e3``
+     - in
+     - ``lsu_vpu_data_t [1:0]``
+     - bytes of a pass that hit, in register byte order, and the bytes it writes
+   * - ``lsu_vpu_return``
+     - in
+     - ``lsu_vpu_data_t``
+     - bytes of a pass returned after a miss, oldest first
+   * - ``vpu_issue_e7``
+     - out
+     - ``vpu_result_t [1:0]``
+     - scalar result, FP flags and ``vxsat`` of V0 and V1
+   * - ``vpu_issue_iterate``
+     - out
+     - ``vpu_iterate_t``
+     - busy and result pulse of the iterative unit, with its flags
+   * - ``commit_issue_ctrl``
+     - in
+     - ``commit_ctrl_t``
+     - ``write_mask`` and ``restore``
+   * - ``commit_vpu``
+     - in
+     - ``commit_vpu_t``
+     - shadow copy
+   * - ``runahead_ctrl``
+     - in
+     - ``runahead_ctrl_t``
+     - entry, to mark the missing load parts' destinations invalid
+   * - ``csr_vec_cfg``, ``csr_cfg``
+     - in
+     - ``csr_vec_cfg_t``, ``csr_cfg_t``
+     - ``vxrm``, ``frm``
+
+The load/store unit returns the vector side of each access part's outcome
+beside ``ls_resp_t`` as ``ls_vresp_t`` (the fault element, a deferred segment
+fault, a fault-only-first shortening), and commit sends the segment limit of
+a faulting segment store range as ``commit_lsu_vec_t``.
 
 The testbench reads the file merged with the write register
 (``vpu_commit_regs``, ``v0`` to ``v31``) at each commit point to compare it

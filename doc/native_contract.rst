@@ -870,9 +870,10 @@ OP-V arithmetic         one vector micro-op per part, with the fields the
 LOAD-FP, STORE-FP       as vector loads and stores, ``EEW`` from ``width``
 with a vector width
 ``vsetvli``,            SETVL, AVL source 0, 1, 2 or 3 by the table of the
-``vsetivli``            interface specification; an unsupported immediate
-                        gives a SETVL whose ``vtype`` has ``vill``, which
-                        writes ``vl = 0``
+``vsetivli``            interface specification; an unsupported immediate,
+                        or source 3 with another SEW/LMUL ratio than the
+                        decoder's ``vtype``, gives a SETVL whose ``vtype`` has
+                        ``vill``, which writes ``vl = 0``
 ``vsetvl``              ``ALU_SETVL_REG``: as SETVL with ``vtype`` taken from
                         ``rs2`` (``rs2_type = RT_INT``); it has no native
                         encoding
