@@ -415,6 +415,16 @@ package lod_pkg;
     logic                 defer_commit;
   } vec_bundle_t;
 
+  // Vector side of an access part's outcome: the element (or segment) of its
+  // fault, a segment fault kept for the end of the range, or a
+  // fault-only-first shortening of vl to that element
+  typedef struct packed {
+    logic                 valid;
+    logic [VSTART_W-1:0]  element;
+    logic                 deferred;
+    logic                 shorten;
+  } ls_vresp_t;
+
   // One decoded micro-op, the same for guest and native bundles
   typedef struct packed {
     logic                   valid;
@@ -737,6 +747,23 @@ package lod_pkg;
     logic              data_invalid;
   } reg_write_t;
 
+  // Vector side of the bundle in W: the bundle's vector state, a SETVL's new vl
+  // and vtype, a vtype check (VGUARD, or SETVL keeping vl), the saturation of
+  // its fixed-point parts, whether it writes vector state, and the outcome of
+  // each access part
+  typedef struct packed {
+    vec_bundle_t              bundle;
+    logic                     vl_write;
+    logic [VL_W-1:0]          vl;
+    logic                     vtype_write;
+    vtype_t                   vtype;
+    logic                     vtype_check;
+    vtype_t                   vtype_expected;
+    logic                     vxsat;
+    logic                     vs_dirty;
+    ls_vresp_t [NUM_LS-1:0]   access;
+  } w_vec_t;
+
   // The bundle in W as commit sees it
   typedef struct packed {
     logic                           valid;
@@ -768,6 +795,7 @@ package lod_pkg;
     reg_write_t [NUM_SLOTS-1:0]     writes;
     logic                           ctrl_exit;
     logic                           sys_rs1_zero;
+    w_vec_t                         vec;
   } w_bundle_t;
 
   typedef struct packed {
@@ -1026,16 +1054,6 @@ package lod_pkg;
     logic [VLENB-1:0]     byte_write;
     logic                 data_invalid;
   } lsu_vpu_data_t;
-
-  // Vector side of an access part's outcome: the element (or segment) of its
-  // fault, a segment fault kept for the end of the range, or a
-  // fault-only-first shortening of vl to that element
-  typedef struct packed {
-    logic                 valid;
-    logic [VSTART_W-1:0]  element;
-    logic                 deferred;
-    logic                 shorten;
-  } ls_vresp_t;
 
   // Scalar result and flags of an arithmetic part in E7
   typedef struct packed {
