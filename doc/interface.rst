@@ -1259,11 +1259,11 @@ vtype and vl
 and 3 select LMUL = 1/8, 1/4, 1/2, 1, 2, 4 and 8. A ``vtype`` is supported when
 LMUL ≥ SEW/64 and every other bit is zero, and VLMAX is then LMUL × 128 / SEW
 (for example 16 at ``e8,m1``, 2 at ``e64,m1``, 128 at ``e8,m8`` and 2 at
-``e8,mf8``). ``e16,mf8``, ``e32,mf8``, ``e32,mf4``, ``e64,mf8``, ``e64,mf4`` and
-``e64,mf2`` are not supported, nor are ``vlmul = 4``, ``vsew`` of 4 or more,
-and any bit of 62:8 set. A set-length instruction that asks for an unsupported
-``vtype`` writes ``vtype`` with ``vill`` alone and ``vl = 0``, and writes 0
-to its ``rd``.
+``e8,mf8``). ``e16,mf8``, ``e32,mf8``, ``e32,mf4``, ``e64,mf8``, ``e64,mf4``
+and ``e64,mf2`` are not supported, nor are ``vlmul = 4``, ``vsew`` of 4 or
+more, and any bit of 62:8 set. A set-length instruction that asks for an
+unsupported ``vtype`` writes ``vtype`` with ``vill`` alone and ``vl = 0``, and
+writes 0 to its ``rd``.
 
 A set-length instruction computes ``vl`` from the application vector length
 (AVL) as follows, and writes the new ``vl`` to ``rd``.
@@ -1288,9 +1288,9 @@ A set-length instruction computes ``vl`` from the application vector length
      - ``vl`` unchanged when the new SEW/LMUL ratio equals the old one;
        otherwise ``vill`` is set and ``vl = 0``
 
-So an AVL between VLMAX and 2 × VLMAX gives VLMAX (AVL 6 at ``e32,m1`` gives 4),
-never ceil(AVL / 2). The last row keeps ``vl`` only when VLMAX stays the same,
-and V 1.0 reserves the other case. We set ``vill`` there. A set-length
+So an AVL between VLMAX and 2 × VLMAX gives VLMAX (AVL 6 at ``e32,m1`` gives
+4), never ceil(AVL / 2). The last row keeps ``vl`` only when VLMAX stays the
+same, and V 1.0 reserves the other case. We set ``vill`` there. A set-length
 instruction also sets ``vstart`` to 0, and it is legal while ``vstart`` is not
 zero and while ``vill`` is set.
 
@@ -1391,9 +1391,9 @@ mask (``vlm.v``, ``vsm.v``) and fault-only-first. An element is accessed,
 translated and checked like a scalar access of its width: privilege, ``SUM``,
 ``MXR``, translation cache protection, code modification of a translated page,
 and the store buffer and alias rules of native regions. Only active body
-elements access memory, so a tail or masked-off element never faults and
-never reaches the bus. Indexed-unordered accesses are performed in element
-order, which V 1.0 allows.
+elements access memory, so a tail or masked-off element never faults and never
+reaches the bus. Indexed-unordered accesses are performed in element order,
+which V 1.0 allows.
 
 .. list-table::
    :header-rows: 1
@@ -1418,31 +1418,30 @@ that faults (for a segment access, the lowest segment), with ``vstart`` at that
 element and ``mepc`` at the instruction. Every active element below ``vstart``
 has completed: its loaded value is in the destination, or its store is
 performed. No store at or past ``vstart`` is performed. A load may have written
-destination elements at or past ``vstart``, which V 1.0 allows, and the
-restart writes them again. When the handler returns to the instruction, it
-resumes at ``vstart``, leaves the prestart elements undisturbed and clears
-``vstart`` when it completes.
+destination elements at or past ``vstart``, which V 1.0 allows, and the restart
+writes them again. When the handler returns to the instruction, it resumes at
+``vstart``, leaves the prestart elements undisturbed and clears ``vstart`` when
+it completes.
 
 Segment accesses are executed one range of segments at a time, a range being
 the segments whose fields lie in one register of each field's group. Within a
 range every field of a load runs up to its own first faulting segment, and the
 trap is taken after the range's last field with ``vstart`` at the lowest
-faulting segment over all fields. For example, ``vlseg4e8.v v4,(a0)`` with
-``vl = 16`` and bytes from segment 8 on in an unmapped page traps with
-``vstart = 8`` after all four fields have loaded segments 0 to 7, so the
-restart finds ``v4`` to ``v7`` complete below segment 8 (design review, row
-V1). A segment store performs the stores of a range only when no field of the
-range faults, and otherwise the stores of the segments below the lowest
-faulting one, so no segment at or past ``vstart`` is stored. The segment at
-``vstart`` is stored by none of its fields before the trap, which V 1.0
-allows.
+faulting segment over all fields. For example, ``vlseg4e8.v v4,(a0)`` with ``vl
+= 16`` and bytes from segment 8 on in an unmapped page traps with ``vstart =
+8`` after all four fields have loaded segments 0 to 7, so the restart finds
+``v4`` to ``v7`` complete below segment 8 (design review, row V1). A segment
+store performs the stores of a range only when no field of the range faults,
+and otherwise the stores of the segments below the lowest faulting one, so no
+segment at or past ``vstart`` is stored. The segment at ``vstart`` is stored by
+none of its fields before the trap, which V 1.0 allows.
 
-A fault-only-first load (``vle8ff.v`` to ``vle64ff.v``, segment forms
-included) that faults at element 0 traps like any load. When the first fault
-is at an element above 0, it raises nothing and sets ``vl`` to the
-index of that element, and the elements below it are loaded. The next guest
-instruction sees the shorter ``vl``, also when it directly follows the load
-(design review, row V2). The load sets ``vl`` only when it shortens it.
+A fault-only-first load (``vle8ff.v`` to ``vle64ff.v``, segment forms included)
+that faults at element 0 traps like any load. When the first fault is at an
+element above 0, it raises nothing and sets ``vl`` to the index of that
+element, and the elements below it are loaded. The next guest instruction sees
+the shorter ``vl``, also when it directly follows the load (design review, row
+V2). The load sets ``vl`` only when it shortens it.
 
 Instruction boundaries
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -1451,17 +1450,17 @@ A vector instruction retires as a whole: ``minstret`` and ``instret`` count it
 once, when its last element has completed, and not for a trap inside it.
 Interrupts are taken between guest instructions only, never between two
 elements of one instruction. An interrupt that becomes pending while a vector
-instruction executes, in runahead included, is taken after that instruction
-has completed or trapped (row V6). A micro-interrupt is taken at the same
+instruction executes, in runahead included, is taken after that instruction has
+completed or trapped (row V6). A micro-interrupt is taken at the same
 boundaries. A code modification by a vector store is taken at the part that
 holds the store, with ``fwresumepc`` at the instruction and ``vstart`` at the
 first element of that part.
 
 In native mode the translation lookup is not used while ``vstart`` is not zero,
-so a restarted load or store always runs in guest mode. A region runs with
-the ``vtype`` in force when it was entered, and a region that depends on it
-checks it with a ``vtype`` guard, which rolls the region back when it differs.
-The native code contract gives the micro-ops.
+so a restarted load or store always runs in guest mode. A region runs with the
+``vtype`` in force when it was entered, and a region that depends on it checks
+it with a ``vtype`` guard, which rolls the region back when it differs. The
+native code contract gives the micro-ops.
 
 Choices checked against the reference
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1498,11 +1497,11 @@ its commit log, and it behaves as stated in each case below.
   no flag leaves ``FS`` at Initial, and with ``FS`` Off or ``frm = 5`` it is
   illegal.
 
-The reference stores the fields of a faulting segment that precede the
-faulting field, where we store none of that segment. The two differ in memory
-only in the bytes of that segment, until the restart stores it. The reference
-also treats device memory as memory, so a vector access to a device is
-checked by self-checking tests rather than against the reference.
+The reference stores the fields of a faulting segment that precede the faulting
+field, where we store none of that segment. The two differ in memory only in
+the bytes of that segment, until the restart stores it. The reference also
+treats device memory as memory, so a vector access to a device is checked by
+self-checking tests rather than against the reference.
 
 Memory ordering
 ---------------

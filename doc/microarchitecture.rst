@@ -1499,34 +1499,35 @@ Block                          Holds
                                steps, one element at a time
 =============================  =================================================
 
-The lane datapaths live in their own packages (``lod_vpu_pkg`` for the
-integer, fixed-point and mask lanes, ``lod_vpu_fp_pkg`` for the FP lanes). The
-types that ``lod_vpu`` exchanges with the other units are in ``lod_pkg``.
+The lane datapaths live in their own packages (``lod_vpu_pkg`` for the integer,
+fixed-point and mask lanes, ``lod_vpu_fp_pkg`` for the FP lanes). The types
+that ``lod_vpu`` exchanges with the other units are in ``lod_pkg``.
 
 Parts
 ^^^^^
 
 A vector instruction runs as a sequence of parts, each a micro-op on one
-register of each group it touches (the native code contract gives the
-encoding and the element range of a part). The guest decoder cracks each
-instruction into its parts, and a native translation holds the parts itself.
-Every part writes its destination register whole, taking the elements it does
-not compute from the old destination, which it reads as an operand. A part
-with no element below ``vl`` writes the old value back. This keeps the
-register write a plain 128-bit write, and it is why a part that writes a
-register another part of the same instruction also writes must wait for it.
+register of each group it touches (the native code contract gives the encoding
+and the element range of a part). The guest decoder cracks each instruction
+into its parts, and a native translation holds the parts itself. Every part
+writes its destination register whole, taking the elements it does not compute
+from the old destination, which it reads as an operand. A part with no element
+below ``vl`` writes the old value back. This keeps the register write a plain
+128-bit write, and it is why a part that writes a register another part of the
+same instruction also writes must wait for it.
 
-The decoders give each part the registers it touches, so the scoreboard and
-the file never add offsets. ``uop.vec.vd_part``, ``vs1_part``, ``vs2_part``
-and ``v0_read`` are computed in D2 from the instruction's base registers,
-``PART``, ``SRC`` and the EMUL of each operand. ``rd``, ``rs1`` and ``rs2`` keep
-the base registers for the illegal-instruction checks.
+The decoders give each part the registers it touches, so the scoreboard and the
+file never add offsets. ``uop.vec.vd_part``, ``vs1_part``, ``vs2_part`` and
+``v0_read`` are computed in D2 from the instruction's base registers, ``PART``,
+``SRC`` and the EMUL of each operand. ``rd``, ``rs1`` and ``rs2`` keep the base
+registers for the illegal-instruction checks.
 
 Cracking
 ^^^^^^^^
 
-``L`` below is the number of registers of the widest group, at least 1
-(LMUL, or 2 × LMUL for widening and narrowing). Parts run in the order given.
+``L`` below is the number of registers of the widest group, at least 1 (LMUL,
+or 2 × LMUL for widening and narrowing), and ``p / 2`` rounds down. Parts run
+in the order given.
 "Paired" parts go two to a bundle, ``2j`` and ``2j + 1`` in ``FP0`` and
 ``FP1`` or in ``LS0`` and ``LS1``. Every other part is alone in its bundle. A
 vector instruction is never paired with another instruction. Every part also
@@ -1676,57 +1677,60 @@ reads ``vl`` and, when it is masked or uses ``v0`` as an operand, ``v0``.
 The reduction carry is one 64-bit register in ``lod_vpu``. A reduction part
 other than the last writes its running value to the carry at W instead of to
 ``vd``, and the next part reads it. The carry is needed because V 1.0 lets the
-destination of a reduction be a register of the ``vs2`` group: a running
-value kept in element 0 of ``vd`` would overwrite a source element that a later
-part still reads (design review, row V10). The parts of one reduction therefore
+destination of a reduction be a register of the ``vs2`` group: a running value
+kept in element 0 of ``vd`` would overwrite a source element that a later part
+still reads (design review, row V10). The parts of one reduction therefore
 follow each other with no other reduction part between them, which the guest
 decoder always does, and which native code must do as well.
 
 For example, ``vsetvli t0, a0, e32, m2`` followed by ``vwadd.vv v8, v2, v4``
-gives four parts in two bundles: parts 0 and 1 (``v8`` and ``v9`` from ``v2`` and
-``v4``) in ``FP0`` and ``FP1``, then parts 2 and 3 (``v10`` and ``v11`` from
-``v3`` and ``v5``). ``vmslt.vv v0, v8, v16`` at ``m4`` gives four bundles, each
-reading the ``v0`` that the one before wrote, so they issue four cycles
+gives four parts in two bundles: parts 0 and 1 (``v8`` and ``v9`` from ``v2``
+and ``v4``) in ``FP0`` and ``FP1``, then parts 2 and 3 (``v10`` and ``v11``
+from ``v3`` and ``v5``). ``vmslt.vv v0, v8, v16`` at ``m4`` gives four bundles,
+each reading the ``v0`` that the one before wrote, so they issue four cycles
 apart.
 
 Guest decoder
 ^^^^^^^^^^^^^
 
 ``lod_gdec`` keeps the ``vtype`` and the ``vstart`` that its next instruction
-sees. It cracks a vector instruction at
-the head of its instruction buffer, one bundle a cycle, and takes the
-instruction out of the buffer with its last part. Each bundle carries
-``bundle.vec``: the decoder's ``vtype`` after it (``vtype_after``), the
-``vstart`` that commit writes when the bundle retires (``vstart_next``: for a
-load or store the first element, or segment, of the next part, and 0 after the
-last part and for arithmetic), whether it
-is a later part of its instruction (``later_part``) and whether it is the last part
-of a segment range (``range_last``). Only the last part has
-``guest_count = 1``, and every other part has ``pc_next`` equal to its own
-``pc``, so the checkpoint of a part is the instruction itself with
-``vstart_next``.
+sees. It cracks a vector instruction at the head of its instruction buffer, one
+bundle a cycle, and takes the instruction out of the buffer with its last part.
+Each bundle carries ``bundle.vec`` with these fields:
+
+* ``vtype_after``: the decoder's ``vtype`` after the bundle.
+* ``vstart_next``: the ``vstart`` that commit writes when the bundle retires.
+  For a load or store it is the first element (or segment) of the next part,
+  and it is 0 after the last part and for arithmetic.
+* ``later_part``: the bundle is a part after the first of its instruction.
+* ``range_last`` and ``defer_commit``: the last field part of a segment range,
+  and a field part of a segment store range that is not a commit point.
+
+Only the last part has ``guest_count = 1``, and every other part has
+``pc_next`` equal to its own ``pc``, so the checkpoint of a part is the
+instruction itself with ``vstart_next``.
 
 ``vsetvli`` and ``vsetivli`` set the decoder's ``vtype`` in D2, so the next
 instruction is cracked with it. ``vsetvl`` takes its ``vtype`` from a register,
-so the decoder stops after it until the bundle has left W, and commit's flush
-then loads the new value. The copy is loaded on every redirect. A mispredict
-takes ``vtype_after`` of the redirecting bundle (``issue_dec_vtype`` beside
-``issue_dec_flush``) and clears ``vstart``. A flush from ``lod_commit``
-(rollback, trap, xRET, CSR write, runahead exit, micro-interrupt and its
-return) takes the committed ``vtype`` and ``vstart`` from ``csr_vec_cfg``. An EXIT
-with a ``vtype`` field loads it when the EXIT passes the native decoder's D2,
-predicted or not (design review, row V5), with ``vta`` and ``vma`` cleared,
-which changes nothing because both policies run as undisturbed.
+so the decoder stops after it and resumes in the cycle after ``commit_retire``
+reports its bundle, with ``vtype`` from ``csr_vec_cfg``. The copy is loaded on
+every redirect. A mispredict takes ``vtype_after`` of the redirecting bundle
+(``issue_dec_vtype`` beside ``issue_dec_flush``) and clears ``vstart``. A flush
+from ``lod_commit`` (rollback, trap, xRET, CSR write, runahead exit,
+micro-interrupt and its return) takes the committed ``vtype`` and ``vstart``
+from ``csr_vec_cfg``. An EXIT with a ``vtype`` field loads it when the EXIT
+passes the native decoder's D2, predicted or not (design review, row V5), with
+``vta`` and ``vma`` cleared, which changes nothing because both policies run as
+undisturbed.
 
 The decoder's ``vstart`` is cleared when it has cracked a vector instruction.
 So a return to a load or store with ``vstart`` not zero cracks from the part
 that holds ``vstart``, and every later instruction sees 0. The decoder raises
 the illegal-instruction cases of the interface specification from its own
-copies, ``csr_vec_cfg.vs_off`` and ``csr_cfg`` (``fs_off``, ``frm``): ``vill``, VS Off, FS
-Off, an arithmetic instruction while its ``vstart`` is not zero (row V8),
-reserved encodings, EMUL, alignment and overlaps. A vector instruction that
-would need more parts than its cracking allows cannot occur, because the
-illegal cases leave at most 64 parts (``vrgather.vv`` at LMUL 8).
+copies, ``csr_vec_cfg.vs_off`` and ``csr_cfg`` (``fs_off``, ``frm``): ``vill``,
+VS Off, FS Off, an arithmetic instruction while its ``vstart`` is not zero (row
+V8), reserved encodings, EMUL, alignment and overlaps. The longest instruction
+is ``vrgather.vv`` at LMUL 8, with 64 parts.
 
 Issue, vl and the reduction carry
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1734,16 +1738,16 @@ Issue, vl and the reduction carry
 The vector registers are a third file in the scoreboard, with register type
 ``RT_VEC``. The producers of vector results are ``FP0`` and ``FP1`` (result at
 E7, or at W for the iterative operations) and ``LS0`` and ``LS1`` (a load
-part's result at E4, or at W when it missed). Selects follow their producers
-as for the scalar files.
+part's result at E4, or at W when it missed). Selects follow their producers as
+for the scalar files.
 
 ``vl`` is one more scoreboard entry with one producer slot at a time. SETVL
 computes the new ``vl`` in its ALU in E4, and the value is forwarded from E5 to
-W like its ``rd`` result. ``vl`` itself is held in ``lod_commit`` and written at
-the end of the producer's W cycle, so a reader whose select has reached WR, or
-that has none, reads commit's copy (``csr_vec_cfg.vl``). Vector arithmetic reads
-``vl`` in E4 and loads and stores read it in E1 (design review, row V7). A
-fault-only-first load that shortens ``vl`` writes it at W and flushes every
+W like its ``rd`` result. ``vl`` itself is held in ``lod_commit`` and written
+at the end of the producer's W cycle, so a reader whose select has reached WR,
+or that has none, reads commit's copy (``csr_vec_cfg.vl``). Vector arithmetic
+reads ``vl`` in E4 and loads and stores read it in E1 (design review, row V7).
+A fault-only-first load that shortens ``vl`` writes it at W and flushes every
 younger bundle, so no reader of the old value survives it and it needs no
 forwarding. The reduction carry has a scoreboard entry in the same way, with
 ``FP0`` as its producer from W (the iterative parts) or E7 (integer parts).
@@ -1768,8 +1772,8 @@ LS0, LS1: store data (``vs3``)    E4          E5          2
 
 That makes 12 read ports of 128 bits. The scalar operand of a ``.vx`` or
 ``.vf`` part uses the existing ``FP0``/``FP1`` first-source port, which reads
-both scalar files. A strided part reads its stride through one new integer
-port per load/store slot (port IS, read E1), beside the base.
+both scalar files. A strided part reads its stride through one new integer port
+per load/store slot (port IS, read E1), beside the base.
 
 The write register holds four vector entries (``FP0``, ``FP1``, ``LS0``,
 ``LS1``), loaded when the W bundle leaves with commit's ``write_mask``, so the
@@ -1787,13 +1791,13 @@ rule covers every vector result, and a dependent chain issues every four
 cycles. In E4 the operands come from the bypass or their flops and the mask is
 expanded to a byte mask. The element operations run in E4 to E6, with
 multiplies and fused multiply-adds over E4 to E6 as in the FP unit. E7 rounds,
-merges the computed elements with the old destination under the body, mask
-and tail byte mask, and registers the result with its flags. Each pipe handles
+merges the computed elements with the old destination under the body, mask and
+tail byte mask, and registers the result with its flags. Each pipe handles
 sixteen 8-bit, eight 16-bit, four 32-bit or two 64-bit elements a cycle (FP at
 32 and 64 bits only).
 
-V0 also runs the cross-element operations and, through ``lod_vpu_iterate``,
-the divides, square roots and FP reductions. An iterative part starts when its
+V0 also runs the cross-element operations and, through ``lod_vpu_iterate``, the
+divides, square roots and FP reductions. An iterative part starts when its
 bundle leaves E4, makes a younger iterative part wait in E4 while it runs, and
 pulses its result once (``vpu_issue_iterate``), which ``lod_issue`` captures in
 W. The cycle counts are in the native code contract. A kill of the owning
@@ -1801,16 +1805,16 @@ bundle aborts it.
 
 ``vxsat`` and the FP flags of the parts in W are accumulated by ``lod_commit``
 at W, and the pipes read ``vxrm`` from ``csr_vec_cfg`` and ``frm`` from
-``csr_cfg`` in E4. Both can
-only change at a CSR write, which flushes the pipeline.
+``csr_cfg`` in E4. Both can only change at a CSR write, which flushes the
+pipeline.
 
 Bypass distances
 ^^^^^^^^^^^^^^^^
 
-A vector load part merges the returned bytes with its old destination in E4,
-so its result is ready at the end of E4. The table gives the smallest distance
-N, in bundles issued one a cycle, at which a consumer reads the result without
-a stall, by the rule of section "Pipeline". N = 0 is the same bundle.
+A vector load part merges the returned bytes with its old destination in E4, so
+its result is ready at the end of E4. The table gives the smallest distance N,
+in bundles issued one a cycle, at which a consumer reads the result without a
+stall, by the rule of section "Pipeline". N = 0 is the same bundle.
 
 ========================  ==============  =============  ===========  ========
 Producer                  Vector operand  Index or mask  Vector       ``vl``
@@ -1844,24 +1848,24 @@ the add is in W.
 Shadow copy and restore
 ^^^^^^^^^^^^^^^^^^^^^^^
 
-The shadow copy is 32 × 128 bits of flops beside the file. ``lod_vpu`` takes
-it from the file merged with its write register on ``commit_vpu.copy``, which
+The shadow copy is 32 × 128 bits of flops beside the file. ``lod_vpu`` takes it
+from the file merged with its write register on ``commit_vpu.copy``, which
 ``lod_commit`` asserts one cycle after a commit point's W together with its own
 copy of the scalar registers, so the copy holds the commit point's own vector
 writes. It restores the file from the copy on ``commit_issue_ctrl.restore``, on
 the same cycle and with the same empty write mask as the scalar files, and a
 restore in the copy cycle reads the merged view instead. ``vl``, ``vtype``,
 ``vstart``, ``vxsat``, ``vxrm``, the ``VS`` field and the reduction carry's
-scoreboard entry are reset or restored by ``lod_commit`` and ``lod_issue`` on the
-same signals. The carry itself needs no copy, because a restore never returns into the
-middle of a reduction: runahead starts only at a load, and native commit
-points lie between guest instructions.
+scoreboard entry are reset or restored by ``lod_commit`` and ``lod_issue`` on
+the same signals. The carry itself needs no copy, because a restore never
+returns into the middle of a reduction: runahead starts only at a load, and
+native commit points lie between guest instructions.
 
-In guest mode every part is a commit point (except the field parts of a
-segment store range, see below), so the copy follows every part and a
-runahead episode entered on a part resumes at that part. In runahead each
-vector register has an invalid bit beside its data, in the file, the result
-registers and the write register, and a restore clears them.
+In guest mode every part is a commit point (except the field parts of a segment
+store range, see below), so the copy follows every part and a runahead episode
+entered on a part resumes at that part. In runahead each vector register has an
+invalid bit beside its data, in the file, the result registers and the write
+register, and a restore clears them.
 
 Commit
 ^^^^^^
@@ -1871,9 +1875,9 @@ its CSR block and in its checkpoint. At W a guest part bundle writes
 ``vstart_next`` into ``vstart`` and counts ``guest_count`` into ``minstret``,
 so only the last part counts. SETVL writes ``vl`` and ``vtype``. Any vector
 micro-op at W sets ``mstatus.VS`` to Dirty. An interrupt is not taken at a W
-bundle whose ``vec.later_part`` is set. It waits, and is taken at the first bundle
-of the next instruction (design review, row V6). Micro-interrupts wait in the
-same way.
+bundle whose ``vec.later_part`` is set. It waits, and is taken at the first
+bundle of the next instruction (design review, row V6). Micro-interrupts wait
+in the same way.
 
 A trap in a load or store part sets ``vstart`` to the faulting element (for a
 segment part, its segment), which the load/store unit returns with the fault
@@ -1884,21 +1888,22 @@ A segment part that faults does not trap. It retires like a part that
 completed, and ``lod_commit`` keeps the lowest faulting segment of the range
 with its cause and ``tval``. The bundle with ``range_last`` then traps with
 ``vstart`` at that segment. For a load, each field part is a commit point with
-``vstart_next`` at the first segment of the range. For a store, only the range's
-last field part is a commit point (the others have ``vec.defer_commit``), so
-the stores of its field parts stay gated in one region. When the range has no fault they commit together. When it has
-one, ``commit_lsu_ctrl`` commits them with a segment limit
-(``commit_lsu_vec_t``), and the store buffer drops each gated entry of the
-region whose segment is at or past the limit before it commits the rest (design
-review, row V9). Each store buffer entry of a segment store keeps its segment
-number for this.
+``vstart_next`` at the first segment of the range. For a store, only the
+range's last field part is a commit point (the others have
+``vec.defer_commit``), so the stores of its field parts stay gated in one
+region. When the range has no fault they commit together. When it has one,
+``commit_lsu_ctrl`` commits them with a segment limit (``commit_lsu_vec_t``),
+and the store buffer drops each gated entry of the region whose segment is at
+or past the limit before it commits the rest (design review, row V9). Each
+store buffer entry of a segment store keeps its segment number for this.
 
 A fault-only-first load part that finds its first fault above element 0 raises
 nothing. At W commit writes the shorter ``vl``, counts the instruction in
 ``minstret``, clears ``vstart`` and flushes IS to W with a redirect to the next
 guest instruction, because the later parts that would have done this are
-flushed. The guest decoder takes ``vtype`` from the load's bundle. In a native region the shortening is a rollback
-(``EVT_VL_SHORTENED``), and the load runs again in guest mode.
+flushed. The guest decoder takes ``vtype`` from the load's bundle. In a native
+region the shortening is a rollback (``EVT_VL_SHORTENED``), and the load runs
+again in guest mode.
 
 A VGUARD or a SETVL with AVL source 3 is checked at W against ``vtype`` and
 rolls the region back with ``EVT_VTYPE_GUARD`` when it does not match.
@@ -1921,9 +1926,9 @@ address is not a multiple of its EEW raises the misaligned exception, a byte in
 device memory raises an access fault, and page faults, protection and the
 translation cache range follow the scalar rules. The fault element is the first
 active element with a byte in the faulting pass, so a load part that faults on
-its second pass writes the elements of the first. A missed pass is pending
-like a scalar miss and returns its row through ``lsu_vpu_return``, and the part
-is complete when both of its passes have returned.
+its second pass writes the elements of the first. A missed pass is pending like
+a scalar miss and returns its row through ``lsu_vpu_return``, and the part is
+complete when both of its passes have returned.
 
 A vector store takes one store buffer entry for each doubleword that holds
 active bytes of its window, up to three for an unaligned window, and writes
@@ -1947,10 +1952,11 @@ Strided, indexed and segment parts go through an element sequencer in their
 pipe, one element a cycle while the bundle holds in E1, and each element is
 translated and checked as a scalar access of its width and takes its own store
 buffer entry. The entries of the ``LS0`` part precede those of the ``LS1``
-part, so memory sees the elements of one instruction in element order. In runahead a vector load part that misses starts its refills
-while MSHRs are free and returns invalid, a part with an invalid base or
-index is dropped, and vector stores write the runahead store cache element by
-element. Vector accesses neither train nor use the stride prefetcher.
+part, so memory sees the elements of one instruction in element order. In
+runahead a vector load part that misses starts its refills while MSHRs are free
+and returns invalid, a part with an invalid base or index is dropped, and
+vector stores write the runahead store cache element by element. Vector
+accesses neither train nor use the stride prefetcher.
 
 Ports of the vector unit
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2041,8 +2047,8 @@ its stage registers with ``issue_pipe``.
 
 The load/store unit returns the vector side of each access part's outcome
 beside ``ls_resp_t`` as ``ls_vresp_t`` (the fault element, a deferred segment
-fault, a fault-only-first shortening), and commit sends the segment limit of
-a faulting segment store range as ``commit_lsu_vec_t``.
+fault, a fault-only-first shortening), and commit sends the segment limit of a
+faulting segment store range as ``commit_lsu_vec_t``.
 
 The testbench reads the file merged with the write register
 (``vpu_commit_regs``, ``v0`` to ``v31``) at each commit point to compare it

@@ -307,20 +307,28 @@ illegal when it holds 5, 6 or 7 at decode. Other operations ignore it.
 Vector micro-ops
 ^^^^^^^^^^^^^^^^
 
-A vector micro-op works on one part of a V instruction: one 128-bit register
-of each register group it touches, or a fraction of one. It keeps the V
+A vector micro-op works on one part of a V instruction: one 128-bit register of
+each register group it touches, or a fraction of one. It keeps the V
 instruction's own fields, so the guest and native decoders share one operation
-decode, and adds the part fields in its extension word, which is always
-present (``X = 1``). Register fields are six bits wide as everywhere in the
-contract. A vector register number uses bits 4:0 with bit 5 zero, and a scalar
-register operand or destination names any of the 64 registers of its file.
+decode, and adds the part fields in its extension word, which is always present
+(``X = 1``). Register fields are six bits wide as everywhere in the contract. A
+vector register number uses bits 4:0 with bit 5 zero, and a scalar register
+operand or destination names any of the 64 registers of its file.
 
 Vector micro-ops never read ``vtype``. Their SEW, LMUL and part are static, so
 a translation is correct only for the ``vtype`` that its firmware assumed, and
 the ``vtype`` guard below checks it. They read ``vl`` as a source operand (see
 "Same-bundle rules") and neither read nor write ``vstart``. A native region
-always runs with ``vstart = 0``, because the lookup is not used while it is
-not zero.
+always runs with ``vstart = 0``, because the lookup is not used while it is not
+zero.
+
+Because every vector micro-op takes two words, a bundle holds at most three of
+them, and then one more micro-op without an extension word. For example, ``LS0:
+vle32.v v12, (r10)`` (part 0 at ``e32,m2``), ``vfmacc.vf v8, f1, v4`` at parts
+0 and 1 in ``FP0`` and ``FP1``, and ``ALU0: addi r10, r10, 32`` is eight words:
+the header (``LEN = 8``, ``SLOTS = 0b1100101``), the load and its part fields,
+the add, and the two FMAs with theirs. The load writes ``v12``, and the FMAs
+read ``v4`` and ``v5`` and write ``v8`` and ``v9``.
 
 Vector arithmetic
 ^^^^^^^^^^^^^^^^^
@@ -361,20 +369,26 @@ form and zero otherwise, and ``use_imm`` is set for the ``.vi`` forms.
 Both pipes run integer and fixed-point add, subtract, logic, shift, compare,
 min and max, merge, move, extension, averaging, saturating and clipping
 operations, and the FP add, multiply, fused multiply-add, min and max, sign
-injection, compare, classify, estimate and conversion operations. Only
-``FP0`` runs integer multiply and multiply-add (``vsmul`` included), divide and
+injection, compare, classify, estimate and conversion operations. Only ``FP0``
+runs integer multiply and multiply-add (``vsmul`` included), divide and
 remainder, FP divide and square root, reductions, mask-register logical
 operations, ``vcpop``, ``vfirst``, ``viota``, ``vid``, ``vmsbf``, ``vmsif``,
 ``vmsof``, slides, ``vrgather``, ``vrgatherei16``, ``vcompress``, the
 whole-register moves and the moves between a scalar and element 0. One of these
 in ``FP1`` makes the bundle illegal.
 
+The parts of one reduction run in order, from part 0, which takes the start
+value from element 0 of ``vs1``, to the last part, which writes ``vd``. They
+pass the running value through the vector unit's reduction carry, so no part of
+another reduction may come between them (design review, row V10). The hardware
+does not check this.
+
 Vector loads and stores
 ^^^^^^^^^^^^^^^^^^^^^^^
 
-Vector loads and stores are placed in ``LS0`` or ``LS1`` with
-``unit = UNIT_LSU``. They use the FP-register byte access, which has no scalar
-meaning: ``OPC[3:0]`` is ``4'b1000``.
+Vector loads and stores are placed in ``LS0`` or ``LS1`` with ``unit =
+UNIT_LSU``. They use the FP-register byte access, which has no scalar meaning:
+``OPC[3:0]`` is ``4'b1000``.
 
 =========  =======  ===========================================================
 Field      Bits     Meaning
@@ -406,8 +420,8 @@ Vector part fields
 ^^^^^^^^^^^^^^^^^^
 
 The extension word of every vector micro-op holds its part fields in bits 15:0.
-Bits 31:16 are zero except for the alias attribute of a vector access with
-``P = 1``.
+Bits 31:16 are zero except for the alias attribute of a vector access with ``P
+= 1``.
 
 =========  =======  ===========================================================
 Field      Bits     Meaning
@@ -427,24 +441,24 @@ Field      Bits     Meaning
 
 A part covers a contiguous range of elements. With ``W`` the widest element
 width among the instruction's vector group operands (a mask and the
-single-element operands of a reduction do not count), a part holds
-``N = 128 / W`` elements and part ``p`` covers elements ``p × N`` to
-``(p + 1) × N - 1``. Each group operand finds those elements in one register,
-register ``floor(p × N × EEW / 128)`` of its group, where they fill the whole
-register (EEW = ``W``) or a half, quarter or eighth of it. A fractional group
-holds one part. The instruction has as many parts as its widest group has
-registers, at least one. Widening and narrowing instructions therefore have
-twice as many parts as LMUL, and an indexed access whose index EEW is four
-times its SEW has four times as many. A segment access has one part for each
-range and field (``SRC`` the field), and a pairwise operation one part for each
-destination range and source register (``SRC`` the source register).
+single-element operands of a reduction do not count), a part holds ``N = 128 /
+W`` elements and part ``p`` covers elements ``p × N`` to ``(p + 1) × N - 1``.
+Each group operand finds those elements in one register, register ``floor(p × N
+× EEW / 128)`` of its group, where they fill the whole register (EEW = ``W``)
+or a half, quarter or eighth of it. A fractional group holds one part. The
+instruction has as many parts as its widest group has registers, at least one.
+Widening and narrowing instructions therefore have twice as many parts as LMUL,
+and an indexed access whose index EEW is four times its SEW has four times as
+many. A segment access has one part for each range and field (``SRC`` the
+field), and a pairwise operation one part for each destination range and source
+register (``SRC`` the source register).
 
 For example, ``vwadd.vv v8, v2, v4`` at ``e16,m1`` has two parts. Part 0 adds
 elements 0 to 3 of ``v2`` and ``v4`` (the low half) into ``v8``, and part 1
 adds elements 4 to 7 into ``v9``. ``vluxei64.v v1, (a0), v8`` at ``e8,m1`` has
-eight parts of two elements, part ``p`` reading index register ``v(8 + p)``
-and writing bytes ``2p`` and ``2p + 1`` of ``v1``. A ``PART`` or ``SRC`` past
-the instruction's own count is an unknown opcode.
+eight parts of two elements, part ``p`` reading index register ``v(8 + p)`` and
+writing bytes ``2p`` and ``2p + 1`` of ``v1``. A ``PART`` or ``SRC`` past the
+instruction's own count is an unknown opcode.
 
 A part writes its destination register whole. Elements of that register that
 the part does not compute (other parts' elements, prestart, tail and masked-off
@@ -471,12 +485,12 @@ SETVL sets ``vtype`` to its immediate and ``vl`` from the AVL source: 0 the
 register ``RS1``, 1 the unsigned value of ``RS1`` itself (as ``vsetivli``), 2
 VLMAX, 3 the current ``vl``. The new ``vl`` is written to ``RD`` (register 0
 for none) and is its ALU result, and ``vl`` and ``vtype`` are written at W.
-``rs1_type`` is ``RT_INT`` for source 0 and ``RT_NONE`` otherwise.
-Source 3 needs the new SEW/LMUL ratio to equal the one in force. SETVL
-checks this at W and rolls the region back when it differs, since the guest
-instruction would set ``vill``. An immediate ``vtype`` that is not supported
-(see the interface specification, section "Vector extension") is an unknown
-opcode, so native code never sets ``vill``. ``I`` must be zero, ``X`` one.
+``rs1_type`` is ``RT_INT`` for source 0 and ``RT_NONE`` otherwise. Source 3
+needs the new SEW/LMUL ratio to equal the one in force. SETVL checks this at W
+and rolls the region back when it differs, since the guest instruction would
+set ``vill``. An immediate ``vtype`` that is not supported (see the interface
+specification, section "Vector extension") is an unknown opcode, so native code
+never sets ``vill``. ``I`` must be zero, ``X`` one.
 
 VGUARD compares its immediate with ``vtype`` at W, where every older bundle has
 written it. When ``vill`` is set, or ``vsew`` or ``vlmul`` differ, the region
