@@ -1186,8 +1186,9 @@ before.
 A vector FP instruction needs ``FS`` not Off as well. It sets ``FS`` to Dirty
 only when it raises a flag, because that is when it writes ``fflags``.
 
-The vector CSRs are user-level CSRs. The file ``v0`` to ``v31`` is not reset,
-like the scalar files.
+The vector CSRs are user-level CSRs, so every privilege mode can read them
+while ``VS`` is not Off. The file ``v0`` to ``v31`` is not reset, like the
+scalar files.
 
 .. list-table::
    :header-rows: 1
@@ -1286,7 +1287,8 @@ A set-length instruction computes ``vl`` from the application vector length
    * - ``rs1 = x0``, ``rd = x0``
      - the current ``vl``
      - ``vl`` unchanged when the new SEW/LMUL ratio equals the old one;
-       otherwise ``vill`` is set and ``vl = 0``
+       otherwise, and always while ``vill`` is set, ``vill`` is set and
+       ``vl = 0``
 
 So an AVL between VLMAX and 2 × VLMAX gives VLMAX (AVL 6 at ``e32,m1`` gives
 4), never ceil(AVL / 2). The last row keeps ``vl`` only when VLMAX stays the
@@ -1303,11 +1305,12 @@ policies as undisturbed: a tail element, a masked-off element and a prestart
 element keep the old value of the destination, whatever ``vta`` and ``vma``
 say. A mask result also keeps its tail bits (bits ``vl`` and above) from the
 old destination. With ``vl = 0``, or with ``vstart ≥ vl`` for a load or store,
-an instruction writes no element and no scalar result, accesses no memory,
-raises nothing and sets ``vstart`` to 0. The instructions that V 1.0 runs
-regardless of ``vl`` (``vmv.x.s``, ``vfmv.f.s``, the whole-register moves,
-loads and stores, and ``vmv.s.x`` and ``vfmv.s.f`` at ``vl = 0``, which write
-nothing) follow V 1.0.
+an instruction writes no element, accesses no memory, raises no exception of
+an element and sets ``vstart`` to 0. Its scalar result still follows V 1.0,
+so at ``vl = 0`` ``vcpop.m`` writes 0, ``vfirst.m`` writes -1, a reduction
+writes nothing, and ``vmv.x.s`` and ``vfmv.f.s``, which do not depend on
+``vl``, write element 0. Whole-register loads, stores and moves do not depend
+on ``vl`` or the mask either.
 
 Vector FP instructions round with ``frm`` and accumulate ``fflags`` at W, and
 fixed-point instructions round with ``vxrm`` and set ``vxsat`` at W. An FP
@@ -1358,8 +1361,9 @@ the first part issues, so no part of an illegal instruction executes.
        EEW above 64
    * - unsupported EMUL
      - an operand whose EMUL = (EEW / SEW) × LMUL lies outside 1/8 to 8
-       (widening and narrowing at LMUL 8, an index or data group of a load or
-       store, ``vrgatherei16`` at SEW 8 with LMUL 8); a segment access with
+       (widening and narrowing at LMUL 8, ``vle64.v`` at ``e8,m2``, whose EMUL
+       would be 16, ``vluxei8.v`` at ``e64,mf2``, whose index EMUL would be
+       1/16, ``vrgatherei16.vv`` at SEW 8 with LMUL 8); a segment access with
        NF × EMUL above 8, counting a fractional EMUL as 1
    * - register group not aligned
      - a vector operand with EMUL 2, 4 or 8 whose register number is not a
@@ -1410,8 +1414,7 @@ which V 1.0 allows.
      - the scalar exception of that element, ``tval`` the address of the first
        faulting byte of the element
    * - guest-class store to a translated page
-     - the code-modification micro-interrupt at the store's part, before any
-       of that part's elements is written to the store buffer
+     - the code-modification micro-interrupt, see "Instruction boundaries"
 
 A trap inside a load or store is precise. It is taken at the lowest element
 that faults (for a segment access, the lowest segment), with ``vstart`` at that
@@ -1452,9 +1455,11 @@ Interrupts are taken between guest instructions only, never between two
 elements of one instruction. An interrupt that becomes pending while a vector
 instruction executes, in runahead included, is taken after that instruction has
 completed or trapped (row V6). A micro-interrupt is taken at the same
-boundaries. A code modification by a vector store is taken at the part that
-holds the store, with ``fwresumepc`` at the instruction and ``vstart`` at the
-first element of that part.
+boundaries. A code modification by a vector store is taken at the bundle that
+holds the store, before any of that bundle's elements is stored, with
+``fwresumepc`` at the instruction and ``vstart`` at the first element of the
+bundle (for a segment store, the first segment of its range, whose earlier
+field parts are not stored either).
 
 In native mode the translation lookup is not used while ``vstart`` is not zero,
 so a restarted load or store always runs in guest mode. A region runs with the

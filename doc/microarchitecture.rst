@@ -1905,6 +1905,12 @@ flushed. The guest decoder takes ``vtype`` from the load's bundle. In a native
 region the shortening is a rollback (``EVT_VL_SHORTENED``), and the load runs
 again in guest mode.
 
+A code modification by a vector store part is taken as for a scalar store.
+The part's bundle does not retire, its gated entries are discarded, and
+``vstart`` becomes the first element of the bundle. For a field part of a
+segment store range the whole range's gated entries are discarded, and
+``vstart`` becomes the first segment of the range.
+
 A VGUARD or a SETVL with AVL source 3 is checked at W against ``vtype`` and
 rolls the region back with ``EVT_VTYPE_GUARD`` when it does not match.
 
