@@ -1362,8 +1362,8 @@ the first part issues, so no part of an illegal instruction executes.
    * - unsupported EMUL
      - an operand whose EMUL = (EEW / SEW) × LMUL lies outside 1/8 to 8
        (widening and narrowing at LMUL 8, ``vle64.v`` at ``e8,m2``, whose EMUL
-       would be 16, ``vluxei8.v`` at ``e64,mf2``, whose index EMUL would be
-       1/16, ``vrgatherei16.vv`` at SEW 8 with LMUL 8); a segment access with
+       would be 16, ``vrgatherei16.vv`` at SEW 8 with LMUL 8); with the
+       supported ``vtype`` values an EMUL below 1/8 cannot occur; a segment access with
        NF × EMUL above 8, counting a fractional EMUL as 1
    * - register group not aligned
      - a vector operand with EMUL 2, 4 or 8 whose register number is not a
