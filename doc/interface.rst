@@ -1482,15 +1482,17 @@ its commit log, and it behaves as stated in each case below.
 * ``vfredusum.vs`` over single elements ``1e30, 1, -1e30, 1`` with a zero start
   gives 1.0, the element-order sum, where a pairwise tree gives 0 or 2.
 * A masked ``vadd.vv`` with ``ta, ma`` at ``vl = 2`` leaves the masked-off
-  element and the tail as they were, and ``vmseq.vv`` keeps the tail bits of
-  its destination.
+  element and the tail as they were, and ``vmseq.vv`` and ``vmand.mm`` keep
+  the tail bits of their destination. At ``vl = 0`` ``vcpop.m`` writes 0 and
+  ``vfirst.m`` writes -1.
 * ``vstart`` keeps bits 6:0 of a write of all ones (0x7F). ``vtype`` reads
   ``vill`` alone after reset, with ``vl = 0``. AVL 6 at ``e32,m1`` gives
   ``vl = 4``.
 * ``vsetvl`` with ``vlmul = 4``, ``vsew = 4``, bit 8 set, ``e64`` at ``mf8``,
   ``mf4`` and ``mf2``, and ``e32`` at ``mf8`` and ``mf4`` sets ``vill`` with
   ``vl = 0``, and ``e8,mf8`` is accepted with ``vl = 2``. ``vsetvli x0,x0``
-  from ``e32,m1`` to ``e16,m1`` sets ``vill``.
+  from ``e32,m1`` to ``e16,m1`` sets ``vill``, and so does ``vsetvli x0,x0``
+  while ``vill`` is set.
 * ``vle32.v`` at an address one byte past a word raises a load
   address-misaligned exception with ``vstart = 0``.
 * ``vle8.v`` of 16 bytes whose last 8 lie past the end of memory takes a load
