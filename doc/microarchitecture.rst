@@ -1166,6 +1166,8 @@ check mask
 guest-class store, AMO or SC to a page       ``EVT_CODE_MODIFIED``   guest mode: the same cause,
 whose DTLB entry has ``translated`` set                              taken as the micro-interrupt;
                                                                      firmware: no check
+fault-only-first vector load faults above    ``EVT_VL_SHORTENED``    ``vl`` shortened at W and every
+element 0                                                            younger bundle flushed
 ===========================================  ======================  ===========================
 
 A load that overlaps only committed stores waits for them to drain, also in

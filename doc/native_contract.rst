@@ -503,6 +503,12 @@ guard rolls it back, and the guest decoder runs the body with the right parts.
 The rollback marks the entry point, so the lookup is not repeated there until
 an instruction has retired in guest mode (design review, row 11).
 
+In firmware context nothing rolls back. A VGUARD or a SETVL with AVL source 3
+that does not match goes to the firmware exception vector with ``fwexccause``
+38 (``EVT_VTYPE_GUARD``), and a fault-only-first load that shortens ``vl``
+writes it, after which the pipeline is flushed and fetch continues at the next
+bundle, as in guest mode.
+
 Iterative vector operations
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
