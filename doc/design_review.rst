@@ -475,7 +475,7 @@ Vector extension
 Rows V1 to V8 come from a review of the vector extension plan by one reviewer
 who had no part in it, and who worked the strip-mined SAXPY loop, a masked
 add, a widening FMA and a unit-stride page fault through it without a fault
-before finding these. Rows V9 to V12 were found while the specification was
+before finding these. Rows V9 to V13 were found while the specification was
 written, by working cases through the plan in the same way. The vector unit is
 not built yet, so every test in the last column is planned and none is in the
 suite.
@@ -619,3 +619,18 @@ suite.
        when the restarted instruction completes.
      - planned: ``top.vector_segment_fault`` (row V1) with the comparison rule
        in the commit monitor
+   * - V13
+     - ``vsseg8e8.v v8,(a0)`` with ``vl = 16`` in guest mode. Under the fix of
+       row V9 the whole range, 16 segments of 8 bytes stored one element to an
+       entry, stays gated until its last field part: 128 entries in a 32-entry
+       buffer. The part waits in E3 for room that only the range's own commit
+       would free, and the core hangs.
+     - hang
+     - A segment store range holds at most 16 / NF segments (the largest power
+       of two not above it, and not above the register's element count), so a
+       range takes at most 16 entries and always fits beside committed entries
+       that drain. The part number counts these smaller ranges, at most eight
+       per field group.
+     - planned: ``top.vector_segment_store_fill``, segment stores of every NF
+       at EEW 8 with the buffer filled by earlier committed stores, in guest
+       and native mode

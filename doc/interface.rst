@@ -1426,8 +1426,10 @@ writes them again. When the handler returns to the instruction, it resumes at
 ``vstart``, leaves the prestart elements undisturbed and clears ``vstart`` when
 it completes.
 
-Segment accesses are executed one range of segments at a time, a range being
-the segments whose fields lie in one register of each field's group. Within a
+Segment accesses are executed one range of segments at a time. For a load a
+range is the segments whose fields lie in one register of each field's group,
+and for a store it is at most 16 / NF segments (the native code contract gives
+the exact rule). Within a
 range every field of a load runs up to its own first faulting segment, and the
 trap is taken after the range's last field with ``vstart`` at the lowest
 faulting segment over all fields. For example, ``vlseg4e8.v v4,(a0)`` with ``vl

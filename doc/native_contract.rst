@@ -453,6 +453,13 @@ many. A segment access has one part for each range and field (``SRC`` the
 field), and a pairwise operation one part for each destination range and source
 register (``SRC`` the source register).
 
+A segment store has smaller ranges, so that the stores of one range fit in
+half the store buffer: ``N`` is the largest power of two that is at most
+``16 / NF`` and at most ``128 / EEW``. ``vsseg8e8.v`` therefore has eight
+ranges of two segments, and ``vsseg2e8.v`` at ``m4`` has two ranges of eight in
+each of its four registers. Because NF × EMUL is at most 8, no field has more
+than eight ranges (design review, row V13).
+
 For example, ``vwadd.vv v8, v2, v4`` at ``e16,m1`` has two parts. Part 0 adds
 elements 0 to 3 of ``v2`` and ``v4`` (the low half) into ``v8``, and part 1
 adds elements 4 to 7 into ``v9``. ``vluxei64.v v1, (a0), v8`` at ``e8,m1`` has
