@@ -1668,7 +1668,8 @@ reads ``vl`` and, when it is masked or uses ``v0`` as an operand, ``v0``.
      - LS0, LS1, paired
      - as unit-stride, and the index register of the part
    * - segment (unit-stride, strided, indexed)
-     - NF × L, range by range, field by field
+     - NF × the number of ranges (L for loads; stores use ranges of at most
+       16 / NF segments), range by range, field by field
      - LS0, LS1, fields paired
      - as the mode, for field ``SRC`` of range ``p``
    * - ``vsetvli``, ``vsetivli``, ``vsetvl``
@@ -1886,7 +1887,7 @@ segment part, its segment), which the load/store unit returns with the fault
 (``ls_vresp_t.element``), and the part's slot keeps its write. The other part
 of the bundle writes only when it is older (``LS0``).
 
-A segment part that faults does not trap. It retires like a part that
+In guest mode a segment part that faults does not trap. It retires like a part that
 completed, and ``lod_commit`` keeps the lowest faulting segment of the range
 with its cause and ``tval``. The bundle with ``range_last`` then traps with
 ``vstart`` at that segment. For a load, each field part is a commit point with
@@ -1897,7 +1898,11 @@ region. When the range has no fault they commit together. When it has one,
 ``commit_lsu_ctrl`` commits them with a segment limit (``commit_lsu_vec_t``),
 and the store buffer drops each gated entry of the region whose segment is at
 or past the limit before it commits the rest (design review, row V9). Each
-store buffer entry of a segment store keeps its segment number for this.
+store buffer entry of a segment store keeps its segment number for this. A
+store range takes at most 16 entries, so its gated entries always fit beside
+the committed ones, which drain (row V13). In a native region every fault of a
+segment part rolls the region back, as for any access, and the instruction
+traps in guest mode.
 
 A fault-only-first load part that finds its first fault above element 0 raises
 nothing. At W commit writes the shorter ``vl``, counts the instruction in
