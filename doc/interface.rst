@@ -1180,8 +1180,7 @@ retires, when a vector load or store traps after it began, and when a CSR
 instruction writes a vector CSR. Vector stores count, because each vector
 instruction writes ``vstart``. A CSR read leaves ``VS`` alone. In native mode
 ``VS`` becomes Dirty when a bundle with a vector micro-op or a set-length
-micro-op passes W, and a rollback restores the checkpoint's ``mstatus`` as
-before.
+micro-op passes W, and a later rollback leaves it Dirty, as it does ``FS``.
 
 A vector FP instruction needs ``FS`` not Off as well. It sets ``FS`` to Dirty
 only when it raises a flag, because that is when it writes ``fflags``.

@@ -1858,11 +1858,11 @@ copy of the scalar registers, so the copy holds the commit point's own vector
 writes. It restores the file from the copy on ``commit_issue_ctrl.restore``, on
 the same cycle and with the same empty write mask as the scalar files, and a
 restore in the copy cycle reads the merged view instead. ``vl``, ``vtype``,
-``vstart``, ``vxsat``, ``vxrm``, the ``VS`` field and the reduction carry's
-scoreboard entry are reset or restored by ``lod_commit`` and ``lod_issue`` on
-the same signals. The carry itself needs no copy, because a restore never
-returns into the middle of a reduction: runahead starts only at a load, and
-native commit points lie between guest instructions.
+``vstart``, ``vxsat``, ``vxrm`` and the reduction carry's scoreboard entry are
+reset or restored by ``lod_commit`` and ``lod_issue`` on the same signals. The
+carry itself needs no copy, because a restore never returns into the middle of
+a reduction: runahead starts only at a load, and native commit points lie
+between guest instructions.
 
 In guest mode every part is a commit point (except the field parts of a segment
 store range, see below), so the copy follows every part and a runahead episode
@@ -1887,11 +1887,11 @@ segment part, its segment), which the load/store unit returns with the fault
 (``ls_vresp_t.element``), and the part's slot keeps its write. The other part
 of the bundle writes only when it is older (``LS0``).
 
-In guest mode a segment part that faults does not trap. It retires like a part that
-completed, and ``lod_commit`` keeps the lowest faulting segment of the range
-with its cause and ``tval``. The bundle with ``range_last`` then traps with
-``vstart`` at that segment. For a load, each field part is a commit point with
-``vstart_next`` at the first segment of the range. For a store, only the
+In guest mode a segment part that faults does not trap. It retires like a part
+that completed, and ``lod_commit`` keeps the lowest faulting segment of the
+range with its cause and ``tval``. The bundle with ``range_last`` then traps
+with ``vstart`` at that segment. For a load, each field part is a commit point
+with ``vstart_next`` at the first segment of the range. For a store, only the
 range's last field part is a commit point (the others have
 ``vec.defer_commit``), so the stores of its field parts stay gated in one
 region. When the range has no fault they commit together. When it has one,
@@ -1912,11 +1912,11 @@ flushed. The guest decoder takes ``vtype`` from the load's bundle. In a native
 region the shortening is a rollback (``EVT_VL_SHORTENED``), and the load runs
 again in guest mode.
 
-A code modification by a vector store part is taken as for a scalar store.
-The part's bundle does not retire, its gated entries are discarded, and
-``vstart`` becomes the first element of the bundle. For a field part of a
-segment store range the whole range's gated entries are discarded, and
-``vstart`` becomes the first segment of the range.
+A code modification by a vector store part is taken as for a scalar store. The
+part's bundle does not retire, its gated entries are discarded, and ``vstart``
+becomes the first element of the bundle. For a field part of a segment store
+range the whole range's gated entries are discarded, and ``vstart`` becomes the
+first segment of the range.
 
 A VGUARD or a SETVL with AVL source 3 is checked at W against ``vtype`` and
 rolls the region back with ``EVT_VTYPE_GUARD`` when it does not match.
