@@ -1724,7 +1724,9 @@ micro-interrupt and its return) takes the committed ``vtype`` and ``vstart``
 from ``csr_vec_cfg``. An EXIT with a ``vtype`` field loads it when the EXIT
 passes the native decoder's D2, predicted or not (design review, row V5), with
 ``vta`` and ``vma`` cleared, which changes nothing because both policies run as
-undisturbed.
+undisturbed. The guest decoder's D2 sees the target's first instruction one
+cycle after the EXIT's D2 at the earliest (section "Decoders"), so the loaded
+value is always in time.
 
 The decoder's ``vstart`` is cleared when it has cracked a vector instruction.
 So a return to a load or store with ``vstart`` not zero cracks from the part
