@@ -1158,7 +1158,7 @@ Vector extension
 
 The core implements the RISC-V V extension, version 1.0, with VLEN = 128 and
 ELEN = 64, so the guest ISA is RV64GCV (``Zvl128b`` and ``Zve64d`` are
-included). Every V instruction runs in hardware, in guest mode and through
+included). All of V runs in hardware, in guest mode and through
 native micro-ops, and none traps for emulation. The reference simulator is run
 with ``--isa=rv64gcv_zvl128b``. Where V 1.0 leaves a choice, this section
 states the one we made, and "Choices checked against the reference" lists the
@@ -1185,7 +1185,7 @@ micro-op passes W, and a later rollback leaves it Dirty, as it does ``FS``.
 A vector FP instruction needs ``FS`` not Off as well. It sets ``FS`` to Dirty
 only when it raises a flag, because that is when it writes ``fflags``.
 
-The vector CSRs are user-level CSRs, so every privilege mode can read them
+The vector CSRs are user-level CSRs, so any privilege mode can read them
 while ``VS`` is not Off. The file ``v0`` to ``v31`` is not reset, like the
 scalar files.
 
@@ -1245,10 +1245,10 @@ scalar files.
      - VLEN in bytes
 
 A write of ``vl``, ``vtype`` or ``vlenb`` raises an illegal-instruction
-exception, as for every read-only CSR number. A CSR write of ``vstart``,
-``vxsat``, ``vxrm`` or ``vcsr`` flushes the pipeline like every CSR write, so
+exception, as for any read-only CSR number. A CSR write of ``vstart``,
+``vxsat``, ``vxrm`` or ``vcsr`` flushes the pipeline like any CSR write, so
 the next instruction is decoded with the new value. ``vxsat`` and ``vxrm`` are
-the same bits in every view. After reset ``vtype`` holds ``vill`` alone and
+the same bits in all views. After reset ``vtype`` holds ``vill`` alone and
 ``vl`` is 0, so a vector instruction other than a set-length instruction is
 illegal until software runs ``vsetvli``, ``vsetivli`` or ``vsetvl``.
 
@@ -1257,7 +1257,7 @@ vtype and vl
 
 ``vsew`` 0 to 3 selects SEW = 8, 16, 32 or 64, and ``vlmul`` 5, 6, 7, 0, 1, 2
 and 3 select LMUL = 1/8, 1/4, 1/2, 1, 2, 4 and 8. A ``vtype`` is supported when
-LMUL ≥ SEW/64 and every other bit is zero, and VLMAX is then LMUL × 128 / SEW
+LMUL ≥ SEW/64 and all other bits are zero, and VLMAX is then LMUL × 128 / SEW
 (for example 16 at ``e8,m1``, 2 at ``e64,m1``, 128 at ``e8,m8`` and 2 at
 ``e8,mf8``). ``e16,mf8``, ``e32,mf8``, ``e32,mf4``, ``e64,mf8``, ``e64,mf4``
 and ``e64,mf2`` are not supported, nor are ``vlmul = 4``, ``vsew`` of 4 or
@@ -1323,7 +1323,7 @@ Illegal instructions
 Each case below raises an illegal-instruction exception in guest mode with
 ``mtval`` (or ``stval``) holding the instruction, and changes nothing, so
 ``vstart`` keeps its value. In native mode the same case makes the bundle
-illegal (see the native code contract). The decoder checks every case before
+illegal (see the native code contract). The decoder checks these cases before
 the first part issues, so no part of an illegal instruction executes.
 
 .. list-table::
@@ -1388,7 +1388,7 @@ the first part issues, so no part of an illegal instruction executes.
 Loads and stores
 ^^^^^^^^^^^^^^^^
 
-Every addressing mode of V 1.0 is supported: unit-stride, strided, indexed
+All addressing modes of V 1.0 are supported: unit-stride, strided, indexed
 ordered and unordered, segment of NF 2 to 8 in each of these, whole-register,
 mask (``vlm.v``, ``vsm.v``) and fault-only-first. An element is accessed,
 translated and checked like a scalar access of its width: privilege, ``SUM``,
@@ -1417,9 +1417,9 @@ which V 1.0 allows.
 
 A trap inside a load or store is precise. It is taken at the lowest element
 that faults (for a segment access, the lowest segment), with ``vstart`` at that
-element and ``mepc`` at the instruction. Every active element below ``vstart``
-has completed: its loaded value is in the destination, or its store is
-performed. No store at or past ``vstart`` is performed. A load may have written
+element and ``mepc`` at the instruction. All active elements below ``vstart``
+have completed: their loaded values are in the destination, or their stores
+are performed. No store at or past ``vstart`` is performed. A load may have written
 destination elements at or past ``vstart``, which V 1.0 allows, and the restart
 writes them again. When the handler returns to the instruction, it resumes at
 ``vstart``, leaves the prestart elements undisturbed and clears ``vstart`` when

@@ -1519,7 +1519,7 @@ below ``vl`` writes the old value back. This keeps the register write a plain
 same instruction also writes must wait for it.
 
 The decoders give each part the registers it touches, so the scoreboard and the
-file never add offsets. ``uop.vec.vd_part``, ``vs1_part``, ``vs2_part`` and
+file add no offsets. ``uop.vec.vd_part``, ``vs1_part``, ``vs2_part`` and
 ``v0_read`` are computed in D2 from the instruction's base registers, ``PART``,
 ``SRC`` and the EMUL of each operand. ``rd``, ``rs1`` and ``rs2`` keep the base
 registers for the illegal-instruction checks.
@@ -1532,7 +1532,7 @@ or 2 × LMUL for widening and narrowing), and ``p / 2`` rounds down. Parts run
 in the order given.
 "Paired" parts go two to a bundle, ``2j`` and ``2j + 1`` in ``FP0`` and
 ``FP1`` or in ``LS0`` and ``LS1``. Every other part is alone in its bundle. A
-vector instruction is never paired with another instruction. Every part also
+vector instruction is never paired with another instruction. Each part also
 reads ``vl`` and, when it is masked or uses ``v0`` as an operand, ``v0``.
 
 .. list-table::
@@ -1791,8 +1791,8 @@ the faulting one.
 Pipes
 ^^^^^
 
-Both pipes start in E4 and give every result at the end of E7, so one bypass
-rule covers every vector result, and a dependent chain issues every four
+Both pipes start in E4 and give all results at the end of E7, so one bypass
+rule covers all vector results, and a dependent chain issues once in four
 cycles. In E4 the operands come from the bypass or their flops and the mask is
 expanded to a byte mask. The element operations run in E4 to E6, with
 multiplies and fused multiply-adds over E4 to E6 as in the FP unit. E7 rounds,
@@ -1867,7 +1867,7 @@ a reduction: runahead starts only at a load, and native commit points lie
 between guest instructions.
 
 In guest mode every part is a commit point (except the field parts of a segment
-store range, see below), so the copy follows every part and a runahead episode
+store range, see below), so the copy follows each part and a runahead episode
 entered on a part resumes at that part. In runahead each vector register has an
 invalid bit beside its data, in the file, the result registers and the write
 register, and a restore clears them.
@@ -1902,7 +1902,7 @@ and the store buffer drops each gated entry of the region whose segment is at
 or past the limit before it commits the rest (design review, row V9). Each
 store buffer entry of a segment store keeps its segment number for this. A
 store range takes at most 16 entries, so its gated entries always fit beside
-the committed ones, which drain (row V13). In a native region every fault of a
+the committed ones, which drain (row V13). In a native region any fault of a
 segment part rolls the region back, as for any access, and the instruction
 traps in guest mode.
 
@@ -1948,7 +1948,7 @@ complete when both of its passes have returned.
 A vector store takes one store buffer entry for each doubleword that holds
 active bytes of its window, up to three for an unaligned window, and writes
 their addresses and byte masks in E3 of each pass. Its data is read in E5 and
-captured into every entry of the part. The entries are gated, commit and drain
+captured into all entries of the part. The entries are gated, commit and drain
 like scalar stores. In guest mode a part waits in E3 while the buffer has too
 few free entries for it. In a native region a part whose gated entries do not
 fit raises ``EVT_SB_FULL_GATED``. A vector load pass forwards under the scalar
@@ -1976,7 +1976,7 @@ accesses neither train nor use the stride prefetcher.
 Ports of the vector unit
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
-Every connection of ``lod_vpu`` is a packed struct of ``lod_pkg``, and it moves
+All connections of ``lod_vpu`` are packed structs of ``lod_pkg``, and it moves
 its stage registers with ``issue_pipe``.
 
 .. list-table::

@@ -181,7 +181,7 @@ for ``vill``. The guest decoder loads the field when the EXIT passes D2,
 predicted or not, and the EXIT's bundle carries it for a later redirect. With
 ``RD = 0`` the decoder keeps the ``vtype`` it held when native execution was
 entered, which is right only when no SETVL can have run since then, so a
-translation with vector code gives the field on every EXIT. ``vta``, ``vma``
+translation with vector code gives the field on each EXIT. ``vta``, ``vma``
 and ``vl`` are not needed to crack, and commit holds them.
 
 EXIT leaves native mode. Its target is a guest virtual address, which is
@@ -322,7 +322,7 @@ the ``vtype`` guard below checks it. They read ``vl`` as a source operand (see
 always runs with ``vstart = 0``, because the lookup is not used while it is not
 zero.
 
-Because every vector micro-op takes two words, a bundle holds at most three of
+Because a vector micro-op takes two words, a bundle holds at most three of
 them, and then one more micro-op without an extension word. For example, ``LS0:
 vle32.v v12, (r10)`` (part 0 at ``e32,m2``), ``vfmacc.vf v8, f1, v4`` at parts
 0 and 1 in ``FP0`` and ``FP1``, and ``ALU0: addi r10, r10, 32`` is eight words:
@@ -419,7 +419,7 @@ whole-register, mask or fault-only-first, is an unknown opcode.
 Vector part fields
 ^^^^^^^^^^^^^^^^^^
 
-The extension word of every vector micro-op holds its part fields in bits 15:0.
+The extension word of a vector micro-op holds its part fields in bits 15:0.
 Bits 31:16 are zero except for the alias attribute of a vector access with ``P
 = 1``.
 
@@ -932,4 +932,4 @@ Guest cracking sets ``rd``, ``rs1`` and ``rs2`` to the group's base registers as
 the instruction names them, exactly as a native micro-op would. Both decoders
 then compute the registers that the part touches (``vd_part``, ``vs1_part``,
 ``vs2_part`` and ``v0_read``) from those, ``PART``, ``SRC`` and the EMUL of each
-operand, so the units never add offsets.
+operand, so the units add no offsets.
