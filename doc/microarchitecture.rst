@@ -1519,10 +1519,10 @@ below ``vl`` writes the old value back. This keeps the register write a plain
 same instruction also writes must wait for it.
 
 The decoders give each part the registers it touches, so the scoreboard and the
-file add no offsets. ``uop.vec.vd_part``, ``vs1_part``, ``vs2_part`` and
-``v0_read`` are computed in D2 from the instruction's base registers, ``PART``,
-``SRC`` and the EMUL of each operand. ``rd``, ``rs1`` and ``rs2`` keep the base
-registers for the illegal-instruction checks.
+file add no offsets. In D2 the base registers of the instruction, ``PART``,
+``SRC`` and the EMUL of each operand give ``rd``, ``rs1``, ``rs2`` and ``rs3``
+of the micro-op, ``rs3`` being the old destination (or a store's data). The
+mask ``v0`` is read when ``vm`` is 0.
 
 Cracking
 ^^^^^^^^

@@ -924,12 +924,31 @@ follows for both decoders.
 ``ma``
 ``vtype``, ``avl``      SETVL and VGUARD: the immediate ``vtype`` and AVL
                         source
-``vd_part`` and the     the registers of the part, see below
-other part registers
+``vstart``              guest: the decoder's ``vstart`` for every part of the
+                        instruction; native: zero
 ======================  ======================================================
 
-Guest cracking sets ``rd``, ``rs1`` and ``rs2`` to the group's base registers as
-the instruction names them, exactly as a native micro-op would. Both decoders
-then compute the registers that the part touches (``vd_part``, ``vs1_part``,
-``vs2_part`` and ``v0_read``) from those, ``PART``, ``SRC`` and the EMUL of each
-operand, so the units add no offsets.
+The guest decoder cracks an instruction into the words that the firmware would
+write, and both decoders then turn the base registers of the word into the
+registers of the part, from ``PART``, ``SRC`` and the EMUL of each operand. So
+``rd``, ``rs1``, ``rs2`` and ``rs3`` of the decoded micro-op name the registers
+that the part writes and reads, and the units add no offsets.
+
+================================  ============================================
+Operand                           Decoded register
+================================  ============================================
+``vd`` written                    ``rd`` (``RT_VEC``); a part that writes the
+                                  reduction carry instead has ``RT_NONE``
+old ``vd``, FMA addend, store     ``rs3`` (``RT_VEC``)
+data
+``vs1``, index of a gather        ``rs1`` (``RT_VEC``)
+``vs2``, index of an access       ``rs2`` (``RT_VEC``)
+scalar source                     ``rs1`` (``RT_INT`` or ``RT_FP``)
+base, stride                      ``rs1``, ``rs2`` (``RT_INT``)
+scalar destination                ``rd`` (``RT_INT`` or ``RT_FP``)
+================================  ============================================
+
+The mask ``v0`` is read when ``vm`` is 0, without a register field. A part
+that the cracking table of the microarchitecture description shows without an
+operand has that field's type ``RT_NONE``, for example ``vs1`` after the first
+part of a reduction.

@@ -379,8 +379,8 @@ package lod_pkg;
     AVL_KEEP      = 2'd3
   } vavl_e;
 
-  // Vector fields of a micro-op. The *_part registers are the ones this part
-  // touches; rd, rs1 and rs2 keep the instruction's base registers.
+  // Vector fields of a micro-op. The decoders put the registers of the part
+  // itself in rd, rs1, rs2 and rs3 (rs3 the old destination or store data).
   typedef struct packed {
     logic [5:0]           funct6;
     logic [2:0]           funct3;
@@ -396,17 +396,13 @@ package lod_pkg;
     logic                 ta;
     logic                 ma;
     logic [VSTART_W-1:0]  vstart;
-    logic [VREG_W-1:0]    vd_part;
-    logic [VREG_W-1:0]    vs1_part;
-    logic [VREG_W-1:0]    vs2_part;
-    logic                 v0_read;
     vtype_t               vtype;
     vavl_e                avl;
   } vec_attr_t;
 
   // Vector state carried by a bundle. later_part: a part after the first of
-  // its guest instruction; defer_commit: a field part of a segment store range, which
-  // is not a commit point.
+  // its guest instruction; defer_commit: a field part of a segment store
+  // range, which is not a commit point.
   typedef struct packed {
     vtype_t               vtype_after;
     logic [VSTART_W-1:0]  vstart_next;
