@@ -54,18 +54,19 @@ F2     ITLB and tag compare, way select, block prediction, TLC hit check,
 F3     32 bytes written into the fetch queue
 D1     guest: instruction boundaries and compressed expansion; native: bundle
        boundary from the header
-D2     decode, guest pairing, slot steering, bundle register
+D2     decode, guest pairing and vector cracking, slot steering, bundle
+       register
 IS     scoreboard check, register read for address operands
 E1     load/store address generation
 E2     DTLB, D-cache tag and data read, store buffer pick by virtual address
 E3     tag compare, way select, physical check of the pick, merge and align,
        load result; store address and byte mask written to the store buffer;
        alias check; register read for ALU, multiply and FP operands
-E4     ALUs, branch resolution, multiplier and FMA start; load results read;
-       register read for store data
+E4     ALUs, branch resolution, multiplier, FMA and vector pipes start; load
+       results read; vector load parts merged; register read for store data
 E5     store data captured into the store buffer
 E6     multiplier result
-E7     FMA result
+E7     FMA and vector results
 W      write register loaded with commit's answer, fflags accumulated, commit
 =====  ======================================================================
 

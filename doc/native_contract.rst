@@ -668,7 +668,9 @@ unknown opcode, or an immediate form the       native decoder
 tables do not allow, or ``P = 1`` without
 ``X``
 one register written by two micro-ops          native decoder
-(integer register 0 excepted)
+(integer register 0 excepted; vector
+registers by the part's own register, and
+``vl`` by two SETVL micro-ops)
 more than one control transfer                 native decoder
 firmware operation in ``ALU1``, with another   native decoder
 micro-op, or outside firmware context
@@ -689,7 +691,6 @@ encoding, element widths, EMUL, register
 alignment or overlaps (``vill`` and
 ``vstart`` do not apply)
 ``FP0``-only vector operation in ``FP1``       native decoder
-two SETVL micro-ops                            native decoder
 SETVL with AVL source 3 and another            commit, at W
 SEW/LMUL ratio, or VGUARD that does not
 match (rollback with ``EVT_VTYPE_GUARD``, not
