@@ -14,7 +14,8 @@ and rows 29 to 32 from a review of the microarchitecture of the late register
 read. Every row below is fixed
 in the current design unless its fix column gives the reason why not, and the
 last column names the test or run that would fail on the old plan. A row whose
-test is not yet in the suite says so.
+test is not yet in the suite says so. The rows of the vector extension, whose
+fixes are in its specification, follow in a section of their own.
 
 .. list-table::
    :header-rows: 1
@@ -473,9 +474,9 @@ Vector extension
 ----------------
 
 Rows V1 to V8 come from a review of the vector extension plan by one reviewer
-who had no part in it, and who worked the strip-mined SAXPY loop, a masked
-add, a widening FMA and a unit-stride page fault through it without a fault
-before finding these. Rows V9 to V13 were found while the specification was
+who had no part in it. The strip-mined SAXPY loop, a masked add, a widening FMA
+and a unit-stride page fault held when worked through the plan, and the eight
+cases below did not. Rows V9 to V13 were found while the specification was
 written, by working cases through the plan in the same way. The vector unit is
 not built yet, so every test in the last column is planned and none is in the
 suite.
