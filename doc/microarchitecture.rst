@@ -1730,13 +1730,15 @@ cycle after the EXIT's D2 at the earliest (section "Decoders"), so the loaded
 value is always in time.
 
 The decoder's ``vstart`` is cleared when it has cracked a vector instruction.
-So a return to a load or store with ``vstart`` not zero cracks from the part
-that holds ``vstart``, and every later instruction sees 0. The decoder raises
-the illegal-instruction cases of the interface specification from its own
-copies, ``csr_vec_cfg.vs_off`` and ``csr_cfg`` (``fs_off``, ``frm``): ``vill``,
-VS Off, FS Off, an arithmetic instruction while its ``vstart`` is not zero (row
-V8), reserved encodings, EMUL, alignment and overlaps. The longest instruction
-is ``vrgather.vv`` at LMUL 8, with 64 parts.
+Fetch takes no lookup hit while ``csr_vec_cfg.vstart`` is not zero, so a
+translation never starts where a load or store has to resume. So a return to a
+load or store with ``vstart`` not zero cracks from the part that holds
+``vstart``, and every later instruction sees 0. The decoder raises the
+illegal-instruction cases of the interface specification from its own copies,
+``csr_vec_cfg.vs_off`` and ``csr_cfg`` (``fs_off``, ``frm``): ``vill``, VS Off,
+FS Off, an arithmetic instruction while its ``vstart`` is not zero (row V8),
+reserved encodings, EMUL, alignment and overlaps. The longest instruction is
+``vrgather.vv`` at LMUL 8, with 64 parts.
 
 Issue, vl and the reduction carry
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1871,7 +1873,8 @@ In guest mode every part is a commit point (except the field parts of a segment
 store range, see below), so the copy follows each part and a runahead episode
 entered on a part resumes at that part. In runahead each vector register has an
 invalid bit beside its data, in the file, the result registers and the write
-register, and a restore clears them.
+register, and a restore clears them. A part with an invalid operand (a vector
+register, its scalar, ``vl`` or the mask) gives an invalid result.
 
 Commit
 ^^^^^^
@@ -1944,7 +1947,9 @@ translation cache range follow the scalar rules. The fault element is the first
 active element with a byte in the faulting pass, so a load part that faults on
 its second pass writes the elements of the first. A missed pass is pending like
 a scalar miss and returns its row through ``lsu_vpu_return``, and the part is
-complete when both of its passes have returned.
+complete when both of its passes have returned. ``lsu_issue_return`` reports
+each returned pass as it does a scalar load, without data, so ``lod_issue``
+keeps one pending record for vector and scalar loads alike.
 
 A vector store takes one store buffer entry for each doubleword that holds
 active bytes of its window, up to three for an unaligned window, and writes
