@@ -691,10 +691,6 @@ encoding, element widths, EMUL, register
 alignment or overlaps (``vill`` and
 ``vstart`` do not apply)
 ``FP0``-only vector operation in ``FP1``       native decoder
-SETVL with AVL source 3 and another            commit, at W
-SEW/LMUL ratio, or VGUARD that does not
-match (rollback with ``EVT_VTYPE_GUARD``, not
-an illegal bundle)
 load in ``LS1`` overlapping a store in         load/store unit, at run time
 ``LS0``
 =============================================  ===============================
