@@ -1740,6 +1740,25 @@ FS Off, an arithmetic instruction while its ``vstart`` is not zero (row V8),
 reserved encodings, EMUL, alignment and overlaps. The longest instruction is
 ``vrgather.vv`` at LMUL 8, with 64 parts.
 
+When cracking starts at a part other than 0, pairs are counted from that part.
+For example, ``vle32.v v8, (a0)`` at ``e32,m4`` with ``vl = 10`` has four parts
+of four elements. Returned to with ``vstart = 6`` after a page fault, it is
+cracked from part 1, which holds element 6:
+
+=======  =============  =============================  ===============  =======
+Bundle   Slots          Elements                       ``vstart_next``  Counts
+=======  =============  =============================  ===============  =======
+B0       LS0: part 1    4, 5 prestart; 6, 7 body       12               0
+         LS1: part 2    8, 9 body; 10, 11 tail
+B1       LS0: part 3    12 to 15 tail (writes ``v11``  0                1
+                        back unchanged)
+=======  =============  =============================  ===============  =======
+
+B1 has ``later_part`` set, so an interrupt that arrives while B0 is in flight
+is taken at the instruction after B1. If element 9 faults instead, B0 traps
+with ``vstart = 9``: part 1 writes elements 6 and 7, part 2 writes element 8,
+and B1 is flushed.
+
 Issue, vl and the reduction carry
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
