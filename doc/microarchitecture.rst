@@ -1754,8 +1754,9 @@ B1       LS0: part 3    12 to 15 tail (writes ``v11``  0                1
                         back unchanged)
 =======  =============  =============================  ===============  =======
 
-B1 has ``later_part`` set, so an interrupt that arrives while B0 is in flight
-is taken at the instruction after B1. If element 9 faults instead, B0 traps
+An interrupt pending when B0 reaches W is taken there, before the load
+resumes, with ``vstart`` still 6. B1 has ``later_part`` set, so an interrupt
+that becomes pending after B0 has retired waits until B1 has retired. If element 9 faults instead, B0 traps
 with ``vstart = 9``: part 1 writes elements 6 and 7, part 2 writes element 8,
 and B1 is flushed.
 
