@@ -435,7 +435,8 @@ RISC-V privileged architecture (version 1.12) and the Sstc extension.
 
 ``mstatus`` resets to ``0x0000_000A_0000_0000`` (``UXL = SXL = 2``, every
 other field 0, so ``MPP`` reads U until the first trap, and ``FS`` and ``VS``
-are Off). ``misa`` reads ``0x8000_0000_0034_112D``, with ``V`` (bit 21) set.
+are Off). ``misa`` reads ``0x8000_0000_0014_112D``. Once the vector unit is
+integrated it reads ``0x8000_0000_0034_112D``, with ``V`` (bit 21) set.
 ``medeleg`` has the writable mask ``0xB3FF`` and ``mideleg`` bits 1, 5 and 9.
 ``hpmcounter3`` to ``hpmcounter31`` read zero under the counter-enable rules. Any other CSR number, a CSR above the current privilege, a write to a
 read-only CSR, ``satp`` or SFENCE.VMA in S-mode with ``TVM`` set, and a counter
@@ -1171,6 +1172,11 @@ native micro-ops, and none traps for emulation. The reference simulator is run
 with ``--isa=rv64gcv_zvl128b``. Where V 1.0 leaves a choice, this section
 states the one we made, and "Choices checked against the reference" lists the
 runs that confirmed that the reference makes the same one.
+
+This section specifies the extension ahead of its integration into the core.
+Until the vector unit is wired in, the core is RV64GC: ``misa.V`` reads 0,
+``mstatus.VS`` reads Off and cannot be written, and every vector instruction
+and CSR is an illegal instruction, as in the first release.
 
 Vector state
 ^^^^^^^^^^^^

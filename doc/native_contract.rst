@@ -307,6 +307,10 @@ illegal when it holds 5, 6 or 7 at decode. Other operations ignore it.
 Vector micro-ops
 ^^^^^^^^^^^^^^^^
 
+The vector micro-ops below are specified ahead of the vector unit's
+integration. Until then the native decoder treats them as unknown opcodes, so a
+bundle that holds one is an illegal bundle.
+
 A vector micro-op works on one part of a V instruction: one 128-bit register of
 each register group it touches, or a fraction of one. It keeps the V
 instruction's own fields, so the guest and native decoders share one operation

@@ -440,7 +440,6 @@ package lod_pkg;
     logic [31:0]            imm;
     mem_attr_t              mem;
     fp_attr_t               fp;
-    vec_attr_t              vec;
   } uop_t;
 
   // Branch prediction carried with a fetch block and its control transfer
@@ -492,7 +491,6 @@ package lod_pkg;
     logic                      fault_seq;
     logic [31:0]               inst_first;
     logic [31:0]               inst_second;
-    vec_bundle_t               vec;
     uop_t [NUM_SLOTS-1:0]      slot;
   } bundle_t;
 
@@ -791,7 +789,6 @@ package lod_pkg;
     reg_write_t [NUM_SLOTS-1:0]     writes;
     logic                           ctrl_exit;
     logic                           sys_rs1_zero;
-    w_vec_t                         vec;
   } w_bundle_t;
 
   typedef struct packed {
