@@ -64,6 +64,9 @@ module lod_tb_commit_monitor
   longint      runahead_restores = 0;
   longint      runahead_restores_w_writes = 0;
   logic        runahead_interrupt_taken;
+  longint      entries_interrupt_pending = 0;
+  longint      entries_interrupt_rising = 0;
+  logic        interrupt_pending_previous = 1'b0;
   logic [63:0] previous_pc_next = '1;
   written_t    last_written;
   bit          in_reset = 1'b0;
@@ -608,6 +611,15 @@ module lod_tb_commit_monitor
         end
       end
 
+      // Entries that meet an interrupt, and those in the cycle it became pending
+      if (runahead_ctrl.enter && commit_runahead.interrupt_pending) begin
+        entries_interrupt_pending++;
+        if (!interrupt_pending_previous) begin
+          entries_interrupt_rising++;
+        end
+      end
+      interrupt_pending_previous = commit_runahead.interrupt_pending;
+
       // An interrupt that ends runahead is taken after the exit's rollback,
       // as the first retirement that is not the rollback itself
       runahead_interrupt_taken <= 1'b0;
@@ -808,6 +820,8 @@ module lod_tb_commit_monitor
     $display("monitor: %0d native bundles, %0d native commits, %0d rollbacks, %0d rollback state errors",
              native_bundles, native_commits, rollbacks, rollback_errors);
     $display("monitor: %0d interrupts taken that ended runahead", runahead_interrupts);
+    $display("monitor: %0d runahead entries with an interrupt pending, %0d in the cycle it became pending",
+             entries_interrupt_pending, entries_interrupt_rising);
     $display("monitor: %0d runahead exit restores, %0d with a bundle complete in W that writes registers",
              runahead_restores, runahead_restores_w_writes);
     $display("lookup: %0d entries from guest mode, %0d cycles from the guest bundle to the native one, longest %0d",

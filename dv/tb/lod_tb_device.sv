@@ -49,6 +49,11 @@ module lod_tb_device
   logic [1:0]  runahead_flags;
   logic [63:0] runahead_entries;
 
+  // Cycles from the last delay mask write to the next runahead entry
+  logic [63:0] mask_write_cycle;
+  logic        entry_pending;
+  logic [63:0] entry_delay;
+
   initial begin
     void'($value$plusargs("irq_period=%d", random_period));
     if (random_period == 0) begin
@@ -84,6 +89,7 @@ module lod_tb_device
       DEV_RUNAHEAD_LENGTH: dev_read_data = runahead_length;
       DEV_RUNAHEAD_STATUS: dev_read_data = {runahead_remain, 30'd0, runahead_flags};
       DEV_RUNAHEAD_COUNT: dev_read_data = runahead_entries;
+      DEV_ENTRY_DELAY: dev_read_data = entry_delay;
       default: begin
         if (dev_read_offset >= DEV_SCRATCH) begin
           dev_read_data = scratch[dev_read_offset[7:3]];
@@ -117,6 +123,9 @@ module lod_tb_device
       runahead_remain <= '0;
       runahead_flags <= '0;
       runahead_entries <= '0;
+      mask_write_cycle <= '0;
+      entry_pending <= 1'b0;
+      entry_delay <= '0;
       for (int i = 0; i < 32; i++) begin
         scratch[i] <= '0;
       end
@@ -141,6 +150,10 @@ module lod_tb_device
       // Episodes and their length in active cycles
       if (runahead_enter) begin
         runahead_entries <= runahead_entries + 1;
+      end
+      if (runahead_enter && entry_pending) begin
+        entry_delay <= cycle - mask_write_cycle;
+        entry_pending <= 1'b0;
       end
       if (runahead_active) begin
         runahead_episode <= runahead_episode + 1;
@@ -220,7 +233,11 @@ module lod_tb_device
           DEV_MEIP: lines[LINE_MEI] <= dev_write_data[0];
           DEV_SEIP: lines[LINE_SEI] <= dev_write_data[0];
           DEV_DELAY: delay_cycles <= dev_write_data;
-          DEV_DELAY_MASK: delay_mask <= dev_write_data[2:0];
+          DEV_DELAY_MASK: begin
+            delay_mask <= dev_write_data[2:0];
+            mask_write_cycle <= cycle;
+            entry_pending <= 1'b1;
+          end
           DEV_RANDOM_MASK: random_mask <= dev_write_data[2:0];
           DEV_RUNAHEAD_DELAY: runahead_delay <= dev_write_data;
           DEV_RUNAHEAD_MASK: begin

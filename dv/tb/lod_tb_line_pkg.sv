@@ -47,8 +47,25 @@ package lod_tb_line_pkg;
   // process of a rising edge sees one value
   longint      now = 0;
 
+  // Data refills against the D-cache rows they write, for runahead entries
+  // that meet the write of their trigger's refill
+  localparam longint FILL_WINDOW = 16;
+
+  typedef struct {
+    bit [33:0] line;
+    longint    accepted;
+    longint    responded;
+    bit        failed;
+    longint    entry;
+    longint    first_row;
+    longint    last_row;
+  } fill_t;
+
   // Records
   line_t       lines [bit [33:0]];
+  fill_t       fills [$];
+  fill_t       traced [$];
+  bit          entry_trace = 0;
   int unsigned errors = 0;
   int unsigned forbidden_reads = 0;
   int unsigned device_reads = 0;
@@ -82,6 +99,7 @@ package lod_tb_line_pkg;
     void'($value$plusargs("expect_runahead_joined=%d", expect_runahead_joined));
     void'($value$plusargs("expect_pairs_at_limit=%d", expect_pairs_at_limit));
     line_trace = $test$plusargs("line_trace");
+    entry_trace = $test$plusargs("entry_trace");
   endfunction
 
   function automatic void fail(string message);
@@ -118,6 +136,21 @@ package lod_tb_line_pkg;
   // A data refill (read IDs 2 to 9) accepted on AR
   function automatic void refill_read(logic [39:0] address, bit runahead, int unsigned outstanding);
     bit [33:0] line = address[39:6];
+    fill_t fill;
+    fill.line = line;
+    fill.accepted = now;
+    fill.responded = -1;
+    fill.failed = 0;
+    fill.entry = -1;
+    fill.first_row = -1;
+    fill.last_row = -1;
+    while (fills.size() != 0 && now - fills[0].accepted > 4096) begin
+      fill_t old = fills.pop_front();
+      if (old.entry >= 0) begin
+        traced.push_back(old);
+      end
+    end
+    fills.push_back(fill);
     for (int i = 0; i < NUM_FORBIDDEN; i++) begin
       if (address <= forbid_high[i] && address + 40'd63 >= forbid_low[i]) begin
         forbidden_reads++;
@@ -140,9 +173,22 @@ package lod_tb_line_pkg;
     end
   endfunction
 
+  // A fill in flight, or answered so recently that its rows may still be
+  // on their way into the D-cache
+  function automatic bit fill_open(fill_t fill);
+    return !fill.failed && (fill.responded < 0 || now - fill.responded <= FILL_WINDOW);
+  endfunction
+
   // Last beat of a data refill
   function automatic void refill_response(logic [39:0] address, bit error);
     bit [33:0] line = address[39:6];
+    foreach (fills[i]) begin
+      if (fills[i].line == line && fills[i].responded < 0) begin
+        fills[i].responded = now;
+        fills[i].failed = error;
+        break;
+      end
+    end
     if (!watched(address)) begin
       return;
     end
@@ -160,6 +206,61 @@ package lod_tb_line_pkg;
 
   function automatic void device_read();
     device_reads++;
+  endfunction
+
+  // A D-cache data row write, from the D-cache monitor
+  function automatic void row_written(logic [39:0] address);
+    foreach (fills[i]) begin
+      if (fills[i].line == address[39:6] && fill_open(fills[i])) begin
+        if (fills[i].first_row < 0) begin
+          fills[i].first_row = now;
+        end
+        fills[i].last_row = now;
+        break;
+      end
+    end
+  endfunction
+
+  // A runahead entry: its trigger is taken to be the oldest refill still open
+  function automatic void runahead_entry();
+    foreach (fills[i]) begin
+      if (fill_open(fills[i]) && fills[i].entry < 0) begin
+        fills[i].entry = now;
+        if (entry_trace) begin
+          $display("lines: cycle %0d runahead entry, trigger line %h accepted at %0d", now,
+                   {fills[i].line, 6'd0}, fills[i].accepted);
+        end
+        return;
+      end
+    end
+  endfunction
+
+  // Entries traced to the D-cache rows of their trigger's fill
+  function automatic void report_entries();
+    int unsigned entries = 0;
+    int unsigned on_write = 0;
+    longint low = 0;
+    longint high = 0;
+    fill_t all [$] = {traced, fills};
+    foreach (all[i]) begin
+      if (all[i].entry >= 0 && all[i].first_row >= 0) begin
+        automatic longint offset = all[i].first_row - all[i].entry;
+        if (entries == 0 || offset < low) begin
+          low = offset;
+        end
+        if (entries == 0 || offset > high) begin
+          high = offset;
+        end
+        entries++;
+        on_write += all[i].entry >= all[i].first_row && all[i].entry <= all[i].last_row;
+        if (entry_trace) begin
+          $display("lines: entry at %0d, trigger line %h written from %0d to %0d", all[i].entry,
+                   {all[i].line, 6'd0}, all[i].first_row, all[i].last_row);
+        end
+      end
+    end
+    $display("lines: %0d runahead entries traced to their trigger's fill, %0d in a cycle that wrote its rows, first row %0d to %0d cycles after the entry",
+             entries, on_write, low, high);
   endfunction
 
   // A load outside runahead leaves W, or traps there. The first read of the
@@ -422,6 +523,8 @@ package lod_tb_line_pkg;
 
   function automatic void reset();
     lines.delete();
+    fills.delete();
+    traced.delete();
   endfunction
 
 endpackage

@@ -319,6 +319,9 @@ module lod_tb_top;
     if (rst_n && data_reads_outstanding > overall_max) begin
       overall_max = data_reads_outstanding;
     end
+    if (rst_n && core_runahead_ctrl.enter) begin
+      lod_tb_line_pkg::runahead_entry();
+    end
     if (rst_n && core_runahead_ctrl.active) begin
       if (!runahead_was_active) begin
         episodes++;
@@ -394,6 +397,7 @@ module lod_tb_top;
              episodes, runahead_max, runahead_episode_new_max, overall_max);
     report_prefetch();
     lod_tb_line_pkg::report();
+    lod_tb_line_pkg::report_entries();
     $display("runahead: native episodes %0d, most refills outstanding in one native episode %0d",
              native_episodes, runahead_native_max);
     $display("tb: %0d reads and %0d writes accepted", u_memory.reads_accepted,
