@@ -834,6 +834,29 @@ NATIVE_CHECK_runahead_native_next_bundle := runahead-native
 NATIVE_ARGS_runahead_native_next_bundle := $(TOP_ARGS_runahead_64)
 NATIVE_XLATE_runahead_native_next_bundle := --native $(TOP_CASES)/runahead_native_next_bundle.nat
 
+# Runahead entry from a bundle that holds in E3 to E5 on its own missing load.
+# The load is read in its bundle by an FMA, by store data (directly and
+# through an ALU) and by an ALU behind a second miss, each checked against
+# the reference at every commit point with at least 4 refills outstanding in
+# one native episode. Then the trigger returning in the entry cycle, an
+# interrupt in the entry cycle, a bus error on the trigger, a gated store
+# ahead of the held bundle and runahead turned off around the wait.
+RA_HELD_FIGURE_TESTS := runahead_held_fma runahead_held_store runahead_held_two
+RA_HELD_SPIKE_TESTS := $(RA_HELD_FIGURE_TESTS) runahead_held_return runahead_held_gated
+RA_HELD_SELF_TESTS := runahead_held_interrupt runahead_held_error runahead_held_off
+RA_HELD_TESTS := $(RA_HELD_SPIKE_TESTS) $(RA_HELD_SELF_TESTS)
+NATIVE_SPIKE_TESTS += $(RA_HELD_SPIKE_TESTS)
+NATIVE_SELF_TESTS += $(RA_HELD_SELF_TESTS)
+$(foreach t,$(RA_HELD_TESTS),$(eval NATIVE_XLATE_$(t) := --native $(TOP_CASES)/$(t).nat))
+$(foreach t,$(RA_HELD_TESTS),$(eval NATIVE_ARGS_$(t) := $(TOP_ARGS_runahead_64)))
+$(foreach t,$(RA_HELD_TESTS),$(eval $(NATIVE_PROG)/$(t).elf: $(TOP_CASES)/native_runahead.h))
+RA_HELD_FOUR := --expect "runahead: native episodes [1-9][0-9]*, most refills outstanding in one native episode ([4-9]|[1-9][0-9]+)"
+$(foreach t,$(RA_HELD_FIGURE_TESTS),$(eval NATIVE_EXPECT_$(t) := $(RA_HELD_FOUR)))
+
+.PHONY: runahead-held-figure
+runahead-held-figure: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(RA_HELD_FIGURE_TESTS)))
+	@for t in $(RA_HELD_FIGURE_TESTS); do echo "$$t: $$(grep -h '^runahead: native episodes' $(TOP_RUN)/$$t.log)"; done
+
 # Runahead exits while bundles that write every checkpointed register pass
 # W, the miss timer swept over 96 rounds so that the exit meets each part of
 # the stream, at three memory timings, in native and in guest mode
