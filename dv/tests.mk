@@ -852,6 +852,16 @@ $(foreach t,$(RA_HELD_TESTS),$(eval NATIVE_ARGS_$(t) := $(TOP_ARGS_runahead_64))
 $(foreach t,$(RA_HELD_TESTS),$(eval $(NATIVE_PROG)/$(t).elf: $(TOP_CASES)/native_runahead.h))
 RA_HELD_FOUR := --expect "runahead: native episodes [1-9][0-9]*, most refills outstanding in one native episode ([4-9]|[1-9][0-9]+)"
 $(foreach t,$(RA_HELD_FIGURE_TESTS),$(eval NATIVE_EXPECT_$(t) := $(RA_HELD_FOUR)))
+NATIVE_ARGS_runahead_held_return += +entry_trace
+NATIVE_EXPECT_runahead_held_return := --expect "runahead: native episodes [1-9]" \
+  --expect "lines: [0-9]+ runahead entries traced to their trigger.s fill, [1-9][0-9]* in a cycle that wrote its rows"
+NATIVE_EXPECT_runahead_held_gated := --expect "runahead: native episodes [1-9]"
+NATIVE_EXPECT_runahead_held_interrupt := --expect "monitor: [1-9][0-9]* interrupts taken that ended runahead" \
+  --expect "monitor: [0-9]+ runahead entries with an interrupt pending, [0-9]+ in the cycle it became pending, earliest rise [01] cycles after an entry"
+NATIVE_ARGS_runahead_held_error += +slverr_low=80800000 +slverr_high=80800fff
+NATIVE_EXPECT_runahead_held_error := --expect-rollback ra_error_load:5 --expect "runahead: native episodes [1-9]"
+# The episode whose runahead path passes the write sends the four loads behind it
+NATIVE_EXPECT_runahead_held_off := --expect "most refills outstanding in one native episode ([5-9]|[1-9][0-9]+)"
 
 .PHONY: runahead-held-figure
 runahead-held-figure: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(RA_HELD_FIGURE_TESTS)))

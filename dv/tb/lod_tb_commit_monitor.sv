@@ -67,6 +67,9 @@ module lod_tb_commit_monitor
   longint      entries_interrupt_pending = 0;
   longint      entries_interrupt_rising = 0;
   logic        interrupt_pending_previous = 1'b0;
+  longint      entry_cycle = 0;
+  bit          entry_rise_open = 0;
+  longint      earliest_rise = -1;
   logic [63:0] previous_pc_next = '1;
   written_t    last_written;
   bit          in_reset = 1'b0;
@@ -611,12 +614,27 @@ module lod_tb_commit_monitor
         end
       end
 
-      // Entries that meet an interrupt, and those in the cycle it became pending
+      // Entries that meet an interrupt, those in the cycle it became pending,
+      // and the earliest rise in an episode counted from its entry
+      if (runahead_ctrl.enter) begin
+        entry_cycle = cycle;
+        entry_rise_open = 1;
+      end
       if (runahead_ctrl.enter && commit_runahead.interrupt_pending) begin
         entries_interrupt_pending++;
         if (!interrupt_pending_previous) begin
           entries_interrupt_rising++;
         end
+      end
+      if (entry_rise_open && (runahead_ctrl.enter || runahead_ctrl.active)
+          && commit_runahead.interrupt_pending && !interrupt_pending_previous) begin
+        if (earliest_rise < 0 || cycle - entry_cycle < earliest_rise) begin
+          earliest_rise = cycle - entry_cycle;
+        end
+        entry_rise_open = 0;
+      end
+      if (!runahead_ctrl.enter && !runahead_ctrl.active) begin
+        entry_rise_open = 0;
       end
       interrupt_pending_previous = commit_runahead.interrupt_pending;
 
@@ -820,8 +838,8 @@ module lod_tb_commit_monitor
     $display("monitor: %0d native bundles, %0d native commits, %0d rollbacks, %0d rollback state errors",
              native_bundles, native_commits, rollbacks, rollback_errors);
     $display("monitor: %0d interrupts taken that ended runahead", runahead_interrupts);
-    $display("monitor: %0d runahead entries with an interrupt pending, %0d in the cycle it became pending",
-             entries_interrupt_pending, entries_interrupt_rising);
+    $display("monitor: %0d runahead entries with an interrupt pending, %0d in the cycle it became pending, earliest rise %0d cycles after an entry",
+             entries_interrupt_pending, entries_interrupt_rising, earliest_rise);
     $display("monitor: %0d runahead exit restores, %0d with a bundle complete in W that writes registers",
              runahead_restores, runahead_restores_w_writes);
     $display("lookup: %0d entries from guest mode, %0d cycles from the guest bundle to the native one, longest %0d",
