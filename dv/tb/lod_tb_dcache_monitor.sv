@@ -47,7 +47,7 @@ module lod_tb_dcache_monitor
               write.address = {tags[p][port_set[p]][w], port_set[p][5:0], port_row[p], 4'h0};
               row_queue.push_back(write);
               row_writes++;
-              lod_tb_line_pkg::row_written(write.address);
+              lod_tb_line_pkg::row_written(write.address[39:6]);
             end
           end
         end

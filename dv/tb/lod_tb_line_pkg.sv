@@ -208,10 +208,10 @@ package lod_tb_line_pkg;
     device_reads++;
   endfunction
 
-  // A D-cache data row write, from the D-cache monitor
-  function automatic void row_written(logic [39:0] address);
+  // A D-cache data row write of a line, from the D-cache monitor
+  function automatic void row_written(bit [33:0] line);
     foreach (fills[i]) begin
-      if (fills[i].line == address[39:6] && fill_open(fills[i])) begin
+      if (fills[i].line == line && fill_open(fills[i])) begin
         if (fills[i].first_row < 0) begin
           fills[i].first_row = now;
         end
