@@ -1,13 +1,10 @@
-// A bundle that holds in E4 on its own missing load starts native runahead,
-// and the refill of that load, the trigger, ends with SLVERR. The episode
-// ends, the region replays, and the load must then take a precise access
-// fault in guest mode, at its own PC with its address in mtval. The bench
-// answers every read of 0x8080_0000 to 0x8080_0fff with SLVERR.
+// Native runahead from a held bundle whose trigger refill fails with SLVERR
 #include "lib.h"
 #include "native.h"
 #include "native_runahead.h"
 
 #define CALLS 8
+// The bench answers every read of this page with SLVERR
 #define ERROR_BASE 0x80800000ul
 
 // a0 failing line, a1 line sent in runahead, a3 result, a4 count

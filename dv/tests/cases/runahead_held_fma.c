@@ -1,5 +1,4 @@
-// Strided FP sum whose native loop feeds each missing load to an FMA of its
-// own bundle, so the bundle holds in E4 on every miss
+// Strided FP sum with each missing load read by an FMA of its own bundle
 #include "lib.h"
 #include "native.h"
 #include "native_runahead.h"

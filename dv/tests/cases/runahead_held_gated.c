@@ -1,8 +1,4 @@
-// A region read-modify-writes a counter, so its gated store lies before a
-// bundle that holds in E5 on its own missing load: that bundle's store takes
-// the missing value, and a store and a load follow it in runahead. No store
-// of the region may reach the cache or the bus before the replay commits it,
-// and each call must count once.
+// Native runahead from a held bundle with a gated store ahead of it
 #include "lib.h"
 #include "native.h"
 #include "native_runahead.h"

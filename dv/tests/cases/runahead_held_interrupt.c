@@ -1,10 +1,4 @@
-// An interrupt raised around the entry of native runahead from a bundle that
-// holds in E4 on its own missing load. A calibration call finds the cycles
-// from the device's delay-mask write to the entry, and the raise is then
-// swept one cycle at a time across that point, so that in some round the
-// interrupt becomes pending in the entry cycle (the bench counts those
-// rounds). Each round must take the interrupt once, at the region's
-// checkpoint PC whenever the region had started, with the results right.
+// Interrupts swept one cycle at a time across a native runahead entry
 #include "lib.h"
 #include "native.h"
 #include "native_runahead.h"

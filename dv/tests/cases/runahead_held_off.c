@@ -1,8 +1,4 @@
-// Runahead turned off by a dbtctrl write around a bundle that holds in E4 on
-// its own missing load. A CSR write serializes, so it cannot retire while a
-// younger bundle waits. The write therefore either retires just before the
-// call, when no episode may start, or runs on the runahead path of an
-// episode, where it must change nothing until the replay retires it.
+// Runahead turned off by a dbtctrl write around a held bundle
 #include "lib.h"
 #include "native.h"
 #include "native_runahead.h"

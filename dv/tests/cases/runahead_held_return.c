@@ -1,10 +1,4 @@
-// The miss timer swept one cycle at a time across the return of the trigger
-// line, for a bundle that holds in E4 on its own missing load. In the early
-// rounds runahead starts well before the refill, in the late ones the refill
-// comes first and no episode starts, and between them one round enters in
-// the cycle in which the refill writes the D-cache. The bench traces each
-// entry to the rows of its trigger's fill, and every commit point is checked
-// against the reference.
+// Miss timer swept one cycle at a time across the return of the trigger line
 #include "lib.h"
 #include "native.h"
 #include "native_runahead.h"

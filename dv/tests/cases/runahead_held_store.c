@@ -1,6 +1,4 @@
-// Strided copy whose native loop stores each missing load from its own
-// bundle: an FP store takes the loaded value and an integer store takes an
-// ALU result computed from it, so the bundles hold in E5 on their misses
+// Strided copy with each missing load stored from its own bundle
 #include "lib.h"
 #include "native.h"
 #include "native_runahead.h"

@@ -1,6 +1,4 @@
-// Two strided sums whose native loop loads a line of each array in one
-// bundle and adds the second load in that bundle, so the bundle holds in E4
-// with two misses
+// Two strided sums with two misses in one bundle, the second read there
 #include "lib.h"
 #include "native.h"
 #include "native_runahead.h"
