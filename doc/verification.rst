@@ -1261,7 +1261,7 @@ through a real lookup, with 150-cycle memory (L2 and DRAM latency 150, no
 backpressure) and the miss timer at 8 or 16 unless the test sweeps it. Each
 routine is called once in guest mode first, which installs its lookup entry.
 Apart from the three loops, every routine starts with a commit bundle that
-writes ``a4``, and in all but ``runahead_held_gated`` the held bundle follows
+writes ``a4``, and in all but ``runahead_entry_gated`` the held bundle follows
 it directly. The checkpoint must then take that write from the write register
 (row 21), and a replay that starts from anything else shows in the result. A call whose line must miss adds a zero read from the device's
 scratch register to the line address. Runahead never performs a device read,
@@ -1274,35 +1274,35 @@ so an episode of one call cannot send the next call's line ahead of it.
      - Check
      - What it covers
      - Review rows
-   * - ``runahead_held_fma``
+   * - ``runahead_entry_fma``
      - Spike, figure
      - a sum over 256 lines 64 bytes apart, each line's double loaded in LS0 and added by ``fmadd.d`` in FP0 of the same bundle, so the bundle holds in E4; the sum is exact, checked at every commit point and by the program, and one native episode must have at least 4 refills outstanding
      - 30
-   * - ``runahead_held_store``
+   * - ``runahead_entry_store``
      - Spike, figure
      - a copy over 256 lines, two lines an iteration: an ``fsd`` in LS1 stores the ``fld`` of LS0 in its own bundle, and in the next bundle an ``sd`` stores an ALU0 sum of the LS0 load, so both bundles hold in E5. The destination lines are cached first, the program checks every copied word, and one native episode must have at least 4 refills outstanding
      - 30, 18
-   * - ``runahead_held_two``
+   * - ``runahead_entry_two_misses``
      - Spike, figure
      - two strided sums whose loop loads a line of each array in LS0 and LS1 of one bundle and adds the LS1 value in ALU0 of that bundle, so the bundle holds in E4 with two misses and the one read is the younger; one native episode must have at least 4 refills outstanding
      - 30
-   * - ``runahead_held_return``
+   * - ``runahead_entry_return``
      - Spike
      - the miss timer swept from 110 to 190 one cycle a round, so that the refill of the held bundle's load moves from long after the entry, through the entry cycle, to before it (no episode). The bench must see an entry in a cycle in which the trigger's refill writes a D-cache row, the case "Runahead entry as the trigger line arrives" of the memory ordering description
      - 30, 21
-   * - ``runahead_held_gated``
+   * - ``runahead_entry_gated``
      - Spike
      - a region increments a counter in memory, so its gated store lies ahead of the held bundle, whose LS1 store takes the missing value and whose ALU0 adds it; a store and a load of another line follow in the episode. The counter must go up once a call and the three stored words must be right after each replay, and the store scoreboard fails the run if any store of the region or of runahead reaches the D-cache or the bus before it commits
      - 30, 7, 18, 21
-   * - ``runahead_held_interrupt``
+   * - ``runahead_entry_interrupt``
      - self
      - the external interrupt line raised by the device's delay register at 29 delays one cycle apart around the entry, found by a calibration call that reads the entry delay register. Every round must take the interrupt once, with ``mepc`` at the region's checkpoint or its entry whenever it lands in the routine, and the result right. The monitor must count an interrupt that ended runahead, and the earliest rise of the interrupt in an episode must be 0 or 1 cycles after its entry, so that the sweep has passed the entry cycle whatever the core does with an interrupt that arrives in it
      - 30, 7, 21
-   * - ``runahead_held_error``
+   * - ``runahead_entry_error``
      - self
      - the held bundle's line answers SLVERR on every read. The episode must start and end, the region must roll back with cause 5 after its replay, and the load must then trap in guest mode with cause 5, ``mepc`` at the load and ``mtval`` at its address, in each of 8 calls
      - 30, 6, 21
-   * - ``runahead_held_off``
+   * - ``runahead_entry_off``
      - self
      - four calls with runahead on, each with one episode; four with ``dbtctrl.RUNAHEAD`` cleared right before the call, with none; and one call whose return leads straight into the clearing write and four loads of new lines, so that the episode's runahead path runs the write and sends the loads. That call must have exactly one episode, the four loads behind the retired write none, and ``dbtctrl`` must read with runahead off afterwards. The bench must see a native episode with 5 refills outstanding, which shows that the runahead path passed the write
      - 30, 21
@@ -1310,7 +1310,7 @@ so an episode of one call cannot send the next call's line ahead of it.
 A CSR access serializes: it issues only once every older bundle has left W,
 and nothing issues behind it until it has left W. So a ``dbtctrl`` write can
 never retire while a younger bundle waits on a miss, and the two ways that
-``runahead_held_off`` tries are the only ones a program can reach: the write
+``runahead_entry_off`` tries are the only ones a program can reach: the write
 retires right before the bundle, or it runs in the episode and retires only in
 the replay.
 
@@ -1324,7 +1324,7 @@ refill from its read address to the D-cache rows that its line writes (from
 the D-cache monitor), takes the oldest refill still open at an entry as that
 entry's trigger, and prints how many entries fell in a cycle that wrote one of
 its rows. With ``+entry_trace`` it prints every entry and its trigger's row
-writes. For example, in ``runahead_held_return`` the four rows of a line are
+writes. For example, in ``runahead_entry_return`` the four rows of a line are
 written in four consecutive cycles. The last four rounds with an episode enter
 one cycle before the first row write, in its cycle, and one and two cycles
 after it, and the round after them starts none.
@@ -1333,7 +1333,7 @@ Each test was first run on the release RTL with its held bundles split, the
 consumer one bundle after the load, so that the bundle waits in W and enters
 runahead there. Seven of the eight passed that way, which checks the expected
 values, the sweeps and the bench readings before the held entry existed.
-``runahead_held_store`` reached 2 refills in each episode there too, for the
+``runahead_entry_store`` reached 2 refills in each episode there too, for the
 reason given below. On the release RTL as they are, every one of the eight
 fails, because no native episode starts. With the RTL that enters from a
 held bundle merged, the results are:
@@ -1345,40 +1345,40 @@ held bundle merged, the results are:
      - Result
      - Native episodes
      - Most refills outstanding in one native episode
-   * - ``runahead_held_fma``
+   * - ``runahead_entry_fma``
      - passes
      - 32
      - 8
-   * - ``runahead_held_store``
+   * - ``runahead_entry_store``
      - fails (``dv/known_failures.txt``)
      - 127
      - 2
-   * - ``runahead_held_two``
+   * - ``runahead_entry_two_misses``
      - passes
      - 76
      - 8
-   * - ``runahead_held_return``
+   * - ``runahead_entry_return``
      - passes, 3 entries in a cycle that wrote a row of the trigger
      - 59
      - 2
-   * - ``runahead_held_gated``
+   * - ``runahead_entry_gated``
      - passes
      - 19
      - 2
-   * - ``runahead_held_interrupt``
+   * - ``runahead_entry_interrupt``
      - passes, earliest rise 1 cycle after an entry, no entry with an interrupt pending
      - 14
      - 1
-   * - ``runahead_held_error``
+   * - ``runahead_entry_error``
      - passes
      - 11
      - 2
-   * - ``runahead_held_off``
+   * - ``runahead_entry_off``
      - passes
      - 8
      - 5
 
-``runahead_held_store`` fails because its second bundle, one cycle behind the
+``runahead_entry_store`` fails because its second bundle, one cycle behind the
 held one, has sent its own miss when the entry comes, and that load is not
 dropped at the entry. The bundle then waits in runahead for its refill, so no
 later line is sent before the trigger returns. With four empty bundles
@@ -1733,7 +1733,7 @@ Figures
      - ``runahead_native_same_bundle``: a sum over 256 lines 64 bytes apart whose native loop holds the load in LS0, the add of its value in ALU0 and the address step in ALU1 of one bundle, with a commit point each iteration; ``runahead_native_same_bundle_copy``: a copy loop whose LS1 store takes its data from the LS0 load of its bundle. Both are known failures, because such a bundle holds in E4 or E5 on its miss and never waits in W, so no episode starts. ``runahead_native_next_bundle`` runs the sum with the add one bundle after the load and must meet the target
      - at least 4
    * - native runahead misses, held bundle
-     - ``runahead_held_fma``, ``runahead_held_store`` and ``runahead_held_two``: a strided sum, copy and pair of sums whose native loops read the missing load in its own bundle by an FMA, by store data and by an ALU behind a second miss (section "Runahead from a held bundle")
+     - ``runahead_entry_fma``, ``runahead_entry_store`` and ``runahead_entry_two_misses``: a strided sum, copy and pair of sums whose native loops read the missing load in its own bundle by an FMA, by store data and by an ALU behind a second miss (section "Runahead from a held bundle")
      - at least 4
    * - prefetch figure
      - ``pf_figure_base``, ``_prefetch``, ``_runahead`` and ``_both``: a sum over 512 lines 64 bytes apart that all miss, 150-cycle memory, the prefetcher (distance 4, four MSHRs) and runahead off and on; cycles per iteration, demand loads that waited for a refill, and the prefetch counters
@@ -1783,7 +1783,7 @@ the simulator only through the macros in ``tools/``.
      - the four runs of the prefetch figure and their table
    * - ``exit-btb-empty-figure``
      - the exit bubbles with the fetch queue empty (row D1)
-   * - ``runahead-held-figure``
+   * - ``runahead-entry-figure``
      - the native runahead figure of the three held-bundle loops, one log line each
    * - ``test-native``
      - the native tests alone

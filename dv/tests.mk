@@ -841,31 +841,31 @@ NATIVE_XLATE_runahead_native_next_bundle := --native $(TOP_CASES)/runahead_nativ
 # one native episode. Then the trigger returning in the entry cycle, an
 # interrupt in the entry cycle, a bus error on the trigger, a gated store
 # ahead of the held bundle and runahead turned off around the wait.
-RA_HELD_FIGURE_TESTS := runahead_held_fma runahead_held_store runahead_held_two
-RA_HELD_SPIKE_TESTS := $(RA_HELD_FIGURE_TESTS) runahead_held_return runahead_held_gated
-RA_HELD_SELF_TESTS := runahead_held_interrupt runahead_held_error runahead_held_off
-RA_HELD_TESTS := $(RA_HELD_SPIKE_TESTS) $(RA_HELD_SELF_TESTS)
-NATIVE_SPIKE_TESTS += $(RA_HELD_SPIKE_TESTS)
-NATIVE_SELF_TESTS += $(RA_HELD_SELF_TESTS)
-$(foreach t,$(RA_HELD_TESTS),$(eval NATIVE_XLATE_$(t) := --native $(TOP_CASES)/$(t).nat))
-$(foreach t,$(RA_HELD_TESTS),$(eval NATIVE_ARGS_$(t) := $(TOP_ARGS_runahead_64)))
-$(foreach t,$(RA_HELD_TESTS),$(eval $(NATIVE_PROG)/$(t).elf: $(TOP_CASES)/native_runahead.h))
-RA_HELD_FOUR := --expect "runahead: native episodes [1-9][0-9]*, most refills outstanding in one native episode ([4-9]|[1-9][0-9]+)"
-$(foreach t,$(RA_HELD_FIGURE_TESTS),$(eval NATIVE_EXPECT_$(t) := $(RA_HELD_FOUR)))
-NATIVE_ARGS_runahead_held_return += +entry_trace
-NATIVE_EXPECT_runahead_held_return := --expect "runahead: native episodes [1-9]" \
+RA_ENTRY_FIGURE_TESTS := runahead_entry_fma runahead_entry_store runahead_entry_two_misses
+RA_ENTRY_SPIKE_TESTS := $(RA_ENTRY_FIGURE_TESTS) runahead_entry_return runahead_entry_gated
+RA_ENTRY_SELF_TESTS := runahead_entry_interrupt runahead_entry_error runahead_entry_off
+RA_ENTRY_TESTS := $(RA_ENTRY_SPIKE_TESTS) $(RA_ENTRY_SELF_TESTS)
+NATIVE_SPIKE_TESTS += $(RA_ENTRY_SPIKE_TESTS)
+NATIVE_SELF_TESTS += $(RA_ENTRY_SELF_TESTS)
+$(foreach t,$(RA_ENTRY_TESTS),$(eval NATIVE_XLATE_$(t) := --native $(TOP_CASES)/$(t).nat))
+$(foreach t,$(RA_ENTRY_TESTS),$(eval NATIVE_ARGS_$(t) := $(TOP_ARGS_runahead_64)))
+$(foreach t,$(RA_ENTRY_TESTS),$(eval $(NATIVE_PROG)/$(t).elf: $(TOP_CASES)/native_runahead.h))
+RA_ENTRY_FOUR := --expect "runahead: native episodes [1-9][0-9]*, most refills outstanding in one native episode ([4-9]|[1-9][0-9]+)"
+$(foreach t,$(RA_ENTRY_FIGURE_TESTS),$(eval NATIVE_EXPECT_$(t) := $(RA_ENTRY_FOUR)))
+NATIVE_ARGS_runahead_entry_return += +entry_trace
+NATIVE_EXPECT_runahead_entry_return := --expect "runahead: native episodes [1-9]" \
   --expect "lines: [0-9]+ runahead entries traced to their trigger.s fill, [1-9][0-9]* in a cycle that wrote its rows"
-NATIVE_EXPECT_runahead_held_gated := --expect "runahead: native episodes [1-9]"
-NATIVE_EXPECT_runahead_held_interrupt := --expect "monitor: [1-9][0-9]* interrupts taken that ended runahead" \
+NATIVE_EXPECT_runahead_entry_gated := --expect "runahead: native episodes [1-9]"
+NATIVE_EXPECT_runahead_entry_interrupt := --expect "monitor: [1-9][0-9]* interrupts taken that ended runahead" \
   --expect "monitor: [0-9]+ runahead entries with an interrupt pending, [0-9]+ in the cycle it became pending, earliest rise [01] cycles after an entry"
-NATIVE_ARGS_runahead_held_error += +slverr_low=80800000 +slverr_high=80800fff
-NATIVE_EXPECT_runahead_held_error := --expect-rollback ra_error_load:5 --expect "runahead: native episodes [1-9]"
+NATIVE_ARGS_runahead_entry_error += +slverr_low=80800000 +slverr_high=80800fff
+NATIVE_EXPECT_runahead_entry_error := --expect-rollback ra_error_load:5 --expect "runahead: native episodes [1-9]"
 # The episode whose runahead path passes the write sends the four loads behind it
-NATIVE_EXPECT_runahead_held_off := --expect "most refills outstanding in one native episode ([5-9]|[1-9][0-9]+)"
+NATIVE_EXPECT_runahead_entry_off := --expect "most refills outstanding in one native episode ([5-9]|[1-9][0-9]+)"
 
-.PHONY: runahead-held-figure
-runahead-held-figure: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(RA_HELD_FIGURE_TESTS)))
-	@for t in $(RA_HELD_FIGURE_TESTS); do echo "$$t: $$(grep -h '^runahead: native episodes' $(TOP_RUN)/$$t.log)"; done
+.PHONY: runahead-entry-figure
+runahead-entry-figure: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(RA_ENTRY_FIGURE_TESTS)))
+	@for t in $(RA_ENTRY_FIGURE_TESTS); do echo "$$t: $$(grep -h '^runahead: native episodes' $(TOP_RUN)/$$t.log)"; done
 
 # Runahead exits while bundles that write every checkpointed register pass
 # W, the miss timer swept over 96 rounds so that the exit meets each part of

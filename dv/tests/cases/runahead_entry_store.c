@@ -74,6 +74,6 @@ int main(void)
     check(copied[i] == expected, 2);
     sum += copied[i];
   }
-  printf_lite("runahead_held_store: sum %lx\n", sum);
+  printf_lite("runahead_entry_store: sum %lx\n", sum);
   return 0;
 }

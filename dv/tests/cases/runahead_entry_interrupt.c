@@ -48,7 +48,7 @@ uint64_t handle_trap(uint64_t cause, uint64_t epc, uint64_t tval, uint64_t *regs
     (void)dev_read(DEV_MEIP);
     return epc;
   }
-  printf_lite("runahead_held_interrupt: trap cause %lx epc %lx\n", cause, epc);
+  printf_lite("runahead_entry_interrupt: trap cause %lx epc %lx\n", cause, epc);
   exit(60);
 }
 
@@ -88,7 +88,7 @@ int main(void)
   check(irq_call((uint64_t)&lines[0], 0) == 0x6100ul + 1, 3);
   uint64_t entry = dev_read(DEV_ENTRY_DELAY);
   dev_write(DEV_DELAY_MASK, 0);
-  printf_lite("runahead_held_interrupt: entry %lu cycles after the mask write\n", entry);
+  printf_lite("runahead_entry_interrupt: entry %lu cycles after the mask write\n", entry);
   check(entry > SWEEP_BEFORE && entry < 1000, 4);
 
   int in_region = 0;
@@ -102,13 +102,13 @@ int main(void)
       asm volatile ("nop");
     }
     if (interrupts != before + 1) {
-      printf_lite("runahead_held_interrupt: delay %lu: %lu interrupts\n", delay, interrupts - before);
+      printf_lite("runahead_entry_interrupt: delay %lu: %lu interrupts\n", delay, interrupts - before);
       exit(5);
     }
     uint64_t epc = interrupt_epc;
     if (epc >= (uint64_t)ra_held_irq && epc < (uint64_t)ra_held_irq_end) {
       if (epc != (uint64_t)ra_held_irq_region && epc != (uint64_t)ra_held_irq) {
-        printf_lite("runahead_held_interrupt: delay %lu: mepc %lx inside the region\n", delay, epc);
+        printf_lite("runahead_entry_interrupt: delay %lu: mepc %lx inside the region\n", delay, epc);
         exit(6);
       }
       in_region++;
@@ -117,7 +117,7 @@ int main(void)
   }
   csr_clear(mstatus, MSTATUS_MIE);
   native_off();
-  printf_lite("runahead_held_interrupt: %d interrupts taken at the region's checkpoints\n", in_region);
+  printf_lite("runahead_entry_interrupt: %d interrupts taken at the region's checkpoints\n", in_region);
   check(in_region > 0, 8);
   return 0;
 }

@@ -48,7 +48,7 @@ uint64_t handle_trap(uint64_t cause, uint64_t epc, uint64_t tval, uint64_t *regs
     regs[6] = MARKER;
     return epc + 4;
   }
-  printf_lite("runahead_held_error: trap cause %lx epc %lx tval %lx\n", cause, epc, tval);
+  printf_lite("runahead_entry_error: trap cause %lx epc %lx tval %lx\n", cause, epc, tval);
   exit(60);
 }
 
@@ -92,14 +92,14 @@ int main(void)
     uint64_t result = error_call(address, i, i);
     episodes += dev_read(DEV_RUNAHEAD_COUNT) != entries;
     if (faults != before + 1 || fault_epc != (uint64_t)ra_error_load || fault_tval != address) {
-      printf_lite("runahead_held_error: call %lu faults %lu epc %lx tval %lx\n", i, faults - before, fault_epc,
+      printf_lite("runahead_entry_error: call %lu faults %lu epc %lx tval %lx\n", i, faults - before, fault_epc,
                   fault_tval);
       exit(4);
     }
     check(result == MARKER + i + 1 + 0x900 + i, 5);
   }
   native_off();
-  printf_lite("runahead_held_error: %lu faults, %d calls with an episode\n", faults, episodes);
+  printf_lite("runahead_entry_error: %lu faults, %d calls with an episode\n", faults, episodes);
   check(episodes == CALLS, 6);
   return 0;
 }

@@ -79,6 +79,6 @@ int main(void)
     sum += result;
   }
   native_off();
-  printf_lite("runahead_held_gated: counter %lu sum %lx\n", slots[0], sum);
+  printf_lite("runahead_entry_gated: counter %lu sum %lx\n", slots[0], sum);
   return 0;
 }

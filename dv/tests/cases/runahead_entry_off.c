@@ -107,7 +107,7 @@ int main(void)
     uint64_t before = dev_read(DEV_RUNAHEAD_COUNT);
     check(off_call((uint64_t)&lines[8 * line], (uint64_t)line) == 0x4400ul + 2 * (uint64_t)line + 1, 3);
     if (episodes(before) != 1) {
-      printf_lite("runahead_held_off: on, call %d: %d episodes\n", i, episodes(before));
+      printf_lite("runahead_entry_off: on, call %d: %d episodes\n", i, episodes(before));
       exit(4);
     }
   }
@@ -119,7 +119,7 @@ int main(void)
     native_setup_runahead_off();
     check(off_call((uint64_t)&lines[8 * line], (uint64_t)line) == 0x4400ul + 2 * (uint64_t)line + 1, 5);
     if (episodes(before) != 0) {
-      printf_lite("runahead_held_off: off, call %d: %d episodes\n", i, episodes(before));
+      printf_lite("runahead_entry_off: off, call %d: %d episodes\n", i, episodes(before));
       exit(6);
     }
   }
@@ -138,7 +138,7 @@ int main(void)
   }
   uint64_t control = csr_read(0x7c0);
   native_off();
-  printf_lite("runahead_held_off: %d episodes around the write on the runahead path, dbtctrl %lx\n", seen,
+  printf_lite("runahead_entry_off: %d episodes around the write on the runahead path, dbtctrl %lx\n", seen,
               control);
   check(after[0] == expected, 7);
   check(seen == 1, 8);
