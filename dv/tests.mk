@@ -390,7 +390,8 @@ ipc: $(addprefix $(TOP_RUN)/,ipc.result branch_nfp.result branch_btb.result pf_i
 
 runahead-figure: $(addprefix $(TOP_RUN)/,runahead_64.result runahead_4k.result \
   runahead_native_64.result runahead_native_4k.result pf_runahead_64.result pf_runahead_4k.result \
-  pf_runahead_native_64.result pf_runahead_native_4k.result)
+  pf_runahead_native_64.result pf_runahead_native_4k.result runahead_native_same_bundle.result \
+  runahead_native_same_bundle_copy.result)
 	@grep -H '^figure' $^ | sed 's#^$(TOP_RUN)/##; s#\.result:# #'
 
 prefetch-figure: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(PF_FIGURE_TESTS)))
@@ -785,6 +786,16 @@ NATIVE_EXPECT_runahead_native_interrupt = \
 $(NATIVE_PROG)/runahead_native_interrupt.tc.hex: $(TOP_CASES)/runahead_native_interrupt.nat
 $(NATIVE_PROG)/runahead_native_interrupt.elf: $(TOP_CASES)/native_runahead.h
 
+# The same with the load and its consumer in one bundle, which holds in E4
+NATIVE_SELF_TESTS += runahead_held_interrupt
+NATIVE_PROGRAM_runahead_held_interrupt := runahead_native_interrupt
+NATIVE_XLATE_runahead_held_interrupt := --native $(TOP_CASES)/runahead_held_interrupt.nat
+NATIVE_ARGS_runahead_held_interrupt := $(TOP_ARGS_runahead_64)
+NATIVE_EXPECT_runahead_held_interrupt = \
+  --expect "rollback to 0x$(call native_symbol,runahead_native_interrupt,ra_irq_checkpoint) cause" \
+  --expect "runahead: native episodes [1-9]" --expect "monitor: [1-9][0-9]* interrupts taken that ended runahead"
+$(NATIVE_PROG)/runahead_held_interrupt.tc.hex: $(TOP_CASES)/runahead_held_interrupt.nat
+
 # A miss returning while native runahead resolves a mispredicted branch, the
 # timer swept so the return falls on every cycle around the branch; returns
 # after the exit must find the return stack of the checkpoint
@@ -816,8 +827,8 @@ NATIVE_EXPECT_runahead_lookup_guest := --expect "runahead: episodes 12," \
 $(NATIVE_PROG)/runahead_lookup_guest.elf: $(TOP_CASES)/native_runahead.h
 
 # A native loop whose ALU or store-data micro-op reads the missing load of
-# its own bundle: the bundle holds in E4 or E5 and never waits in W, so no
-# episode starts and the runahead figure is not met (a known failure)
+# its own bundle: the bundle holds in E4 or E5 while W drains, and runahead
+# starts from there
 RA_SAME_BUNDLE_TESTS := runahead_native_same_bundle runahead_native_same_bundle_copy
 NATIVE_FIGURE_TESTS += $(RA_SAME_BUNDLE_TESTS)
 $(foreach t,$(RA_SAME_BUNDLE_TESTS),$(eval NATIVE_CHECK_$(t) := runahead-native))
@@ -826,6 +837,18 @@ $(foreach t,$(RA_SAME_BUNDLE_TESTS),$(eval NATIVE_XLATE_$(t) := --native $(TOP_C
 $(NATIVE_PROG)/runahead_native_same_bundle_copy.elf: $(TOP_CASES)/runahead_native_same_bundle.c $(TOP_RUNTIME) \
   $(TOP_CASES)/native.h $(TOP_CASES)/native_link.ld | $(NATIVE_PROG)
 	$(RISCV_CC) $(NATIVE_CFLAGS) -DCOPY $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(NATIVE_LDFLAGS)
+
+# Runahead entered from a native bundle held in E4 or E5 on its own load: a
+# gated store before it, two misses with the ALU reading the second, store
+# data into the runahead store cache and an FP consumer, over a miss timer
+# sweep that makes the trigger return in the entry cycle
+NATIVE_SPIKE_TESTS += runahead_held_native
+NATIVE_XLATE_runahead_held_native := --native $(TOP_CASES)/runahead_held_native.nat
+NATIVE_ARGS_runahead_held_native := $(TOP_ARGS_runahead_64)
+NATIVE_EXPECT_runahead_held_native := --expect "runahead: native episodes [1-9][0-9]" \
+  --expect "runahead: [1-9][0-9]* episodes ended two cycles after entry"
+$(NATIVE_PROG)/runahead_held_native.tc.hex: $(TOP_CASES)/runahead_held_native.nat
+$(NATIVE_PROG)/runahead_held_native.elf: $(TOP_CASES)/native_runahead.h
 
 # The same sum with the add one bundle later, which must meet the figure
 NATIVE_FIGURE_TESTS += runahead_native_next_bundle
