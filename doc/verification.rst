@@ -1322,6 +1322,10 @@ so an episode of one call cannot send the next call's line ahead of it.
      - self
      - four calls with runahead on, each with one episode; four with ``dbtctrl.RUNAHEAD`` cleared right before the call, with none; and one call whose return leads straight into the clearing write and four loads of new lines, so that the episode's runahead path runs the write and sends the loads. That call must have exactly one episode, the four loads behind the retired write none, and ``dbtctrl`` must read with runahead off afterwards. The bench must see a native episode with 5 refills outstanding, which shows that the runahead path passed the write
      - 30, 21
+   * - ``runahead_entry_two_misses_random``, ``runahead_entry_gated_random``
+     - Spike
+     - the programs of ``runahead_entry_two_misses`` and ``runahead_entry_gated`` with L2 and DRAM latencies of 131 and 150 and random backpressure (ready 70 %, valid 60 %, seed 5), each with at least one native episode
+     - as their programs
 
 A CSR access serializes: it issues only once every older bundle has left W,
 and nothing issues behind it until it has left W. So a ``dbtctrl`` write can
@@ -1402,8 +1406,11 @@ between the two, the second load issues after the entry and the episodes
 reach 8 refills. The release RTL behaves the same with the consumers split
 into later bundles, so the limit does not come from the held entry. It
 concerns any younger bundle whose load has missed by the time of the entry.
-None of the eight tests was run with random backpressure, other memory
-latencies or the prefetcher on.
+
+The two random variants pass, with 74 and 19 native episodes. Run once by
+hand with the same random memory timing, the other six passed as well (the
+store test was left out there). No test of this section was run with the
+prefetcher on.
 
 Return stack tests
 ^^^^^^^^^^^^^^^^^^

@@ -885,6 +885,17 @@ NATIVE_ARGS_runahead_entry_error += +slverr_low=80800000 +slverr_high=80800fff
 NATIVE_EXPECT_runahead_entry_error := --expect-rollback ra_error_load:5 --expect "runahead: native episodes [1-9]"
 # The episode whose runahead path passes the write sends the four loads behind it
 NATIVE_EXPECT_runahead_entry_off := --expect "most refills outstanding in one native episode ([5-9]|[1-9][0-9]+)"
+# The two-miss loop and the gated store again under random memory timing
+RA_ENTRY_RANDOM_TESTS := runahead_entry_two_misses_random runahead_entry_gated_random
+NATIVE_SPIKE_TESTS += $(RA_ENTRY_RANDOM_TESTS)
+$(foreach t,$(RA_ENTRY_RANDOM_TESTS),$(eval NATIVE_PROGRAM_$(t) := $(t:_random=)))
+$(foreach t,$(RA_ENTRY_RANDOM_TESTS),$(eval NATIVE_XLATE_$(t) := --native $(TOP_CASES)/$(t:_random=).nat))
+$(foreach t,$(RA_ENTRY_RANDOM_TESTS),$(eval $(NATIVE_PROG)/$(t).tc.hex: $(TOP_CASES)/$(t:_random=).nat))
+$(foreach t,$(RA_ENTRY_RANDOM_TESTS),$(eval NATIVE_ARGS_$(t) := +l2_latency=131 +dram_latency=150 \
+  +ready_percent=70 +valid_percent=60))
+$(foreach t,$(RA_ENTRY_RANDOM_TESTS),$(eval NATIVE_SEED_$(t) := 5))
+NATIVE_EXPECT_runahead_entry_two_misses_random := --expect "runahead: native episodes [1-9]"
+NATIVE_EXPECT_runahead_entry_gated_random := --expect "runahead: native episodes [1-9]"
 
 .PHONY: runahead-entry-figure
 runahead-entry-figure: $(addprefix $(TOP_RUN)/,$(addsuffix .result,$(RA_ENTRY_FIGURE_TESTS)))
