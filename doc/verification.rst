@@ -1407,9 +1407,9 @@ reach 8 refills. The release RTL behaves the same with the consumers split
 into later bundles, so the limit does not come from the held entry. It
 concerns any younger bundle whose load has missed by the time of the entry.
 
-The two random variants pass, with 74 and 19 native episodes. Run once by
-hand with the same random memory timing, the other six passed as well (the
-store test was left out there). No test of this section was run with the
+The two random variants pass, with 74 and 19 native episodes. Run by hand
+once with the same memory timing at seed 1, every other test of the section
+but the store test passed too. No test of this section was run with the
 prefetcher on.
 
 Return stack tests
