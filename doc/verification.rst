@@ -1279,9 +1279,10 @@ routine is called once in guest mode first, which installs its lookup entry.
 Apart from the three loops, every routine starts with a commit bundle that
 writes ``a4``, and in all but ``runahead_entry_gated`` the held bundle follows
 it directly. The checkpoint must then take that write from the write register
-(row 21), and a replay that starts from anything else shows in the result. A call whose line must miss adds a zero read from the device's
-scratch register to the line address. Runahead never performs a device read,
-so an episode of one call cannot send the next call's line ahead of it.
+(row 21), and a replay that starts from anything else shows in the result.
+A call whose line must miss adds a zero read from the device's scratch
+register to the line address. Runahead never performs a device read, so an
+episode of one call cannot send the next call's line ahead of it.
 
 .. list-table::
    :header-rows: 1
