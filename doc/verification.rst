@@ -1757,7 +1757,7 @@ Figures
      - ``runahead_native_same_bundle``: a sum over 256 lines 64 bytes apart whose native loop holds the load in LS0, the add of its value in ALU0 and the address step in ALU1 of one bundle, with a commit point each iteration; ``runahead_native_same_bundle_copy``: a copy loop whose LS1 store takes its data from the LS0 load of its bundle. Such a bundle holds in E4 or E5 on its miss and starts runahead from there. ``runahead_native_next_bundle`` runs the sum with the add one bundle after the load. The first two are part of ``make runahead-figure``
      - at least 4
    * - native runahead misses, held bundle
-     - ``runahead_entry_fma``, ``runahead_entry_store`` and ``runahead_entry_two_misses``: a strided sum, copy and pair of sums whose native loops read the missing load in its own bundle by an FMA, by store data and by an ALU behind a second miss (section "Runahead from a held bundle")
+     - ``runahead_entry_fma``, ``runahead_entry_store`` and ``runahead_entry_two_misses``: a strided sum, copy and pair of sums whose native loops read the missing load in its own bundle by an FMA, by store data and by an ALU behind a second miss (section "Runahead from a held bundle"), measured by ``make runahead-entry-figure``
      - at least 4
    * - prefetch figure
      - ``pf_figure_base``, ``_prefetch``, ``_runahead`` and ``_both``: a sum over 512 lines 64 bytes apart that all miss, 150-cycle memory, the prefetcher (distance 4, four MSHRs) and runahead off and on; cycles per iteration, demand loads that waited for a refill, and the prefetch counters
