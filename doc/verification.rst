@@ -1303,6 +1303,10 @@ episode of one call cannot send the next call's line ahead of it.
      - Spike, figure
      - two strided sums whose loop loads a line of each array in LS0 and LS1 of one bundle and adds the LS1 value in ALU0 of that bundle, so the bundle holds in E4 with two misses and the one read is the younger; one native episode must have at least 4 refills outstanding
      - 30
+   * - ``runahead_entry_younger_miss``
+     - Spike, figure
+     - two strided sums whose loop holds in E4 on the load of one array, with the load of the other array in the next bundle, so that it misses one cycle later and before the entry; one native episode must have at least 4 refills outstanding
+     - 30
    * - ``runahead_entry_return``
      - Spike
      - the miss timer swept from 110 to 190 one cycle a round, so that the refill of the held bundle's load moves from long after the entry, through the entry cycle, to before it (no episode). The bench must see an entry in a cycle in which the trigger's refill writes a D-cache row, the case "Runahead entry as the trigger line arrives" of the memory ordering description
@@ -1350,14 +1354,14 @@ written in four consecutive cycles. The last four rounds with an episode enter
 one cycle before the first row write, in its cycle, and one and two cycles
 after it, and the round after them starts none.
 
-Each test was first run on the release RTL with its held bundles split, the
-consumer one bundle after the load, so that the bundle waits in W and enters
-runahead there. Seven of the eight passed that way, which checks the expected
-values, the sweeps and the bench readings before the held entry existed.
-``runahead_entry_store`` reached 2 refills in each episode there too, for the
-reason given below. On the release RTL as they are, every one of the eight
-fails, because no native episode starts. With the RTL that enters from a
-held bundle merged, the results are:
+Each of the nine programs was first run on the release RTL with its held
+bundles split, the consumer one bundle after the load, so that the bundle
+waits in W and enters runahead there. Seven of them passed that way, which
+checks the expected values, the sweeps and the bench readings before the held
+entry existed. ``runahead_entry_store`` and ``runahead_entry_younger_miss``
+reached 2 refills in each episode there too, for the reason given below. On
+the release RTL as they are, all nine fail, because no native episode starts.
+With the RTL that enters from a held bundle merged, the results are:
 
 .. list-table::
    :header-rows: 1
@@ -1378,6 +1382,10 @@ held bundle merged, the results are:
      - passes
      - 76
      - 8
+   * - ``runahead_entry_younger_miss``
+     - fails (``dv/known_failures.txt``)
+     - 255
+     - 2
    * - ``runahead_entry_return``
      - passes, 3 entries in a cycle that wrote a row of the trigger
      - 59
@@ -1399,12 +1407,13 @@ held bundle merged, the results are:
      - 8
      - 5
 
-``runahead_entry_store`` fails because its second bundle, one cycle behind the
-held one, has sent its own miss when the entry comes, and that load is not
-dropped at the entry. The bundle then waits in runahead for its refill, so no
+``runahead_entry_store`` and ``runahead_entry_younger_miss`` fail because the
+bundle one cycle behind the held one has sent its own miss when the entry
+comes, and that load is not dropped at the entry. The bundle then waits in runahead for its refill, so no
 later line is sent before the trigger returns. With four empty bundles
 between the two, the second load issues after the entry and the episodes
-reach 8 refills. The release RTL behaves the same with the consumers split
+reach 8 refills. ``runahead_entry_younger_miss`` is the smallest loop that
+shows it. The release RTL behaves the same with the consumers split
 into later bundles, so the limit does not come from the held entry. It
 concerns any younger bundle whose load has missed by the time of the entry.
 
@@ -1757,7 +1766,7 @@ Figures
      - ``runahead_native_same_bundle``: a sum over 256 lines 64 bytes apart whose native loop holds the load in LS0, the add of its value in ALU0 and the address step in ALU1 of one bundle, with a commit point each iteration; ``runahead_native_same_bundle_copy``: a copy loop whose LS1 store takes its data from the LS0 load of its bundle. Such a bundle holds in E4 or E5 on its miss and starts runahead from there. ``runahead_native_next_bundle`` runs the sum with the add one bundle after the load. The first two are part of ``make runahead-figure``
      - at least 4
    * - native runahead misses, held bundle
-     - ``runahead_entry_fma``, ``runahead_entry_store`` and ``runahead_entry_two_misses``: a strided sum, copy and pair of sums whose native loops read the missing load in its own bundle by an FMA, by store data and by an ALU behind a second miss (section "Runahead from a held bundle"), measured by ``make runahead-entry-figure``
+     - ``runahead_entry_fma``, ``runahead_entry_store``, ``runahead_entry_two_misses`` and ``runahead_entry_younger_miss``: a strided sum, copy and two pairs of sums whose native loops read the missing load in its own bundle by an FMA, by store data, by an ALU behind a second miss and with a younger miss one bundle behind (section "Runahead from a held bundle"), measured by ``make runahead-entry-figure``
      - at least 4
    * - prefetch figure
      - ``pf_figure_base``, ``_prefetch``, ``_runahead`` and ``_both``: a sum over 512 lines 64 bytes apart that all miss, 150-cycle memory, the prefetcher (distance 4, four MSHRs) and runahead off and on; cycles per iteration, demand loads that waited for a refill, and the prefetch counters
@@ -1808,7 +1817,7 @@ the simulator only through the macros in ``tools/``.
    * - ``exit-btb-empty-figure``
      - the exit bubbles with the fetch queue empty (row D1)
    * - ``runahead-entry-figure``
-     - the native runahead figure of the three held-bundle loops, one log line each
+     - the native runahead figure of the four held-bundle loops, one log line each
    * - ``test-native``
      - the native tests alone
    * - ``spike-logs``

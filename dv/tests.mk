@@ -863,8 +863,10 @@ NATIVE_XLATE_runahead_native_next_bundle := --native $(TOP_CASES)/runahead_nativ
 # the reference at every commit point with at least 4 refills outstanding in
 # one native episode. Then the trigger returning in the entry cycle, an
 # interrupt in the entry cycle, a bus error on the trigger, a gated store
-# ahead of the held bundle and runahead turned off around the wait.
-RA_ENTRY_FIGURE_TESTS := runahead_entry_fma runahead_entry_store runahead_entry_two_misses
+# ahead of the held bundle and runahead turned off around the wait. The
+# younger-miss loop misses in the held bundle and again in the next one.
+RA_ENTRY_FIGURE_TESTS := runahead_entry_fma runahead_entry_store runahead_entry_two_misses \
+  runahead_entry_younger_miss
 RA_ENTRY_SPIKE_TESTS := $(RA_ENTRY_FIGURE_TESTS) runahead_entry_return runahead_entry_gated
 RA_ENTRY_SELF_TESTS := runahead_entry_interrupt runahead_entry_error runahead_entry_off
 RA_ENTRY_TESTS := $(RA_ENTRY_SPIKE_TESTS) $(RA_ENTRY_SELF_TESTS)
