@@ -1412,18 +1412,19 @@ With the RTL that enters from a held bundle merged, the results are:
 
 ``runahead_entry_store`` and ``runahead_entry_younger_miss`` fail because the
 bundle one cycle behind the held one has sent its own miss when the entry
-comes, and that load is not dropped at the entry. The bundle then waits in runahead for its refill, so no
-later line is sent before the trigger returns. With four empty bundles
-between the two, the second load issues after the entry and the episodes
-reach 8 refills. ``runahead_entry_younger_miss`` is the smallest loop that
-shows it. The release RTL behaves the same with the consumers split
-into later bundles, so the limit does not come from the held entry. It
-concerns any younger bundle whose load has missed by the time of the entry.
+comes, and that load is not dropped at the entry. The bundle then waits in
+runahead for its refill, so no later line is sent before the trigger returns.
+With four empty bundles between the two bundles of the store loop, the second
+load issues after the entry and the episodes reach 8 refills.
+``runahead_entry_younger_miss`` is the smallest loop that shows it. The
+release RTL behaves the same with the consumers split into later bundles, so
+the limit does not come from the held entry. It concerns any younger bundle
+whose load has missed by the time of the entry.
 
 The two random variants pass, with 74 and 19 native episodes. Run by hand
-once with the same memory timing at seed 1, every other test of the section
-but the store test passed too. No test of this section was run with the
-prefetcher on.
+once with the same memory timing at seed 1, ``runahead_entry_fma``,
+``_return``, ``_interrupt``, ``_error`` and ``_off`` passed too. No test of
+this section was run with the prefetcher on, and none in Verilator.
 
 Return stack tests
 ^^^^^^^^^^^^^^^^^^
