@@ -1423,8 +1423,11 @@ whose load has missed by the time of the entry.
 
 The two random variants pass, with 74 and 19 native episodes. Run by hand
 once with the same memory timing at seed 1, ``runahead_entry_fma``,
-``_return``, ``_interrupt``, ``_error`` and ``_off`` passed too. No test of
-this section was run with the prefetcher on, and none in Verilator.
+``_return``, ``_interrupt``, ``_error`` and ``_off`` passed too. The bench
+with these readings was also built in Verilator (without coverage), where
+``runahead_entry_return``, ``_interrupt`` and ``_gated`` passed with the same
+bench readings, the first and last also against Spike. No test of this
+section was run with the prefetcher on.
 
 Return stack tests
 ^^^^^^^^^^^^^^^^^^
