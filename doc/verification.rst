@@ -1426,8 +1426,14 @@ once with the same memory timing at seed 1, ``runahead_entry_fma``,
 ``_return``, ``_interrupt``, ``_error`` and ``_off`` passed too. The bench
 with these readings was also built in Verilator (without coverage), where
 ``runahead_entry_return``, ``_interrupt`` and ``_gated`` passed with the same
-bench readings, the first and last also against Spike. No test of this
-section was run with the prefetcher on.
+bench readings, the first and last also against Spike.
+
+With the prefetcher on (``make TOP_BUILD=build/top_prefetch PREFETCH=0x441``)
+the programs of ``runahead_entry_fma``, ``_store``, ``_two_misses``,
+``_younger_miss`` and ``_gated`` ran to their own checks with 8, 2, 8, 2 and 2
+refills outstanding in one native episode. That build writes
+``dbtprefetch`` at start-up, which the reference simulator does not have, so
+their comparison with Spike cannot pass there and was not counted.
 
 Return stack tests
 ^^^^^^^^^^^^^^^^^^
