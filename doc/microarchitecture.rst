@@ -1696,3 +1696,177 @@ the exit or in the exit cycle) instead rolls back to the checkpoint guest PC in 
 interrupt is taken at the first bundle. When a mispredict in E5 meets the exit
 in one cycle, the exit wins: the E5 bundle is killed, and ``lod_int`` drops
 its redirect and its predictor update.
+
+Vector FP lanes
+---------------
+
+The FP datapath of the vector pipes V0 and V1 is built from the scalar FMA
+pipe. Each pipe (``lod_vpu_fp_pipe``) holds four ``lod_fpu_pipe`` lanes, so a
+part of four single or two double elements goes through in one pass, and every
+result is ready at the end of E7 like a scalar FMA. The lanes run under the
+same stage control (``issue_pipe``) as the scalar pipes, so a hold keeps a
+part in its stage and a kill drops it. Divide and square root do not use the
+lanes. V0 has its own iterative unit (``lod_vpu_fp_divide``) around a
+``lod_fpu_divsqrt`` instance. ``lod_vpu`` instantiates both pipes and the
+divider. They are not yet connected in ``lod_core``.
+
+Lane operations
+^^^^^^^^^^^^^^^
+
+``lod_vpu_fp_pkg`` decodes the RVV fields funct6, funct3 (OPFVV or OPFVF), vs1
+and vm with ``vfp_decode`` into a ``vfp_uop_t``. The function returns
+``valid`` low for every encoding that is not an FP lane operation, the FP
+reductions and the moves between ``f`` and vector registers included.
+
+==============  =============================================================
+Field           Meaning
+==============  =============================================================
+``op``          operation (``vfp_op_e``, table below)
+``shape``       ``VFP_SAME`` (SEW op SEW), ``VFP_WIDE`` (2*SEW = SEW op SEW),
+                ``VFP_WIDE_W`` (2*SEW = 2*SEW op SEW), ``VFP_NARROW``
+                (SEW = 2*SEW op)
+``scalar``      the second source is the ``f`` register (OPFVF)
+``rtz``         rounds towards zero whatever ``frm`` says
+``rod``         rounds to odd (``vfncvt.rod.f.f.w``)
+``masked``      vm = 0
+``divide``      V0 only: divide or square root
+==============  =============================================================
+
+==================  ================================================  ==============
+``vfp_op_e``        Instructions                                      Lane operation
+==================  ================================================  ==============
+``VFP_ADD``         vfadd, vfwadd, vfwadd.w                           FP_ADD
+``VFP_SUB``         vfsub, vfwsub, vfwsub.w                           FP_SUB
+``VFP_RSUB``        vfrsub                                            FP_SUB
+``VFP_MUL``         vfmul, vfwmul                                     FP_MUL
+``VFP_MACC`` ...    vfmacc, vfnmacc, vfmsac, vfnmsac and the          FP_MADD ...
+                    widening forms
+``VFP_MADD`` ...    vfmadd, vfnmadd, vfmsub, vfnmsub                  FP_MADD ...
+``VFP_MIN/MAX``     vfmin, vfmax                                      FP_MIN, FP_MAX
+``VFP_SGNJ*``       vfsgnj, vfsgnjn, vfsgnjx                          FP_SGNJ ...
+``VFP_EQ/NE``       vmfeq, vmfne                                      FP_EQ
+``VFP_LT/LE``       vmflt, vmfle                                      FP_LT, FP_LE
+``VFP_GT/GE``       vmfgt, vmfge (operands swapped)                   FP_LT, FP_LE
+``VFP_CLASS``       vfclass                                           FP_CLASS
+``VFP_CVT_XU_F``    vfcvt, vfwcvt, vfncvt to unsigned, .rtz forms     FP_CVT_IF
+``VFP_CVT_X_F``     the same to signed                                FP_CVT_IF
+``VFP_CVT_F_XU``    vfcvt, vfwcvt, vfncvt from unsigned               FP_CVT_FI
+``VFP_CVT_F_X``     the same from signed                              FP_CVT_FI
+``VFP_CVT_F_F``     vfwcvt.f.f, vfncvt.f.f, vfncvt.rod.f.f            FP_CVT_FF
+``VFP_MERGE``       vfmerge.vfm                                       FP_SGNJ
+``VFP_MOVE``        vfmv.v.f                                          FP_SGNJ
+``VFP_REC7``        vfrec7                                            none (E4 table)
+``VFP_RSQRT7``      vfrsqrt7                                          none (E4 table)
+``VFP_DIV``         vfdiv                                             divider
+``VFP_RDIV``        vfrdiv                                            divider
+``VFP_SQRT``        vfsqrt                                            divider
+==================  ================================================  ==============
+
+The FMA forms keep the RVV operand order: the ``acc`` forms add to the old
+destination and the ``add``/``sub`` forms multiply it. Merge and move go
+through a lane as a sign injection of a value with itself, which copies any
+bit pattern and raises no flag.
+
+Operands and results
+^^^^^^^^^^^^^^^^^^^^
+
+A request (``vfp_req_t``) holds one part and is read in E4.
+
+==============  =============================================================
+Field           Meaning
+==============  =============================================================
+``valid``       a part is in E4 and its operands are ready
+``uop``         decoded operation
+``sew``         SEW of ``vtype``, ``VFP_SEW32`` or ``VFP_SEW64``
+``part``        register of the group (0 to 7)
+``half``        widening: half of the narrow sources; narrowing: half of
+                the destination
+``frm``         dynamic rounding mode (0 to 4)
+``vs2``         128 bits
+``vs1``         128 bits
+``scalar``      the ``f`` register, 64 bits
+``old``         old destination, 128 bits
+``mask``        ``v0`` bits of the part's elements, bit j for element j
+``body``        bit j set when element j lies in [vstart, vl)
+==============  =============================================================
+
+Element j of a part is element ``part * 4 + j`` of the instruction at SEW 32
+and ``part * 2 + j`` at SEW 64 and in widening and narrowing parts. At SEW 32
+a part has four elements in bits ``32j`` upwards, and at SEW 64 two in bits
+``64j`` upwards. A widening part has two elements. Its narrow sources take
+elements ``2 * half + j`` of their register and its wide sources and result
+use 64-bit element j. A narrowing part reads 64-bit elements 0 and 1 of
+``vs2`` and writes elements ``2 * half`` and ``2 * half + 1`` of the 32-bit
+destination. For example, ``vfwadd.vv`` with LMUL = 1 cracks into part 0,
+half 0 (elements 0 and 1) and part 1, half 1 (elements 2 and 3).
+
+An element is active when its body bit is set and, for a masked operation,
+its mask bit is set. ``vfmerge.vfm`` uses the mask bit to choose between the
+scalar and ``vs2`` and treats every body element as active. Inactive elements
+and the rest of the destination keep the old destination, so the unit always
+behaves as undisturbed. A compare writes bit ``part * 4 + j`` (or
+``part * 2 + j``) of the destination for each active element and keeps every
+other bit of the old destination, so the parts of one compare chain through
+the destination.
+
+At SEW 32 the ``f`` operand must be NaN-boxed. A value whose upper 32 bits are
+not all ones is taken as the canonical NaN (``0x7fc00000``), in the arithmetic
+as well as in ``vfmerge`` and ``vfmv.v.f``.
+
+===========  ===============================================================
+Output       Meaning
+===========  ===============================================================
+``valid``    a part result is in E7 (pipes) or waits for W (divider)
+``write``    the part has at least one body element and must be written
+``data``     128-bit destination value
+``flags``    fflags of the part's active elements, {NV, DZ, OF, UF, NX}
+===========  ===============================================================
+
+Stages
+^^^^^^
+
+=====  =====================================================================
+Stage  Work
+=====  =====================================================================
+E4     element select, NaN-box of the scalar, exact widening of single
+       operands, lane requests; reciprocal and square-root estimates;
+       lane E4 (unpack, special cases, first product rows)
+E5     lane product and addend alignment
+E6     lane add and leading-zero count
+E7     lane round and pack; round to odd, compare bits, narrowing and
+       inactive elements merged with the old destination; flags
+=====  =====================================================================
+
+Beside the lanes, a side register carries the part from E4 to E7: the old
+destination with the estimate results already in place, a lane-select bit and
+flags per element, and the placement fields. The estimate tables are constant
+tables generated by ``rtl/lod_vpu_fp_estimate_table.py``.
+
+Round to odd uses the lane's round towards zero and then sets the result's
+least significant bit when the result is inexact. An overflow gives the largest
+finite value, which is already odd, and a result that would be zero gives the
+smallest subnormal.
+
+Divide and square root
+^^^^^^^^^^^^^^^^^^^^^^
+
+The divider takes the part when its bundle leaves E4 and runs the active
+elements one after another through one ``lod_fpu_divsqrt``. Its bundle waits
+in W while ``busy`` is asserted, and a second divide part must wait in E4
+while the divider is busy. The result stays valid until the bundle leaves W.
+A kill of the bundle in any stage aborts the part.
+
+===========================  ==================
+Element                      Cycles per element
+===========================  ==================
+SEW 64 divide or square      34
+root
+SEW 32 divide                19
+SEW 32 square root           20
+NaN, infinity or zero        3
+operand (no iteration)
+inactive element             0
+===========================  ==================
+
+A part's result is valid one cycle after its last element completes, and a
+part with no active element is valid in the cycle after it leaves E4.
