@@ -9,11 +9,12 @@ JOBS ?= $(shell nproc)
 
 include tools/tools.mk
 
+.PHONY: lint-vpu-fp elab-vpu-fp
 .PHONY: all lint lint-verilator lint-verilator-core lint-verilator-checkers lint-slang lint-format format test elab model clean coverage
 
 all: lint test elab
 
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-format lint-vpu-fp
 
 # The design alone and with its checkers, as separate targets so that make -j
 # runs them side by side
@@ -29,6 +30,18 @@ lint-slang:
 	slang --quiet -f $(CORE_FILES) --top lod_core
 	slang --quiet -f $(CORE_FILES) -f $(CHECKER_FILES) -f $(FORMAL_CHECKER_FILES) --top lod_core
 
+# Vector FP lanes, not yet part of the core, with the scalar FPU files they reuse
+VPU_FP_LIST := rtl/lod_vpu_fp.f
+VPU_FP_CHECKER_LIST := rtl/lod_vpu_fp_checkers.f
+VPU_FP_SHARED := $(filter-out rtl/lod_fpu.sv,$(filter rtl/lod_pkg.sv rtl/lod_fpu%,$(shell cat $(CORE_FILES))))
+
+lint-vpu-fp:
+	verilator --lint-only -Wall rtl/lint_waivers.vlt $(VPU_FP_SHARED) -f $(VPU_FP_LIST) --top-module lod_vpu_fp
+	verilator --lint-only -Wall rtl/lint_waivers.vlt $(VPU_FP_SHARED) -f $(VPU_FP_LIST) -f $(VPU_FP_CHECKER_LIST) \
+	  --top-module lod_vpu_fp
+	slang --quiet $(VPU_FP_SHARED) -f $(VPU_FP_LIST) --top lod_vpu_fp
+	slang --quiet $(VPU_FP_SHARED) -f $(VPU_FP_LIST) -f $(VPU_FP_CHECKER_LIST) --top lod_vpu_fp
+
 # Verible layout of every RTL file, with the options in rtl/verible.flags
 RTL_SOURCES := $(wildcard rtl/*.sv)
 
@@ -41,8 +54,13 @@ lint-format:
 format:
 	verible-verilog-format --flagfile=rtl/verible.flags --inplace $(RTL_SOURCES)
 
-elab:
+elab: elab-vpu-fp
 	$(call elab_check,lod_core,$(CORE_FILES))
+
+elab-vpu-fp:
+	@mkdir -p $(BUILD)
+	@printf '%s\n' $(VPU_FP_SHARED) $$(cat $(VPU_FP_LIST)) > $(BUILD)/lod_vpu_fp_all.f
+	$(call elab_check,lod_vpu_fp,$(BUILD)/lod_vpu_fp_all.f)
 
 include dv/tests.mk
 include dv/unit/unit.mk

@@ -1,0 +1,1 @@
+rtl/lod_vpu_fp_checker.sv
