@@ -1,4 +1,4 @@
-# Unit testbenches: FPU, native decoder and the native reference model.
+# Unit testbenches: FPU, vector FP lanes, native decoder and the native reference model.
 # Each run writes build/results/NAME.result (PASS or FAIL) and NAME.log.
 
 ifndef sim_run
@@ -110,4 +110,28 @@ test-unit-fetch: $(UNIT_FETCH_RUNS)
 unit-fetch-itlb:
 	@mkdir -p $(UNIT_RESULTS)
 	@{ $(call sim_run,$(FETCH_ITLB_RTL_FILES) dv/unit/fetch/lod_fetch_itlb_tb.sv,lod_fetch_itlb_tb,1); \
+	} > $(UNIT_RESULTS)/$@.log 2>&1; $(call unit_verdict,$@)
+
+# Vector FP lanes: part vectors from the SoftFloat reference, every instruction
+# at every SEW and rounding mode with the first seed; the third seed kills and
+# holds far more often
+VPU_FP_RTL_FILES ?= $(filter-out rtl/lod_fpu.sv,$(filter rtl/lod_pkg.sv rtl/lod_fpu%,$(UNIT_DESIGN_FILES))) \
+  -f rtl/lod_vpu_fp.f -f rtl/lod_vpu_fp_checkers.f
+UNIT_VPU_FP_SEEDS ?= 1 2 3
+UNIT_VPU_FP_RANDOM ?= 6000
+UNIT_VPU_FP_DIRECTED ?= 6
+UNIT_VPU_FP_RUNS := $(addprefix unit-vpu-fp-s,$(UNIT_VPU_FP_SEEDS))
+unit_vpu_fp_knobs = $(if $(filter 3,$(1)),+kill=40 +hold=150 +wait=400)
+
+.PHONY: test-unit-vpu-fp $(UNIT_VPU_FP_RUNS)
+test-unit: test-unit-vpu-fp
+test-unit-vpu-fp: $(UNIT_VPU_FP_RUNS)
+
+$(UNIT_VPU_FP_RUNS): unit-vpu-fp-s%:
+	@mkdir -p $(UNIT_RESULTS) $(UNIT_BUILD)/vpu_fp
+	@{ python3 dv/unit/vpu_fp/vpu_fp_vectors.py --seed $* --random $(UNIT_VPU_FP_RANDOM) \
+	    $(if $(filter 1,$*),--directed $(UNIT_VPU_FP_DIRECTED)) --output $(UNIT_BUILD)/vpu_fp/seed$*.vec \
+	    --names $(UNIT_BUILD)/vpu_fp/seed$*.names && \
+	  $(call sim_run,$(VPU_FP_RTL_FILES) dv/unit/vpu_fp/lod_vpu_fp_tb.sv +vectors=$(UNIT_BUILD)/vpu_fp/seed$*.vec \
+	    +names=$(UNIT_BUILD)/vpu_fp/seed$*.names $(call unit_vpu_fp_knobs,$*),lod_vpu_fp_tb,$*); \
 	} > $(UNIT_RESULTS)/$@.log 2>&1; $(call unit_verdict,$@)
