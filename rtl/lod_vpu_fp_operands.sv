@@ -1,8 +1,12 @@
 // E4 of a vector FP pipe. It picks each element's operands out of the part,
 // unboxes the scalar, widens single operands exactly, and turns the vector
-// operation into one scalar FMA pipe request per lane. The estimates are
-// computed here in full and written into the side record that goes to E7
-// beside the lanes.
+// operation into one scalar FMA pipe request per lane. Lane k computes the
+// element whose result lands in 32-bit word k of the destination: a double
+// element j goes to lane 2j and a narrowed element j to lane 2 * half + j. A
+// compare at SEW 64 uses lane 2 * part[0] + j, so that every mask bit b comes
+// from lane b % 4.
+// The estimates are computed here in full and written into the side record
+// that goes to E7 beside the lanes.
 module lod_vpu_fp_operands
   import lod_pkg::*;
   import lod_vpu_fp_pkg::*;
@@ -37,16 +41,35 @@ module lod_vpu_fp_operands
                    | (uop.op == VFP_CVT_F_X) | (uop.op == VFP_CVT_F_F);
   assign float_source = (uop.op == VFP_CVT_XU_F) | (uop.op == VFP_CVT_X_F);
 
-  // Elements of the part and which of them are active
+  // Elements of the part, which of them are active, and the lanes they use
+  logic             compare;
+  logic             paired;
+  logic             pair_half;
+  logic             quad;
   logic [LANES-1:0] in_part;
   logic [LANES-1:0] active;
+  logic [LANES-1:0] lane_active;
 
-  assign in_part = (same & ~sew64) ? 4'b1111 : 4'b0011;
+  assign compare = (uop.op == VFP_EQ) | (uop.op == VFP_NE) | (uop.op == VFP_LT) | (uop.op == VFP_LE)
+                   | (uop.op == VFP_GT) | (uop.op == VFP_GE);
+  assign quad = same & ~sew64;
+  assign paired = narrow | (compare & sew64);
+  assign pair_half = narrow ? request_e4.half : request_e4.part[0];
+  assign in_part = quad ? 4'b1111 : 4'b0011;
 
   always_comb begin
     for (int j = 0; j < LANES; j++) begin
       active[j] = in_part[j] & request_e4.body[j]
                   & (~uop.masked | request_e4.mask[j] | (uop.op == VFP_MERGE));
+    end
+    for (int k = 0; k < LANES; k++) begin
+      if (quad) begin
+        lane_active[k] = active[k];
+      end else if (paired) begin
+        lane_active[k] = (k / 2 == int'(pair_half)) & active[k%2];
+      end else begin
+        lane_active[k] = (k % 2 == 0) & active[k/2];
+      end
     end
   end
 
@@ -79,16 +102,34 @@ module lod_vpu_fp_operands
     end
   end
 
-  for (genvar j = 0; j < 2; j++) begin : g_widen
+  // Every single element is widened before the half is chosen, so that the
+  // half and scalar selects sit after the normalize shift instead of before it
+  logic [LANES-1:0][63:0] vs2_widened_all;
+  logic [LANES-1:0][63:0] vs1_widened_all;
+  logic [63:0]            scalar_widened;
+
+  for (genvar j = 0; j < LANES; j++) begin : g_widen
     lod_vpu_fp_widen u_widen_vs2 (
-      .single (vs2_single[j]),
-      .double (vs2_widened[j])
+      .single (request_e4.vs2[32*j+:32]),
+      .double (vs2_widened_all[j])
     );
 
-    lod_vpu_fp_widen u_widen_op1 (
-      .single (vs1_single[j]),
-      .double (op1_widened[j])
+    lod_vpu_fp_widen u_widen_vs1 (
+      .single (request_e4.vs1[32*j+:32]),
+      .double (vs1_widened_all[j])
     );
+  end
+
+  lod_vpu_fp_widen u_widen_scalar (
+    .single (scalar_single),
+    .double (scalar_widened)
+  );
+
+  always_comb begin
+    for (int j = 0; j < 2; j++) begin
+      vs2_widened[j] = vs2_widened_all[{request_e4.half, j[0]}];
+      op1_widened[j] = uop.scalar ? scalar_widened : vs1_widened_all[{request_e4.half, j[0]}];
+    end
   end
 
   // Estimates at both widths
@@ -125,7 +166,8 @@ module lod_vpu_fp_operands
 
   // Lane requests
   always_comb begin
-    for (int j = 0; j < LANES; j++) begin
+    for (int k = 0; k < LANES; k++) begin
+      int unsigned j;
       logic [63:0] x2;
       logic [63:0] x1;
       logic [63:0] xd;
@@ -133,7 +175,11 @@ module lod_vpu_fp_operands
       logic [63:0] pick;
       fp_req_t     lane;
 
-      if (same & ~sew64) begin
+      if (quad) j = k;
+      else if (paired) j = k % 2;
+      else j = k / 2;
+
+      if (quad) begin
         x2 = BOX | 64'(vs2_single[j]);
         x1 = BOX | 64'(vs1_single[j]);
         xd = BOX | 64'(old_single[j]);
@@ -153,10 +199,10 @@ module lod_vpu_fp_operands
       pick = request_e4.mask[j] ? x1 : x2;
 
       lane = '0;
-      lane.valid = request_e4.valid & uop.valid & active[j] & lane_op;
+      lane.valid = request_e4.valid & uop.valid & lane_active[k] & lane_op;
       lane.uop.valid = 1'b1;
       lane.uop.unit = UNIT_FPU;
-      lane.uop.fp.fmt = (same & ~sew64) ? FMT_S : FMT_D;
+      lane.uop.fp.fmt = quad ? FMT_S : FMT_D;
       lane.uop.fp.src_fmt = lane.uop.fp.fmt;
       lane.rm = (uop.rtz | uop.rod) ? RM_RTZ : request_e4.frm;
       lane.a = x2;
@@ -235,7 +281,7 @@ module lod_vpu_fp_operands
         lane.uop.fp.int_long = sew64;
       end
 
-      lane_request_e4[j] = lane;
+      lane_request_e4[k] = lane;
     end
   end
 
@@ -244,23 +290,16 @@ module lod_vpu_fp_operands
     side_e4 = '0;
     side_e4.write = |(request_e4.body & in_part);
     side_e4.base = request_e4.old;
-    side_e4.half = request_e4.half;
     side_e4.invert = uop.op == VFP_NE;
     side_e4.rod = uop.rod;
-    side_e4.mask_base = (same & ~sew64) ? {request_e4.part, 2'b00} : {1'b0, request_e4.part, 1'b0};
+    side_e4.mask_group = sew64 ? {1'b0, request_e4.part[PART_W-1:1]} : request_e4.part;
 
-    case (uop.op)
-      VFP_EQ, VFP_NE, VFP_LT, VFP_LE, VFP_GT, VFP_GE: side_e4.place = PLACE_MASK;
-      default: begin
-        if (narrow) side_e4.place = PLACE_NARROW;
-        else if (same & ~sew64) side_e4.place = PLACE_32;
-        else side_e4.place = PLACE_64;
-      end
-    endcase
+    if (compare) side_e4.place = PLACE_MASK;
+    else if (narrow) side_e4.place = PLACE_NARROW;
+    else if (quad) side_e4.place = PLACE_32;
+    else side_e4.place = PLACE_64;
 
-    for (int j = 0; j < LANES; j++) begin
-      side_e4.take[j] = active[j] & lane_op;
-    end
+    side_e4.take = lane_active & {LANES{lane_op}};
 
     if (estimate) begin
       for (int j = 0; j < LANES; j++) begin

@@ -95,34 +95,59 @@ module lod_vpu_fp_pipe
     end
   end
 
-  // E7: lane results into the old destination
-  logic [VLEN-1:0] data_e7;
-  logic [4:0]      flags_e7;
+  // E7: lane results into the old destination. Lane k writes word k, or a
+  // double into words k and k + 1. The selects come from the part record
+  // alone, so each result bit passes one AND-OR level after its lane.
+  localparam int unsigned WORDS = VLEN / 32;
+
+  logic [WORDS-1:0]       word_low_e7;
+  logic [WORDS-1:0]       word_high_e7;
+  logic [WORDS-1:0]       word_base_e7;
+  logic [31:0]            bit_compare_e7;
+  logic [LANES-1:0]       compare_e7;
+  logic [LANES-1:0][31:0] lane_low_e7;
+  logic [VLEN-1:0]        data_e7;
+  logic [4:0]             flags_e7;
 
   always_comb begin
-    data_e7 = side_e7.base;
+    for (int w = 0; w < WORDS; w++) begin
+      word_low_e7[w] = side_e7.take[w] & (side_e7.place != PLACE_MASK);
+      word_high_e7[w] = (w % 2 == 1) & (side_e7.place == PLACE_64) & side_e7.take[w-(w%2)];
+      word_base_e7[w] = ~word_low_e7[w] & ~word_high_e7[w];
+    end
+    for (int b = 0; b < 32; b++) begin
+      bit_compare_e7[b] = (side_e7.place == PLACE_MASK) & side_e7.take[b%LANES]
+                          & (side_e7.mask_group == PART_W'(b / LANES));
+    end
+  end
+
+  // Round to odd: the lane rounded towards zero, so an inexact result only
+  // needs its last bit set
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      lane_low_e7[k] = lane_result_e7[k].data[31:0];
+      lane_low_e7[k][0] = lane_result_e7[k].data[0] | (side_e7.rod & lane_result_e7[k].flags[0]);
+      compare_e7[k] = lane_result_e7[k].data[0] ^ side_e7.invert;
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < WORDS; w++) begin
+      data_e7[32*w+:32] = ({32{word_base_e7[w]}} & side_e7.base[32*w+:32])
+                          | ({32{word_low_e7[w]}} & lane_low_e7[w])
+                          | ({32{word_high_e7[w]}} & lane_result_e7[w-(w%2)].data[63:32]);
+    end
+    for (int b = 0; b < 32; b++) begin
+      if (bit_compare_e7[b]) begin
+        data_e7[b] = compare_e7[b%LANES];
+      end
+    end
+  end
+
+  always_comb begin
     flags_e7 = side_e7.flags;
-    for (int j = 0; j < LANES; j++) begin
-      logic [63:0] lane_data;
-      lane_data = lane_result_e7[j].data;
-
-      // Round to odd: the lane rounded towards zero, so an inexact result
-      // only needs its last bit set
-      if (side_e7.rod) begin
-        lane_data[0] = lane_data[0] | lane_result_e7[j].flags[0];
-      end
-
-      if (side_e7.take[j]) begin
-        flags_e7 = flags_e7 | lane_result_e7[j].flags;
-        case (side_e7.place)
-          PLACE_32: data_e7[32*j+:32] = lane_data[31:0];
-          PLACE_64: if (j < 2) data_e7[64*j+:64] = lane_data;
-          PLACE_NARROW: begin
-            if (j < 2) data_e7[32*{side_e7.half, j[0]}+:32] = lane_data[31:0];
-          end
-          default: data_e7[7'(side_e7.mask_base)+7'(j)] = lane_data[0] ^ side_e7.invert;
-        endcase
-      end
+    for (int k = 0; k < LANES; k++) begin
+      flags_e7 = flags_e7 | ({5{side_e7.take[k]}} & lane_result_e7[k].flags);
     end
   end
 
