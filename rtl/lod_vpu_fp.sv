@@ -11,7 +11,7 @@ module lod_vpu_fp
   /* verilator lint_on SYNCASYNCNET */
   input  pipe_ctrl_t          issue_pipe,
   input  vfp_req_t [1:0]      vpu_fp_e4,
-  output vfp_result_t [1:0]   fp_vpu_e7,
+  output vfp_result_t [1:0]   fp_vpu_w,
   output vfp_result_t         fp_vpu_divide,
   output logic                fp_vpu_divide_busy
 );
@@ -23,7 +23,7 @@ module lod_vpu_fp
       .rst_n      (rst_n),
       .issue_pipe (issue_pipe),
       .request_e4 (vpu_fp_e4[p]),
-      .result_e7  (fp_vpu_e7[p])
+      .result_w   (fp_vpu_w[p])
     );
   end
 

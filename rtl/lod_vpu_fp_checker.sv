@@ -12,7 +12,7 @@ module lod_vpu_fp_checker
   input pipe_ctrl_t                   issue_pipe,
   input vfp_req_t [1:0]               vpu_fp_e4,
   /* verilator lint_on UNUSEDSIGNAL */
-  input vfp_result_t [1:0]            fp_vpu_e7,
+  input vfp_result_t [1:0]            fp_vpu_w,
   input vfp_result_t                  fp_vpu_divide,
   input logic                         fp_vpu_divide_busy,
   input logic [1:0]                   pipe_valid_e7,
@@ -35,12 +35,12 @@ module lod_vpu_fp_checker
     else $error("pipe %0d: lane results %b out of step with the part record", p, lane_valid_e7[p]);
 
     a_valid_known :
-    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(fp_vpu_e7[p].valid))
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(fp_vpu_w[p].valid))
     else $error("pipe %0d: result valid unknown", p);
 
     a_result_known :
-    assert property (@(posedge clk) disable iff (!rst_n) fp_vpu_e7[p].valid |-> !$isunknown(
-      {fp_vpu_e7[p].write, fp_vpu_e7[p].data, fp_vpu_e7[p].flags}
+    assert property (@(posedge clk) disable iff (!rst_n) fp_vpu_w[p].valid |-> !$isunknown(
+      {fp_vpu_w[p].write, fp_vpu_w[p].data, fp_vpu_w[p].flags}
     ))
     else $error("pipe %0d: result has unknown bits", p);
   end
@@ -105,7 +105,7 @@ bind lod_vpu_fp lod_vpu_fp_checker u_vpu_fp_checker (
   .rst_n              (rst_n),
   .issue_pipe         (issue_pipe),
   .vpu_fp_e4          (vpu_fp_e4),
-  .fp_vpu_e7          (fp_vpu_e7),
+  .fp_vpu_w          (fp_vpu_w),
   .fp_vpu_divide      (fp_vpu_divide),
   .fp_vpu_divide_busy (fp_vpu_divide_busy),
   .pipe_valid_e7      ({g_pipe[1].u_pipe.valid_e7, g_pipe[0].u_pipe.valid_e7}),

@@ -1,8 +1,9 @@
 // FP datapath of one vector pipe (V0 or V1), E4 to E7. Four scalar FMA pipes
 // work as lanes on the elements of one part, under the same stage control as
 // the rest of the pipeline. The side record travels beside them from E4 and
-// in E7 takes the lane results into the old destination: elements in place,
-// narrowed halves, or compare bits at the part's mask positions.
+// takes the lane results into the old destination: elements in place,
+// narrowed halves, or compare bits at the part's mask positions. The lane
+// results and the record are registered at the end of E7 and merged in W.
 module lod_vpu_fp_pipe
   import lod_pkg::*;
   import lod_vpu_fp_pkg::*;
@@ -14,7 +15,7 @@ module lod_vpu_fp_pipe
   input  pipe_ctrl_t  issue_pipe,
   /* verilator lint_on UNUSEDSIGNAL */
   input  vfp_req_t    request_e4,
-  output vfp_result_t result_e7
+  output vfp_result_t result_w
 );
 
   // E4: lane requests and side record
@@ -95,29 +96,55 @@ module lod_vpu_fp_pipe
     end
   end
 
-  // E7: lane results into the old destination. Lane k writes word k, or a
-  // double into words k and k + 1. The selects come from the part record
-  // alone, so each result bit passes one AND-OR level after its lane.
+  // W register: the lane results as they leave E7 and the part record. The
+  // lanes finish late in E7, so the merge below is done in W from flops.
+  logic                   live_e7;
+  logic                   valid_w;
+  fp_result_t [LANES-1:0] lane_result_w;
+  vfp_side_t              side_w;
+
+  assign live_e7 = valid_e7 & issue_pipe.valid[ST_E7] & ~issue_pipe.hold[ST_E7]
+                   & ~issue_pipe.kill[ST_E7];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_w <= 1'b0;
+    end else if (!issue_pipe.hold[ST_W]) begin
+      valid_w <= live_e7;
+    end else if (issue_pipe.kill[ST_W]) begin
+      valid_w <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (live_e7 && !issue_pipe.hold[ST_W]) begin
+      lane_result_w <= lane_result_e7;
+      side_w <= side_e7;
+    end
+  end
+
+  // W: lane results into the old destination. Lane k writes word k, or a
+  // double into words k and k + 1
   localparam int unsigned WORDS = VLEN / 32;
 
-  logic [WORDS-1:0]       word_low_e7;
-  logic [WORDS-1:0]       word_high_e7;
-  logic [WORDS-1:0]       word_base_e7;
-  logic [31:0]            bit_compare_e7;
-  logic [LANES-1:0]       compare_e7;
-  logic [LANES-1:0][31:0] lane_low_e7;
-  logic [VLEN-1:0]        data_e7;
-  logic [4:0]             flags_e7;
+  logic [WORDS-1:0]       word_low_w;
+  logic [WORDS-1:0]       word_high_w;
+  logic [WORDS-1:0]       word_base_w;
+  logic [31:0]            bit_compare_w;
+  logic [LANES-1:0]       compare_w;
+  logic [LANES-1:0][31:0] lane_low_w;
+  logic [VLEN-1:0]        data_w;
+  logic [4:0]             flags_w;
 
   always_comb begin
     for (int w = 0; w < WORDS; w++) begin
-      word_low_e7[w] = side_e7.take[w] & (side_e7.place != PLACE_MASK);
-      word_high_e7[w] = (w % 2 == 1) & (side_e7.place == PLACE_64) & side_e7.take[w-(w%2)];
-      word_base_e7[w] = ~word_low_e7[w] & ~word_high_e7[w];
+      word_low_w[w] = side_w.take[w] & (side_w.place != PLACE_MASK);
+      word_high_w[w] = (w % 2 == 1) & (side_w.place == PLACE_64) & side_w.take[w-(w%2)];
+      word_base_w[w] = ~word_low_w[w] & ~word_high_w[w];
     end
     for (int b = 0; b < 32; b++) begin
-      bit_compare_e7[b] = (side_e7.place == PLACE_MASK) & side_e7.take[b%LANES]
-                          & (side_e7.mask_group == PART_W'(b / LANES));
+      bit_compare_w[b] = (side_w.place == PLACE_MASK) & side_w.take[b%LANES]
+                         & (side_w.mask_group == PART_W'(b / LANES));
     end
   end
 
@@ -125,35 +152,35 @@ module lod_vpu_fp_pipe
   // needs its last bit set
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
-      lane_low_e7[k] = lane_result_e7[k].data[31:0];
-      lane_low_e7[k][0] = lane_result_e7[k].data[0] | (side_e7.rod & lane_result_e7[k].flags[0]);
-      compare_e7[k] = lane_result_e7[k].data[0] ^ side_e7.invert;
+      lane_low_w[k] = lane_result_w[k].data[31:0];
+      lane_low_w[k][0] = lane_result_w[k].data[0] | (side_w.rod & lane_result_w[k].flags[0]);
+      compare_w[k] = lane_result_w[k].data[0] ^ side_w.invert;
     end
   end
 
   always_comb begin
     for (int w = 0; w < WORDS; w++) begin
-      data_e7[32*w+:32] = ({32{word_base_e7[w]}} & side_e7.base[32*w+:32])
-                          | ({32{word_low_e7[w]}} & lane_low_e7[w])
-                          | ({32{word_high_e7[w]}} & lane_result_e7[w-(w%2)].data[63:32]);
+      data_w[32*w+:32] = ({32{word_base_w[w]}} & side_w.base[32*w+:32])
+                         | ({32{word_low_w[w]}} & lane_low_w[w])
+                         | ({32{word_high_w[w]}} & lane_result_w[w-(w%2)].data[63:32]);
     end
     for (int b = 0; b < 32; b++) begin
-      if (bit_compare_e7[b]) begin
-        data_e7[b] = compare_e7[b%LANES];
+      if (bit_compare_w[b]) begin
+        data_w[b] = compare_w[b%LANES];
       end
     end
   end
 
   always_comb begin
-    flags_e7 = side_e7.flags;
+    flags_w = side_w.flags;
     for (int k = 0; k < LANES; k++) begin
-      flags_e7 = flags_e7 | ({5{side_e7.take[k]}} & lane_result_e7[k].flags);
+      flags_w = flags_w | ({5{side_w.take[k]}} & lane_result_w[k].flags);
     end
   end
 
-  assign result_e7.valid = valid_e7 & issue_pipe.valid[ST_E7];
-  assign result_e7.write = valid_e7 & issue_pipe.valid[ST_E7] & side_e7.write;
-  assign result_e7.data = data_e7;
-  assign result_e7.flags = flags_e7;
+  assign result_w.valid = valid_w & issue_pipe.valid[ST_W];
+  assign result_w.write = valid_w & issue_pipe.valid[ST_W] & side_w.write;
+  assign result_w.data = data_w;
+  assign result_w.flags = flags_w;
 
 endmodule

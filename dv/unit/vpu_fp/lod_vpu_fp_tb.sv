@@ -44,7 +44,7 @@ module lod_vpu_fp_tb;
 
   pipe_ctrl_t             issue_pipe;
   vfp_req_t [1:0]         vpu_fp_e4;
-  vfp_result_t [1:0]      fp_vpu_e7;
+  vfp_result_t [1:0]      fp_vpu_w;
   vfp_result_t            fp_vpu_divide;
   logic                   fp_vpu_divide_busy;
 
@@ -53,7 +53,7 @@ module lod_vpu_fp_tb;
     .rst_n              (rst_n),
     .issue_pipe         (issue_pipe),
     .vpu_fp_e4          (vpu_fp_e4),
-    .fp_vpu_e7          (fp_vpu_e7),
+    .fp_vpu_w          (fp_vpu_w),
     .fp_vpu_divide      (fp_vpu_divide),
     .fp_vpu_divide_busy (fp_vpu_divide_busy)
   );
@@ -273,17 +273,17 @@ module lod_vpu_fp_tb;
     end
   endfunction
 
-  // Pipe results of this cycle
+  // Pipe results of this cycle, from the pipes' W registers
   task automatic check_pipes();
     for (int slot = 0; slot < SLOTS; slot++) begin
       int index;
-      index = stage[ST_E7].valid ? stage[ST_E7].vector[slot] : -1;
-      if (fp_vpu_e7[slot].valid === 1'bx) begin
-        report_error($sformatf("fp_vpu_e7[%0d].valid unknown", slot));
+      index = stage[ST_W].valid ? stage[ST_W].vector[slot] : -1;
+      if (fp_vpu_w[slot].valid === 1'bx) begin
+        report_error($sformatf("fp_vpu_w[%0d].valid unknown", slot));
       end else if (index >= 0 && !is_divide(index)) begin
-        check_result(index, $sformatf("fp_vpu_e7[%0d]", slot), fp_vpu_e7[slot]);
-      end else if (fp_vpu_e7[slot].valid === 1'b1) begin
-        report_error($sformatf("fp_vpu_e7[%0d] valid with no FP part in E7", slot));
+        check_result(index, $sformatf("fp_vpu_w[%0d]", slot), fp_vpu_w[slot]);
+      end else if (fp_vpu_w[slot].valid === 1'b1) begin
+        report_error($sformatf("fp_vpu_w[%0d] valid with no FP part in W", slot));
       end
     end
   endtask
@@ -450,7 +450,7 @@ module lod_vpu_fp_tb;
         vpu_fp_e4 = '0;
         repeat (3) begin
           @(negedge clk);
-          if (fp_vpu_e7[0].valid !== 1'b0 || fp_vpu_e7[1].valid !== 1'b0 || fp_vpu_divide.valid !== 1'b0
+          if (fp_vpu_w[0].valid !== 1'b0 || fp_vpu_w[1].valid !== 1'b0 || fp_vpu_divide.valid !== 1'b0
               || fp_vpu_divide_busy !== 1'b0) begin
             report_error("outputs not idle in reset");
           end
@@ -473,7 +473,7 @@ module lod_vpu_fp_tb;
 
       if (trace) begin
         $display("[%0t] valid %b hold %b kill %b e4 %b/%b e7 %b %b divide %b busy %b", $time, issue_pipe.valid,
-                 hold, kill, vpu_fp_e4[0].valid, vpu_fp_e4[1].valid, fp_vpu_e7[0].valid, fp_vpu_e7[1].valid,
+                 hold, kill, vpu_fp_e4[0].valid, vpu_fp_e4[1].valid, fp_vpu_w[0].valid, fp_vpu_w[1].valid,
                  fp_vpu_divide.valid, fp_vpu_divide_busy);
       end
 
