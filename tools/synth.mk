@@ -74,3 +74,15 @@ synth-units:
 	  fi; \
 	done; \
 	exit $$status
+
+# Vector FP lanes, not yet in the core. The lanes are kept as modules for the
+# same reason as the units of the core: built flat, the eight repeated FMA
+# lanes were timed over 3 ns short of what they reach in place.
+VPU_FP_SYN_SOURCES = $(filter-out rtl/lod_fpu.sv,$(filter rtl/lod_pkg.sv rtl/lod_fpu%,$(shell cat $(CORE_FILES)))) \
+  $(shell cat rtl/lod_vpu_fp.f)
+
+.PHONY: synth-vpu-fp
+synth-vpu-fp:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(call syn_run,lod_vpu_fp,$(SYN_BUILD)/vpu_fp,$(ROOT)/syn/lod_unit.sdc,$(VPU_FP_SYN_SOURCES),lod_fpu_pipe)
+	@cat $(SYN_BUILD)/vpu_fp/summary.txt
