@@ -2459,14 +2459,14 @@ builds right after its install step.
 Unit testbenches and the native reference model
 -----------------------------------------------
 
-Two units get a testbench of their own, the FPU and the native decoder, because
-both have a large input space that the top-level tests reach only slowly. A
-third bench checks the native reference model, which the top-level testbench
-uses once native mode runs. All three are written from the interface
-specification, the microarchitecture description and the native code contract,
-never from the RTL, and their expected values come from an independent
-implementation: Berkeley SoftFloat for the FPU and our own reference decoder
-for ``lod_ndec``.
+Three units get a testbench of their own, the FPU, the FP lanes of the vector
+unit and the native decoder, because each has a large input space that the
+top-level tests reach only slowly. A fourth bench checks the native reference
+model, which the top-level testbench uses once native mode runs. All four are
+written from the interface specification, the microarchitecture description
+and the native code contract, never from the RTL, and their expected values
+come from an independent implementation: Berkeley SoftFloat for the FPU and the
+vector FP lanes, and our own reference decoder for ``lod_ndec``.
 
 FPU testbench
 ^^^^^^^^^^^^^
@@ -2594,6 +2594,56 @@ issues work in the first cycle after it.
 
 The log ends with a table of vectors checked, wrong and missing per operation
 and format.
+
+Vector FP lanes testbench
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The bench of the vector FP lanes (``dv/unit/vpu_fp``) drives ``lod_vpu_fp`` the
+way the FPU bench drives ``lod_fpu``, with the same pipeline driver, holds,
+kills and reset in mid-traffic, and with the checker bound. A bundle holds up to
+two parts, one per pipe, and a divide part only goes to V0. The bench decodes
+each part from its RVV fields with ``vfp_decode``, so the decode of every listed
+instruction is checked too.
+
+``vpu_fp_vectors.py`` writes one line per part: the instruction's funct6,
+funct3, vs1 and vm fields, SEW, part, half, ``frm``, the four operands, the
+mask and body bits, and the expected write, destination and flags. The
+expected values are built element by element from SoftFloat as the V extension
+defines each instruction, with the RISC-V rules of the FPU vectors on top. The
+script knows nothing of the lanes, so the operand order of the FMA forms, the
+widening of single operands, the placement of compare bits and narrowed
+halves, and the undisturbed inactive elements are all checked against its own
+reading of the specification.
+
+* Widening forms convert their single operands with ``f32_to_f64`` and add the
+  conversion's flags, so a signalling NaN operand raises NV as the widening
+  operation does.
+* ``vfncvt.rod.f.f.w`` is rounded towards zero and gets its last bit set when
+  the conversion is inexact, which is the definition of rounding to odd.
+* ``vfrec7`` and ``vfrsqrt7`` follow the definition and the two tables of the
+  specification, typed into the script. The generator of the RTL table
+  computes its entries from the error bound instead, so the two are
+  independent.
+* The scalar of a ``.vf`` form at SEW 32 is not NaN-boxed in one part in
+  twenty.
+
+The first seed adds, for every instruction at every SEW it has and in every
+rounding mode, six parts with random corner operands, one with every element
+active and unmasked, and one with an empty body, and then parts that walk the
+estimate tables over the extreme exponents and every subnormal leading-zero
+count. Every seed adds 6,000 random parts. The third seed runs with kills ten
+times as often, holds more than twice as often and operands late in E4 twice
+as often (``+kill=40 +hold=150 +wait=400``), so that many divide parts are
+aborted while they iterate.
+
+The bench checks each pipe part on its pipe while its bundle is in W and each
+divide part as its bundle leaves W, where the bundle is held until the divide result is valid. It
+prints the parts checked and wrong per instruction and SEW, and for the divide
+parts the cycles from E4 to the end of W per active element (hold cycles in W
+included, so it is an upper bound on the cycles per element of the
+microarchitecture description). ``+vectors=FILE`` and ``+names=FILE`` name the
+vector file and the instruction list; the other plusargs are those of the FPU
+bench.
 
 Native decoder testbench
 ^^^^^^^^^^^^^^^^^^^^^^^^
