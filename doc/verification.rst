@@ -2627,6 +2627,10 @@ reading of the specification.
 * The scalar of a ``.vf`` form at SEW 32 is not NaN-boxed in one part in
   twenty.
 
+The generator prints how many parts raise each flag; the first seed has about
+1,900 parts that raise NV, 600 OF, 230 UF and 5,400 NX, but only 7 that raise
+DZ, because only divides and the estimates of a zero raise it.
+
 The first seed adds, for every instruction at every SEW it has and in every
 rounding mode, six parts with random corner operands, one with every element
 active and unmasked, and one with an empty body, and then parts that walk the
@@ -2638,8 +2642,10 @@ aborted while they iterate.
 
 The bench checks each pipe part on its pipe while its bundle is in W and each
 divide part as its bundle leaves W, where the bundle is held until the divide result is valid. It
-prints the parts checked and wrong per instruction and SEW, and for the divide
-parts the cycles from E4 to the end of W per active element (hold cycles in W
+prints the parts checked and wrong per instruction and SEW, the number of
+divide parts killed while the divider was busy (71, 36 and 975 on the three
+seeds), and for the divide parts the cycles from E4 to the end of W per active
+element (hold cycles in W
 included, so it is an upper bound on the cycles per element of the
 microarchitecture description). ``+vectors=FILE`` and ``+names=FILE`` name the
 vector file and the instruction list; the other plusargs are those of the FPU

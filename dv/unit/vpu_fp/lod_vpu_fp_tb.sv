@@ -73,6 +73,8 @@ module lod_vpu_fp_tb;
   int unsigned  checked_per[MAX_NAMES][2];
   int unsigned  failed_per[MAX_NAMES][2];
   int unsigned  kill_count;
+  int unsigned  divide_abort_count;
+  bit           divide_busy_sampled;
   int unsigned  hold_count;
   int unsigned  cycle_count;
   int unsigned  idle_cycles;
@@ -364,7 +366,10 @@ module lod_vpu_fp_tb;
   task automatic advance(bit [NUM_STAGES-1:0] hold, bit [NUM_STAGES-1:0] kill, bit allow_new);
     stage_t next[NUM_STAGES];
     for (int s = NUM_STAGES - 1; s >= 0; s--) begin
-      if (kill[s] && stage[s].valid) requeue(stage[s]);
+      if (kill[s] && stage[s].valid) begin
+        if (stage[s].divide_started && divide_busy_sampled) divide_abort_count++;
+        requeue(stage[s]);
+      end
     end
 
     if (stage[ST_E4].valid && !hold[ST_E4] && !kill[ST_E4] && stage[ST_E4].divide) begin
@@ -467,6 +472,7 @@ module lod_vpu_fp_tb;
       #1;
       check_pipes();
       check_divide(hold, kill);
+      divide_busy_sampled = fp_vpu_divide_busy === 1'b1;
 
       if (!have_work() && pipeline_empty()) break;
       allow_new = have_work() && !chance(bubble_permille);
@@ -494,8 +500,8 @@ module lod_vpu_fp_tb;
     end
 
     // Summary
-    $display("cycles %0d, parts %0d, checked %0d, cycles with a hold %0d, kills %0d", cycle_count,
-             vectors.size(), checked_count, hold_count, kill_count);
+    $display("cycles %0d, parts %0d, checked %0d, cycles with a hold %0d, kills %0d, divide parts killed %0d",
+             cycle_count, vectors.size(), checked_count, hold_count, kill_count, divide_abort_count);
     for (int sew = 0; sew < 2; sew++) begin
       if (divide_parts[sew] != 0) begin
         $display("divide SEW %0d: %0d parts, %0d active elements, %0d cycles from E4, worst %0d cycles per element",

@@ -448,6 +448,7 @@ class Writer:
     def __init__(self, rng):
         self.rng = rng
         self.lines = []
+        self.flag_counts = [0] * 5
 
     def add(self, index, sew, rm, vs2=None, vs1=None, scalar=None, old=None, mask=None, body=None, vm=None,
             part=None, half=None):
@@ -469,6 +470,9 @@ class Writer:
         if half is None:
             half = part & 1 if ins["shape"] != "same" else rng.randrange(2)
         write, data, flags = part_result(ins, sew, part, half, rm, vs2, vs1, scalar, old, mask, body, vm)
+        for bit in range(5):
+            if flags >> bit & 1:
+                self.flag_counts[bit] += 1
         self.lines.append("%x %x %x %x %x %x %x %x %x %032x %032x %016x %032x %x %x %x %032x %02x" % (
             index, ins["funct6"], ins["funct3"], ins["vs1"], vm, int(sew == 64), part, half, rm,
             vs2, vs1, scalar, old, mask, body, write, data, flags))
@@ -534,7 +538,8 @@ def main():
     if args.names:
         with open(args.names, "w") as handle:
             handle.write("\n".join(ins["name"] for ins in INSTRUCTIONS) + "\n")
-    print("%s: %d parts" % (args.output, len(writer.lines)))
+    print("%s: %d parts; parts raising NV %d, DZ %d, OF %d, UF %d, NX %d" % (
+        args.output, len(writer.lines), *reversed(writer.flag_counts)))
 
 
 if __name__ == "__main__":
