@@ -2628,8 +2628,10 @@ reading of the specification.
   twenty.
 
 The generator prints how many parts raise each flag; the first seed has about
-1,900 parts that raise NV, 600 OF, 230 UF and 5,400 NX, but only 7 that raise
-DZ, because only divides and the estimates of a zero raise it.
+1,900 parts that raise NV, 600 OF, 230 UF and 5,400 NX. Only divides and the
+estimates of a zero raise DZ, so the first seed adds parts of every divide
+form and both estimates with zero divisors or inputs, at both SEWs and in every
+rounding mode.
 
 The first seed adds, for every instruction at every SEW it has and in every
 rounding mode, six parts with random corner operands, one with every element

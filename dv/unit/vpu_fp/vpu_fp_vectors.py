@@ -489,6 +489,20 @@ def directed(writer, rng, per_mode):
                 writer.add(index, sew, rm, mask=0xF, body=0xF, vm=ins["vm_fixed"] if ins["vm_fixed"] is not None else 1)
                 # Nothing in the body: no write, no flags
                 writer.add(index, sew, rm, body=0)
+    # Zero divisors and estimates of zero: divide by zero in every element
+    by_name = {ins["name"]: i for i, ins in enumerate(INSTRUCTIONS)}
+    for sew in (32, 64):
+        zeros = [0, 1 << (sew - 1)]
+        per_reg = 128 // sew
+        zero_reg = sum(rng.choice(zeros) << (sew * j) for j in range(per_reg))
+        scalar = rng.choice(zeros) | (BOX if sew == 32 else 0)
+        for rm in range(5):
+            writer.add(by_name["vfdiv.vv"], sew, rm, vs1=zero_reg, mask=0xF, body=0xF, vm=1)
+            writer.add(by_name["vfdiv.vf"], sew, rm, scalar=scalar, mask=0xF, body=0xF, vm=1)
+            writer.add(by_name["vfrdiv.vf"], sew, rm, vs2=zero_reg, mask=0xF, body=0xF, vm=1)
+            writer.add(by_name["vfrec7.v"], sew, rm, vs2=zero_reg, mask=0xF, body=0xF, vm=1)
+            writer.add(by_name["vfrsqrt7.v"], sew, rm, vs2=zero_reg, mask=0xF, body=0xF, vm=1)
+
     # Estimates over every exponent near the ends and every table index
     for name in ("vfrec7.v", "vfrsqrt7.v"):
         index = [i for i, ins in enumerate(INSTRUCTIONS) if ins["name"] == name][0]
