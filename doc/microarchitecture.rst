@@ -1856,11 +1856,13 @@ this mapping every destination bit chooses between at most three sources in W
 destination), with selects taken from registers only.
 
 Synthesized alone at the slow corner (``make synth-vpu-fp``, lanes kept as
-modules), ``lod_vpu_fp`` has 192,463 cells and 14,622 flops and misses the
-2,500 ps clock by 22 ps in the estimate. The worst paths are the lane's E4
-product tree behind the operand select, where the widening shift still lies in
-front of the lane, and the lane result into the W register. Both are listed in
-the known failures.
+modules), ``lod_vpu_fp`` has 194,564 cells and 14,622 flops and misses the
+2,500 ps clock by 19 ps in the estimate. The worst path is the lane result into
+the W register, where the estimate places a buffer at the kept lane's output,
+and the next is the operand select in front of the lane's E4 product tree
+(7 ps short at the lane boundary, 2 ps to spare inside the lane). The widening
+normalize uses a one-hot leading-one select instead of a count and a shifter
+to keep that path short. The miss is listed in the known failures.
 
 Beside the lanes, a side register carries the part from E4 to W: the old
 destination with the estimate results already in place, a take bit per lane,

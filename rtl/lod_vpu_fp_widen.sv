@@ -32,7 +32,26 @@ module lod_vpu_fp_widen (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign normalized = fraction << (zeros + COUNT_W'(1));
+  // The shifted fraction comes from a one-hot leading-one select rather than
+  // from the count, because it feeds the lanes' product tree in the same cycle
+  logic [FRAC_W-1:0] above;
+  logic [FRAC_W-1:0] leading;
+
+  always_comb begin
+    above[FRAC_W-1] = 1'b0;
+    for (int p = FRAC_W - 2; p >= 0; p--) begin
+      above[p] = above[p+1] | fraction[p+1];
+    end
+    leading = fraction & ~above;
+    for (int k = 0; k < FRAC_W; k++) begin
+      normalized[k] = 1'b0;
+      for (int p = FRAC_W - 1 - k; p < FRAC_W; p++) begin
+        if (p + k >= FRAC_W) begin
+          normalized[k] = normalized[k] | (leading[p] & fraction[p+k-FRAC_W]);
+        end
+      end
+    end
+  end
 
   always_comb begin
     if (&exponent) begin
