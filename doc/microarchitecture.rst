@@ -1714,8 +1714,8 @@ and ``lod_vpu`` instantiates it. It is not yet connected in ``lod_core``, so
 
 The pipe registers the lane results and the part record at the end of E7 and
 merges them into the old destination in W, so its result (``fp_vpu_w``) comes
-from flops plus one AND-OR level and serves as the W stage of the vector
-result for the write register and the bypass. ``lod_vpu`` must not register it
+from flops through a few levels of selects and serves as the W stage of the
+vector result for the write register and the bypass. ``lod_vpu`` must not register it
 again.
 
 Lane operations
@@ -1856,13 +1856,16 @@ this mapping every destination bit chooses between at most three sources in W
 destination), with selects taken from registers only.
 
 Synthesized alone at the slow corner (``make synth-vpu-fp``, lanes kept as
-modules), ``lod_vpu_fp`` has 194,564 cells and 14,622 flops and misses the
-2,500 ps clock by 19 ps in the estimate. The worst path is the lane result into
-the W register, where the estimate places a buffer at the kept lane's output,
-and the next is the operand select in front of the lane's E4 product tree
-(7 ps short at the lane boundary, 2 ps to spare inside the lane). The widening
-normalize uses a one-hot leading-one select instead of a count and a shifter
-to keep that path short. The miss is listed in the known failures.
+modules), ``lod_vpu_fp`` has 186,681 cells and 15,048 flops and meets the
+2,500 ps clock with 3 ps to spare in the estimate, less than the 50 ps that
+the synthesis notes call safe for a unit run alone. The worst paths are the
+operand select in front of the lane's E4 product tree and the lane result into
+the W register. Three choices keep them short: the widening normalize uses a
+one-hot leading-one select instead of a count and a shifter, the half and
+scalar selects come after the widening, and the lane results go into W flops
+without a load enable (``lane_fresh_w``), with a second copy
+(``lane_held_w``) taken after the first W cycle for a bundle that W holds.
+No layout was run.
 
 Beside the lanes, a side register carries the part from E4 to W: the old
 destination with the estimate results already in place, a take bit per lane,

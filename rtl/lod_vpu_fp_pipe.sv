@@ -97,9 +97,14 @@ module lod_vpu_fp_pipe
   end
 
   // W register: the lane results as they leave E7 and the part record. The
-  // lanes finish late in E7, so the merge below is done in W from flops.
+  // lanes finish late in E7, so the lane results go into flops with no load
+  // enable (lane_fresh_w) and are copied into lane_held_w after their first
+  // cycle in W; the merge below is done in W from flops.
   logic                   live_e7;
   logic                   valid_w;
+  logic                   fresh_w;
+  fp_result_t [LANES-1:0] lane_fresh_w;
+  fp_result_t [LANES-1:0] lane_held_w;
   fp_result_t [LANES-1:0] lane_result_w;
   vfp_side_t              side_w;
 
@@ -109,19 +114,28 @@ module lod_vpu_fp_pipe
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_w <= 1'b0;
-    end else if (!issue_pipe.hold[ST_W]) begin
-      valid_w <= live_e7;
-    end else if (issue_pipe.kill[ST_W]) begin
-      valid_w <= 1'b0;
+      fresh_w <= 1'b0;
+    end else begin
+      fresh_w <= ~issue_pipe.hold[ST_W];
+      if (!issue_pipe.hold[ST_W]) begin
+        valid_w <= live_e7;
+      end else if (issue_pipe.kill[ST_W]) begin
+        valid_w <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
+    lane_fresh_w <= lane_result_e7;
+    if (fresh_w) begin
+      lane_held_w <= lane_fresh_w;
+    end
     if (live_e7 && !issue_pipe.hold[ST_W]) begin
-      lane_result_w <= lane_result_e7;
       side_w <= side_e7;
     end
   end
+
+  assign lane_result_w = fresh_w ? lane_fresh_w : lane_held_w;
 
   // W: lane results into the old destination. Lane k writes word k, or a
   // double into words k and k + 1
