@@ -1,12 +1,10 @@
-// E4 of a vector FP pipe. It picks each element's operands out of the part,
-// unboxes the scalar, widens single operands exactly, and turns the vector
-// operation into one scalar FMA pipe request per lane. Lane k computes the
-// element whose result lands in 32-bit word k of the destination: a double
-// element j goes to lane 2j and a narrowed element j to lane 2 * half + j. A
-// compare at SEW 64 uses lane 2 * part[0] + j, so that every mask bit b comes
-// from lane b % 4.
-// The estimates are computed here in full and written into the side record
-// that goes to E7 beside the lanes.
+// E4 of a vector FP pipe: each element's operands are picked out of the part,
+// the scalar is unboxed and single operands are widened exactly, and the
+// vector operation becomes one scalar FMA request per lane. Lane k computes
+// the element whose result lands in word k of the destination (a double
+// element j in lane 2j, a narrowed one in lane 2 * half + j, a SEW 64 compare
+// in lane 2 * part[0] + j, so that mask bit b comes from lane b % 4). The
+// estimates are computed here in full and written into the side record.
 module lod_vpu_fp_operands
   import lod_pkg::*;
   import lod_vpu_fp_pkg::*;
@@ -295,9 +293,8 @@ module lod_vpu_fp_operands
     side_e4.mask_group = sew64 ? {1'b0, request_e4.part[PART_W-1:1]} : request_e4.part;
 
     if (compare) side_e4.place = PLACE_MASK;
-    else if (narrow) side_e4.place = PLACE_NARROW;
-    else if (quad) side_e4.place = PLACE_32;
-    else side_e4.place = PLACE_64;
+    else if (quad || narrow) side_e4.place = PLACE_WORD;
+    else side_e4.place = PLACE_DOUBLE;
 
     side_e4.take = lane_active & {LANES{lane_op}};
 

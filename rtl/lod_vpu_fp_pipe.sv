@@ -1,9 +1,8 @@
-// FP datapath of one vector pipe (V0 or V1), E4 to E7. Four scalar FMA pipes
-// work as lanes on the elements of one part, under the same stage control as
-// the rest of the pipeline. The side record travels beside them from E4 and
-// takes the lane results into the old destination: elements in place,
-// narrowed halves, or compare bits at the part's mask positions. The lane
-// results and the record are registered at the end of E7 and merged in W.
+// FP datapath of one vector pipe (V0 or V1). Four scalar FMA pipes work as
+// lanes on the elements of one part under the pipeline's stage control, and a
+// side record of the part travels beside them from E4. The lane results and
+// the record are registered at the end of E7 and merged into the old
+// destination in W: elements in place, or compare bits at the mask positions.
 module lod_vpu_fp_pipe
   import lod_pkg::*;
   import lod_vpu_fp_pkg::*;
@@ -153,7 +152,7 @@ module lod_vpu_fp_pipe
   always_comb begin
     for (int w = 0; w < WORDS; w++) begin
       word_low_w[w] = side_w.take[w] & (side_w.place != PLACE_MASK);
-      word_high_w[w] = (w % 2 == 1) & (side_w.place == PLACE_64) & side_w.take[w-(w%2)];
+      word_high_w[w] = (w % 2 == 1) & (side_w.place == PLACE_DOUBLE) & side_w.take[w-(w%2)];
       word_base_w[w] = ~word_low_w[w] & ~word_high_w[w];
     end
     for (int b = 0; b < 32; b++) begin

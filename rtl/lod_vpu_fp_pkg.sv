@@ -89,12 +89,12 @@ package lod_vpu_fp_pkg;
     logic [4:0]      flags;
   } vfp_result_t;
 
-  // Where the lane results go in the destination
+  // Where the lane results go: lane k into word k, a double from lane k into
+  // words k and k + 1, or compare bits into the mask
   typedef enum logic [1:0] {
-    PLACE_32     = 2'd0,
-    PLACE_64     = 2'd1,
-    PLACE_NARROW = 2'd2,
-    PLACE_MASK   = 2'd3
+    PLACE_WORD   = 2'd0,
+    PLACE_DOUBLE = 2'd1,
+    PLACE_MASK   = 2'd2
   } vfp_place_e;
 
   // Part record beside the lanes from E4 to E7: the old destination with the
