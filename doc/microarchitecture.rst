@@ -1879,7 +1879,8 @@ smallest subnormal.
 Synthesized alone at the slow corner (``make synth-vpu-fp``, lanes kept as
 modules), ``lod_vpu_fp`` has 198,859 cells and 15,048 flops and meets the
 2,500 ps clock with 0.5 ps to spare in the estimate, far less than the 50 ps
-that the synthesis notes call safe for a unit run alone. The worst paths are the
+that the synthesis notes call safe for a unit run alone (netlist without
+buffering: -608 ps, where ``lod_fpu`` alone gives -211 ps). The worst paths are the
 operand select in front of the lane's E4 product tree and the lane result into
 the W register. Three choices keep them short: the widening normalize uses a
 one-hot leading-one select instead of a count and a shifter, the half and

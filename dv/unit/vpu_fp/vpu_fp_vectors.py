@@ -156,8 +156,9 @@ def arith(name, fmt, operands):
 
 
 def widen(bits):
+    """Exact single to double; a signalling NaN comes back quiet with NV in the flags."""
     value, flags = run(sf.f32_to_f64, to_float(FMT_S, bits))
-    return from_float(value) if not is_nan(FMT_S, bits) else (bits & SIGN[FMT_S]) << 32 | 0x7FF << 52 | (bits & 0x7FFFFF) << 29, flags
+    return from_float(value), flags
 
 
 def to_int(fmt, bits, width, unsigned, rm):
