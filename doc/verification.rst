@@ -2637,7 +2637,9 @@ The first seed adds, for every instruction at every SEW it has and in every
 rounding mode, six parts with random corner operands, one with every element
 active and unmasked, and one with an empty body, and then parts that walk the
 estimate tables over the extreme exponents and every subnormal leading-zero
-count. Every seed adds 6,000 random parts. The third seed runs with kills ten
+count. Every seed adds 6,000 random parts. The second seed starts ``lod_vpu_fp``
+from random two-state flop values, so nothing may depend on an initial value
+that reset does not set. The third seed runs with kills ten
 times as often, holds more than twice as often and operands late in E4 twice
 as often (``+kill=40 +hold=150 +wait=400``), so that many divide parts are
 aborted while they iterate.

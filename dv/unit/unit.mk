@@ -113,8 +113,9 @@ unit-fetch-itlb:
 	} > $(UNIT_RESULTS)/$@.log 2>&1; $(call unit_verdict,$@)
 
 # Vector FP lanes: part vectors from the SoftFloat reference, every instruction
-# at every SEW and rounding mode with the first seed; the third seed kills and
-# holds far more often
+# at every SEW and rounding mode with the first seed; the second seed starts
+# the unit from random flop values, and the third kills and holds far more
+# often
 VPU_FP_RTL_FILES ?= $(filter-out rtl/lod_fpu.sv,$(filter rtl/lod_pkg.sv rtl/lod_fpu%,$(UNIT_DESIGN_FILES))) \
   -f rtl/lod_vpu_fp.f -f rtl/lod_vpu_fp_checkers.f
 UNIT_VPU_FP_SEEDS ?= 1 2 3
@@ -132,6 +133,8 @@ $(UNIT_VPU_FP_RUNS): unit-vpu-fp-s%:
 	@{ python3 dv/unit/vpu_fp/vpu_fp_vectors.py --seed $* --random $(UNIT_VPU_FP_RANDOM) \
 	    $(if $(filter 1,$*),--directed $(UNIT_VPU_FP_DIRECTED)) --output $(UNIT_BUILD)/vpu_fp/seed$*.vec \
 	    --names $(UNIT_BUILD)/vpu_fp/seed$*.names && \
+	  $(if $(filter 2,$*),$(call sim_run_random,$(VPU_FP_RTL_FILES) dv/unit/vpu_fp/lod_vpu_fp_tb.sv \
+	    +vectors=$(UNIT_BUILD)/vpu_fp/seed$*.vec +names=$(UNIT_BUILD)/vpu_fp/seed$*.names,lod_vpu_fp_tb,$*,lod_vpu_fp), \
 	  $(call sim_run,$(VPU_FP_RTL_FILES) dv/unit/vpu_fp/lod_vpu_fp_tb.sv +vectors=$(UNIT_BUILD)/vpu_fp/seed$*.vec \
-	    +names=$(UNIT_BUILD)/vpu_fp/seed$*.names $(call unit_vpu_fp_knobs,$*),lod_vpu_fp_tb,$*); \
+	    +names=$(UNIT_BUILD)/vpu_fp/seed$*.names $(call unit_vpu_fp_knobs,$*),lod_vpu_fp_tb,$*)); \
 	} > $(UNIT_RESULTS)/$@.log 2>&1; $(call unit_verdict,$@)
