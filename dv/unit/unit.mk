@@ -116,7 +116,7 @@ unit-fetch-itlb:
 # at every SEW and rounding mode with the first seed; the second seed starts
 # the unit from random flop values, and the third kills and holds far more
 # often
-VPU_FP_RTL_FILES ?= $(filter-out rtl/lod_fpu.sv,$(filter rtl/lod_pkg.sv rtl/lod_fpu%,$(UNIT_DESIGN_FILES))) \
+VPU_FP_RTL_FILES ?= $(filter-out rtl/lod_fpu.sv rtl/lod_fpu_checker.sv,$(filter rtl/lod_pkg.sv rtl/lod_fpu%,$(UNIT_DESIGN_FILES))) \
   -f rtl/lod_vpu_fp.f -f rtl/lod_vpu_fp_checkers.f
 UNIT_VPU_FP_SEEDS ?= 1 2 3
 UNIT_VPU_FP_RANDOM ?= 6000

@@ -510,7 +510,10 @@ module lod_vpu_fp_tb;
     end
     $display("  instruction          checked S / D    wrong S / D");
     for (int i = 0; i < int'(name_count); i++) begin
-      $display("  %-20s %7d %7d  %5d %5d", names[i], checked_per[i][0], checked_per[i][1], failed_per[i][0],
+      string padded;
+      padded = names[i];
+      while (padded.len() < 20) padded = {padded, " "};
+      $display("  %s %7d %7d  %5d %5d", padded, checked_per[i][0], checked_per[i][1], failed_per[i][0],
                failed_per[i][1]);
     end
     if (checked_count != vectors.size()) begin
