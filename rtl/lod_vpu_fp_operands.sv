@@ -22,6 +22,7 @@ module lod_vpu_fp_operands
 
   vfp_uop_t uop;
   logic     sew64;
+  logic     sew16;
   logic     same;
   logic     narrow;
   logic     estimate;
@@ -31,6 +32,7 @@ module lod_vpu_fp_operands
 
   assign uop = request_e4.uop;
   assign sew64 = request_e4.sew == VFP_SEW64;
+  assign sew16 = request_e4.sew == VFP_SEW16;
   assign same = uop.shape == VFP_SAME;
   assign narrow = uop.shape == VFP_NARROW;
   assign estimate = (uop.op == VFP_REC7) | (uop.op == VFP_RSQRT7);
@@ -50,8 +52,8 @@ module lod_vpu_fp_operands
 
   assign compare = (uop.op == VFP_EQ) | (uop.op == VFP_NE) | (uop.op == VFP_LT) | (uop.op == VFP_LE)
                    | (uop.op == VFP_GT) | (uop.op == VFP_GE);
-  assign quad = same & ~sew64;
-  assign paired = narrow | (compare & sew64);
+  assign quad = (same & ~sew64) | sew16;
+  assign paired = (narrow & ~sew16) | (compare & sew64);
   assign pair_half = narrow ? request_e4.half : request_e4.part[0];
   assign in_part = quad ? 4'b1111 : 4'b0011;
 
@@ -130,6 +132,17 @@ module lod_vpu_fp_operands
     end
   end
 
+  // 16-bit integer sources of a widening conversion at SEW 16, from one half
+  logic [LANES-1:0][31:0] vs2_half;
+
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      logic [15:0] value;
+      value = request_e4.vs2[16*(4*int'(request_e4.half)+k)+:16];
+      vs2_half[k] = (uop.op == VFP_CVT_F_X) ? {{16{value[15]}}, value} : {16'h0, value};
+    end
+  end
+
   // Estimates at both widths
   logic [LANES-1:0][31:0] single_estimate;
   logic [LANES-1:0][4:0]  single_estimate_flags;
@@ -187,12 +200,16 @@ module lod_vpu_fp_operands
         xd = old_double[j[0]];
       end
 
-      // Conversions read vs2 at its own width
+      // Conversions read vs2 at its own width; a 16-bit integer is extended
+      // to the 32 bits that the lane converts from
       case (uop.shape)
         VFP_SAME:   source = x2;
-        VFP_NARROW: source = vs2_double[j[0]];
+        VFP_NARROW: source = sew16 ? (BOX | 64'(request_e4.vs2[32*k+:32])) : vs2_double[j[0]];
         default:    source = BOX | 64'(vs2_single[j]);
       endcase
+      if (sew16 && (uop.shape == VFP_WIDE)) begin
+        source = 64'(vs2_half[k]);
+      end
 
       pick = request_e4.mask[j] ? x1 : x2;
 
@@ -274,6 +291,9 @@ module lod_vpu_fp_operands
           lane.uop.fp.fmt = narrow ? FMT_S : FMT_D;
         end
         lane.uop.fp.src_fmt = narrow ? FMT_D : FMT_S;
+        if (sew16) begin
+          lane.uop.fp.fmt = FMT_S;
+        end
       end else if (convert) begin
         lane.uop.fp.int_unsigned = (uop.op == VFP_CVT_XU_F) | (uop.op == VFP_CVT_F_XU);
         lane.uop.fp.int_long = sew64;
@@ -290,9 +310,12 @@ module lod_vpu_fp_operands
     side_e4.base = request_e4.old;
     side_e4.invert = uop.op == VFP_NE;
     side_e4.rod = uop.rod;
+    side_e4.half = request_e4.half;
+    side_e4.int_signed = uop.op == VFP_CVT_X_F;
     side_e4.mask_group = sew64 ? {1'b0, request_e4.part[PART_W-1:1]} : request_e4.part;
 
     if (compare) side_e4.place = PLACE_MASK;
+    else if (sew16 && narrow) side_e4.place = PLACE_HALF;
     else if (quad || narrow) side_e4.place = PLACE_WORD;
     else side_e4.place = PLACE_DOUBLE;
 

@@ -149,9 +149,35 @@ module lod_vpu_fp_pipe
   logic [VLEN-1:0]        data_w;
   logic [4:0]             flags_w;
 
+  // 16-bit results: the lane converted to 32 bits, so a value out of the
+  // 16-bit range saturates here and raises NV alone
+  logic [LANES-1:0][15:0] half_value_w;
+  logic [LANES-1:0][4:0]  lane_flags_w;
+
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      logic [31:0] value;
+      logic        high;
+      logic        low;
+      value = lane_result_w[k].data[31:0];
+      if (side_w.int_signed) begin
+        high = $signed(value) > 32'sd32767;
+        low = $signed(value) < -32'sd32768;
+      end else begin
+        high = value > 32'd65535;
+        low = 1'b0;
+      end
+      half_value_w[k] = high ? (side_w.int_signed ? 16'h7fff : 16'hffff) : low ? 16'h8000 : value[15:0];
+      lane_flags_w[k] = lane_result_w[k].flags;
+      if ((side_w.place == PLACE_HALF) && (high || low)) begin
+        lane_flags_w[k] = 5'b10000;
+      end
+    end
+  end
+
   always_comb begin
     for (int w = 0; w < WORDS; w++) begin
-      word_low_w[w] = side_w.take[w] & (side_w.place != PLACE_MASK);
+      word_low_w[w] = side_w.take[w] & (side_w.place != PLACE_MASK) & (side_w.place != PLACE_HALF);
       word_high_w[w] = (w % 2 == 1) & (side_w.place == PLACE_DOUBLE) & side_w.take[w-(w%2)];
       word_base_w[w] = ~word_low_w[w] & ~word_high_w[w];
     end
@@ -182,12 +208,17 @@ module lod_vpu_fp_pipe
         data_w[b] = compare_w[b%LANES];
       end
     end
+    for (int k = 0; k < LANES; k++) begin
+      if ((side_w.place == PLACE_HALF) && side_w.take[k]) begin
+        data_w[16*(4*int'(side_w.half)+k)+:16] = half_value_w[k];
+      end
+    end
   end
 
   always_comb begin
     flags_w = side_w.flags;
     for (int k = 0; k < LANES; k++) begin
-      flags_w = flags_w | ({5{side_w.take[k]}} & lane_result_w[k].flags);
+      flags_w = flags_w | ({5{side_w.take[k]}} & lane_flags_w[k]);
     end
   end
 

@@ -51,9 +51,11 @@ package lod_vpu_fp_pkg;
     VFP_NARROW = 2'd3
   } vfp_shape_e;
 
-  typedef enum logic {
-    VFP_SEW32 = 1'b0,
-    VFP_SEW64 = 1'b1
+  // SEW 16 only for the conversions between 16-bit integers and single
+  typedef enum logic [1:0] {
+    VFP_SEW32 = 2'd0,
+    VFP_SEW64 = 2'd1,
+    VFP_SEW16 = 2'd2
   } vfp_sew_e;
 
   typedef struct packed {
@@ -90,11 +92,13 @@ package lod_vpu_fp_pkg;
   } vfp_result_t;
 
   // Where the lane results go: lane k into word k, a double from lane k into
-  // words k and k + 1, or compare bits into the mask
+  // words k and k + 1, compare bits into the mask, or a 16-bit integer from
+  // lane k into halfword 4 * half + k
   typedef enum logic [1:0] {
     PLACE_WORD   = 2'd0,
     PLACE_DOUBLE = 2'd1,
-    PLACE_MASK   = 2'd2
+    PLACE_MASK   = 2'd2,
+    PLACE_HALF   = 2'd3
   } vfp_place_e;
 
   // Part record beside the lanes from E4 to E7: the old destination with the
@@ -106,6 +110,8 @@ package lod_vpu_fp_pkg;
     logic [4:0]       flags;
     vfp_place_e       place;
     logic [PART_W-1:0] mask_group;
+    logic              half;
+    logic              int_signed;
     logic             invert;
     logic             rod;
   } vfp_side_t;

@@ -14,7 +14,7 @@ module lod_vpu_fp_tb;
     logic [2:0]       funct3;
     logic [4:0]       vs1_field;
     logic             vm;
-    logic             sew64;
+    logic [1:0]       sew;
     logic [2:0]       part;
     logic             half;
     logic [2:0]       frm;
@@ -70,8 +70,8 @@ module lod_vpu_fp_tb;
   int unsigned  checked_count;
   int unsigned  error_count;
   int unsigned  reported;
-  int unsigned  checked_per[MAX_NAMES][2];
-  int unsigned  failed_per[MAX_NAMES][2];
+  int unsigned  checked_per[MAX_NAMES][3];
+  int unsigned  failed_per[MAX_NAMES][3];
   int unsigned  kill_count;
   int unsigned  divide_abort_count;
   bit           divide_busy_sampled;
@@ -98,6 +98,11 @@ module lod_vpu_fp_tb;
     return $urandom_range(999) < permille;
   endfunction
 
+  // SEW codes of the vector file follow vfp_sew_e
+  function automatic int sew_bits(logic [1:0] code);
+    return (code == 2'(VFP_SEW64)) ? 64 : (code == 2'(VFP_SEW16)) ? 16 : 32;
+  endfunction
+
   function automatic vfp_uop_t decode(part_vector_t v);
     return vfp_decode(v.funct6, v.funct3, v.vs1_field, v.vm);
   endfunction
@@ -108,7 +113,7 @@ module lod_vpu_fp_tb;
 
   function automatic string describe(part_vector_t v);
     return $sformatf("%s sew=%0d part=%0d half=%0d frm=%0d vm=%0d mask=%b body=%b vs2=%h vs1=%h f=%h old=%h",
-                     names[v.index], v.sew64 ? 64 : 32, v.part, v.half, v.frm, v.vm, v.mask, v.body, v.vs2,
+                     names[v.index], sew_bits(v.sew), v.part, v.half, v.frm, v.vm, v.mask, v.body, v.vs2,
                      v.vs1, v.scalar, v.old);
   endfunction
 
@@ -124,10 +129,10 @@ module lod_vpu_fp_tb;
     part_vector_t v;
     v = vectors[index];
     if (result.valid !== 1'b1) begin
-      failed_per[v.index][v.sew64]++;
+      failed_per[v.index][v.sew]++;
       report_error($sformatf("%s: no result for %s", source, describe(v)));
     end else if (result.write !== v.write || (v.write && (result.data !== v.data || result.flags !== v.flags))) begin
-      failed_per[v.index][v.sew64]++;
+      failed_per[v.index][v.sew]++;
       report_error($sformatf("%s: %s expected write %0d %h flags %b seen write %0d %h flags %b", source,
                              describe(v), v.write, v.data, v.flags, result.write, result.data,
                              result.flags));
@@ -164,7 +169,7 @@ module lod_vpu_fp_tb;
     end
     while (!$feof(fd)) begin
       count = $fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n", v.index, v.funct6,
-                      v.funct3, v.vs1_field, v.vm, v.sew64, v.part, v.half, v.frm, v.vs2, v.vs1, v.scalar,
+                      v.funct3, v.vs1_field, v.vm, v.sew, v.part, v.half, v.frm, v.vs2, v.vs1, v.scalar,
                       v.old, v.mask, v.body, v.write, v.data, v.flags);
       if (count == 18) vectors.push_back(v);
       else if (count > 0) begin
@@ -257,7 +262,7 @@ module lod_vpu_fp_tb;
         part_vector_t v;
         v = vectors[stage[ST_E4].vector[slot]];
         request.uop = decode(v);
-        request.sew = v.sew64 ? VFP_SEW64 : VFP_SEW32;
+        request.sew = vfp_sew_e'(v.sew);
         request.part = v.part;
         request.half = v.half;
         request.frm = v.frm;
@@ -346,7 +351,7 @@ module lod_vpu_fp_tb;
       bit sew64;
       index = stage[ST_W].vector[0];
       check_result(index, "fp_vpu_divide", fp_vpu_divide);
-      sew64 = vectors[index].sew64;
+      sew64 = vectors[index].sew == 2'(VFP_SEW64);
       elements = 0;
       for (int j = 0; j < (sew64 ? 2 : 4); j++) begin
         if (vectors[index].body[j] && (vectors[index].vm || vectors[index].mask[j])) elements++;
@@ -384,7 +389,7 @@ module lod_vpu_fp_tb;
         index = stage[ST_W].vector[slot];
         if (index >= 0) begin
           checked_count++;
-          checked_per[vectors[index].index][vectors[index].sew64]++;
+          checked_per[vectors[index].index][vectors[index].sew]++;
         end
       end
     end
@@ -508,13 +513,13 @@ module lod_vpu_fp_tb;
                  sew ? 64 : 32, divide_parts[sew], divide_elements[sew], divide_cycles[sew], divide_worst[sew]);
       end
     end
-    $display("  instruction          checked S / D    wrong S / D");
+    $display("  instruction          checked at SEW 32 / 64 / 16    wrong at SEW 32 / 64 / 16");
     for (int i = 0; i < int'(name_count); i++) begin
       string padded;
       padded = names[i];
       while (padded.len() < 20) padded = {padded, " "};
-      $display("  %s %7d %7d  %5d %5d", padded, checked_per[i][0], checked_per[i][1], failed_per[i][0],
-               failed_per[i][1]);
+      $display("  %s %7d %7d %7d  %5d %5d %5d", padded, checked_per[i][0], checked_per[i][1], checked_per[i][2],
+               failed_per[i][0], failed_per[i][1], failed_per[i][2]);
     end
     if (checked_count != vectors.size()) begin
       report_error($sformatf("%0d of %0d parts completed", checked_count, vectors.size()));

@@ -31,6 +31,11 @@ BOX = 0xFFFFFFFF00000000
 CANONICAL = {FMT_S: 0x7FC00000, FMT_D: 0x7FF8000000000000}
 SIGN = {FMT_S: 1 << 31, FMT_D: 1 << 63}
 NV, DZ, OF, UF, NX = 16, 8, 4, 2, 1
+SEW_CODE = {32: 0, 64: 1, 16: 2}
+
+# Conversions between 16-bit integers and single, the only FP work at SEW 16
+SEW16_NAMES = ("vfwcvt.f.xu.v", "vfwcvt.f.x.v", "vfncvt.xu.f.w", "vfncvt.x.f.w",
+               "vfncvt.rtz.xu.f.w", "vfncvt.rtz.x.f.w")
 
 # Tables of the specification, typed in: the reciprocal table indexed by the
 # seven fraction bits, the square-root table by exponent parity and six bits
@@ -162,6 +167,17 @@ def widen(bits):
 
 
 def to_int(fmt, bits, width, unsigned, rm):
+    if width == 16:
+        # Round to a 32-bit integer; a value outside the 16-bit range is
+        # invalid and saturates, and the flags of the rounding are dropped
+        value, flags = to_int(fmt, bits, 32, unsigned, rm)
+        signed = value - (1 << 32) if not unsigned and value >> 31 else value
+        low, high = (0, 0xFFFF) if unsigned else (-0x8000, 0x7FFF)
+        if signed > high:
+            return high & 0xFFFF, NV
+        if signed < low:
+            return low & 0xFFFF, NV
+        return signed & 0xFFFF, flags
     single = fmt == FMT_S
     if single:
         convert = {(32, 0): sf.f32_to_i32, (64, 0): sf.f32_to_i64, (32, 1): sf.f32_to_ui32, (64, 1): sf.f32_to_ui64}
@@ -187,7 +203,7 @@ def from_int(value, in_width, unsigned, fmt):
         (32, 1): (sf.ui32_to_f32, sf.ui32_to_f64, sf.UInt32), (64, 1): (sf.ui64_to_f32, sf.ui64_to_f64, sf.UInt64),
         (32, 0): (sf.i32_to_f32, sf.i32_to_f64, sf.Int32), (64, 0): (sf.i64_to_f32, sf.i64_to_f64, sf.Int64),
     }
-    to_single, to_double, kind = table[(in_width, unsigned)]
+    to_single, to_double, kind = table[(max(in_width, 32), unsigned)]
     result, flags = run(to_single if single else to_double, kind.from_int(value))
     return from_float(result), flags
 
@@ -342,7 +358,7 @@ def part_result(ins, sew, part, half, rm, vs2, vs1, scalar, old, mask, body, vm)
     shape = ins["shape"]
     name = ins["name"]
     vf = ins["funct3"] == OPFVF
-    count = 4 if (shape == "same" and sew == 32) else 2
+    count = 4 if ((shape == "same" and sew == 32) or sew == 16) else 2
     data = old
     flags = 0
     compare = name.startswith("vmf")
@@ -353,7 +369,13 @@ def part_result(ins, sew, part, half, rm, vs2, vs1, scalar, old, mask, body, vm)
             continue
         # Operand widths by shape
         narrow_index = j if shape == "same" else 2 * half + j
-        if shape == "same":
+        if sew == 16 and shape == "wide":
+            e_vs2 = vs2 >> (16 * (4 * half + j)) & 0xFFFF
+            e_vs1 = e_old = 0
+        elif sew == 16:
+            e_vs2 = vs2 >> (32 * j) & MASK32
+            e_vs1 = e_old = 0
+        elif shape == "same":
             width = sew
             e_vs2 = vs2 >> (width * j) & ((1 << width) - 1)
             e_vs1 = vs1 >> (width * j) & ((1 << width) - 1)
@@ -380,6 +402,11 @@ def part_result(ins, sew, part, half, rm, vs2, vs1, scalar, old, mask, body, vm)
         if compare:
             bit = part * count + j
             data = data & ~(1 << bit) | (result & 1) << bit
+        elif sew == 16 and shape == "wide":
+            data = data & ~(MASK32 << (32 * j)) | (result & MASK32) << (32 * j)
+        elif sew == 16:
+            position = 4 * half + j
+            data = data & ~(0xFFFF << (16 * position)) | (result & 0xFFFF) << (16 * position)
         elif shape == "same":
             width = sew
             data = data & ~(((1 << width) - 1) << (width * j)) | (result & ((1 << width) - 1)) << (width * j)
@@ -419,6 +446,17 @@ def operands(rng, ins, sew):
     shape = ins["shape"]
     narrow_w = 32 if shape != "same" else sew
     integer_source = ".f.x" in name or ".f.xu" in name
+    if sew == 16:
+        if shape == "wide":
+            vs2, old = register(rng, 16, integer=True), register(rng, 32)
+        else:
+            vs2, old = register(rng, 32), register(rng, 16, integer=True)
+            if rng.randrange(2):
+                # Values around the 16-bit limits
+                near = [0x46FFFE00, 0x46FFFF00, 0x47000000, 0xC7000000, 0xC7000080, 0x477FFF00, 0x477FFF80,
+                        0x47800000, 0x477FFFFF & 0xFFFFFF80, 0xBF000000, 0xBF800000, 0x46FFFF80, 0xC7000100]
+                vs2 = sum(rng.choice(near) << (32 * j) for j in range(4))
+        return vs2, register(rng, 32), fp_value(rng, 32) | BOX, old
     if shape == "same":
         vs2 = register(rng, sew, integer_source)
         vs1 = register(rng, sew)
@@ -440,6 +478,8 @@ def operands(rng, ins, sew):
 
 
 def sews(ins):
+    if ins["name"] in SEW16_NAMES:
+        return [16, 32]
     if ins["shape"] != "same":
         return [32]
     return [32, 64]
@@ -475,7 +515,7 @@ class Writer:
             if flags >> bit & 1:
                 self.flag_counts[bit] += 1
         self.lines.append("%x %x %x %x %x %x %x %x %x %032x %032x %016x %032x %x %x %x %032x %02x" % (
-            index, ins["funct6"], ins["funct3"], ins["vs1"], vm, int(sew == 64), part, half, rm,
+            index, ins["funct6"], ins["funct3"], ins["vs1"], vm, SEW_CODE[sew], part, half, rm,
             vs2, vs1, scalar, old, mask, body, write, data, flags))
 
 
