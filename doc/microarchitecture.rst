@@ -1796,7 +1796,8 @@ Field           Meaning
 ==============  =============================================================
 ``valid``       a part is in E4 and its operands are ready
 ``uop``         decoded operation
-``sew``         SEW of ``vtype``, ``VFP_SEW32`` or ``VFP_SEW64``
+``sew``         SEW of ``vtype``: ``VFP_SEW32``, ``VFP_SEW64``, or ``VFP_SEW16``
+                for the conversions between 16-bit integers and single
 ``part``        register of the group (0 to 7)
 ``half``        widening: half of the narrow sources; narrowing: half of
                 the destination
@@ -1818,6 +1819,16 @@ use 64-bit element j. A narrowing part reads 64-bit elements 0 and 1 of
 ``vs2`` and writes elements ``2 * half`` and ``2 * half + 1`` of the 32-bit
 destination. For example, ``vfwadd.vv`` with LMUL = 1 cracks into part 0,
 half 0 (elements 0 and 1) and part 1, half 1 (elements 2 and 3).
+
+At SEW 16 the lanes do only ``vfwcvt.f.x.v`` and ``vfwcvt.f.xu.v`` (16-bit
+integer to single) and ``vfncvt.x.f.w``, ``vfncvt.xu.f.w`` and their ``.rtz``
+forms (single to 16-bit integer). Such a part has four elements, element
+``part * 4 + j``. A widening part reads 16-bit elements ``4 * half + j`` of
+``vs2`` and writes single element j. A narrowing part reads single element j
+and writes 16-bit element ``4 * half + j``. The lane converts to a 32-bit
+integer, and W saturates a value outside the 16-bit range to the largest or
+smallest 16-bit integer with NV as its only flag, as the scalar conversions do
+at their own width.
 
 An element is active when its body bit is set and, for a masked operation,
 its mask bit is set. ``vfmerge.vfm`` uses the mask bit to choose between the
@@ -1853,17 +1864,18 @@ E4     element select, NaN-box of the scalar, exact widening of single
 E5     lane product and addend alignment
 E6     lane add and leading-zero count
 E7     lane round and pack; lane results and part record registered
-W      round to odd, compare bits and inactive elements merged with the old
-       destination; flags
+W      round to odd, 16-bit saturation, compare bits and inactive elements
+       merged with the old destination; flags
 =====  =====================================================================
 
 Lane k computes the element whose result lands in 32-bit word k of the
 destination. At SEW 32 that is element k. A 64-bit result (SEW 64 or a
 widening part) of element j goes to lane 2j and fills words 2j and 2j + 1, and
 a narrowed element j goes to lane ``2 * half + j``. A compare at SEW 64 uses
-lane ``2 * part[0] + j``, so mask bit b always comes from lane b mod 4. With
-this mapping every destination bit chooses between at most three sources in W
-(its own lane, the lane below for the upper half of a double, and the old
+lane ``2 * part[0] + j``, so mask bit b always comes from lane b mod 4. A
+16-bit result of lane k goes to halfword ``4 * half + k``. With this mapping
+every destination bit chooses between a few sources in W (its own lane, the
+lane below for the upper half of a double, a lane's 16-bit result, and the old
 destination), with selects taken from registers only.
 
 Beside the lanes, a side register carries the part from E4 to W: the old

@@ -2626,6 +2626,10 @@ reading of the specification.
   independent.
 * The scalar of a ``.vf`` form at SEW 32 is not NaN-boxed in one part in
   twenty.
+* A conversion from single to a 16-bit integer rounds to a 32-bit integer and
+  then saturates a value outside the 16-bit range with NV as its only flag.
+  Half of these parts take their sources from values around ``±2^15`` and
+  ``2^16``.
 
 The generator prints how many parts raise each flag; the first seed has about
 1,900 parts that raise NV, 600 OF, 230 UF and 5,400 NX. Only divides and the
@@ -2646,7 +2650,7 @@ aborted while they iterate.
 
 The bench checks each pipe part on its pipe while its bundle is in W and each
 divide part as its bundle leaves W, where the bundle is held until the divide result is valid. It
-prints the parts checked and wrong per instruction and SEW, the number of
+prints the parts checked and wrong per instruction and SEW (32, 64 and 16), the number of
 divide parts killed while the divider was busy (71, 36 and 975 on the three
 seeds), and for the divide parts the cycles from E4 to the end of W per active
 element (hold cycles in W
