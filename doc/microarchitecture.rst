@@ -1889,12 +1889,12 @@ finite value, which is already odd, and a result that would be zero gives the
 smallest subnormal.
 
 Synthesized alone at the slow corner (``make synth-vpu-fp``, lanes kept as
-modules), ``lod_vpu_fp`` has 198,859 cells and 15,048 flops and meets the
-2,500 ps clock with 0.5 ps to spare in the estimate, far less than the 50 ps
+modules), ``lod_vpu_fp`` has 191,121 cells and 15,064 flops and meets the
+2,500 ps clock with 4 ps to spare in the estimate, far less than the 50 ps
 that the synthesis notes call safe for a unit run alone (netlist without
-buffering: -608 ps, where ``lod_fpu`` alone gives -211 ps). The worst paths are the
-operand select in front of the lane's E4 product tree and the lane result into
-the W register. Three choices keep them short: the widening normalize uses a
+buffering: -788 ps, where ``lod_fpu`` alone gives -211 ps). The worst paths
+are the lane result into the W register and the operand select in front of
+the lane's E4 product tree. Three choices keep them short: the widening normalize uses a
 one-hot leading-one select instead of a count and a shifter, the half and
 scalar selects come after the widening, and the lane results go into W flops
 without a load enable (``lane_fresh_w``), with a second copy
