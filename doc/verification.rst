@@ -2603,7 +2603,11 @@ way the FPU bench drives ``lod_fpu``, with the same pipeline driver, holds,
 kills and reset in mid-traffic, and with the checker bound. A bundle holds up to
 two parts, one per pipe, and a divide part only goes to V0. The bench decodes
 each part from its RVV fields with ``vfp_decode``, so the decode of every listed
-instruction is checked too.
+instruction is checked too. Before the parts it also runs ``vfp_decode`` on all
+8,192 combinations of funct6, funct3 (OPFVV and OPFVF), vs1 and vm, against a
+table the script derives from its own instruction list: only the listed
+instructions may decode, FP reductions and moves between ``f`` and vector
+registers included, and the divide and masked bits must match.
 
 ``vpu_fp_vectors.py`` writes one line per part: the instruction's funct6,
 funct3, vs1 and vm fields, SEW, part, half, ``frm``, the four operands, the
@@ -2656,8 +2660,8 @@ seeds), and for the divide parts the cycles from E4 to the end of W per active
 element (hold cycles in W
 included, so it is an upper bound on the cycles per element of the
 microarchitecture description). ``+vectors=FILE`` and ``+names=FILE`` name the
-vector file and the instruction list; the other plusargs are those of the FPU
-bench.
+vector file and the instruction list, ``+decode=FILE`` the decode table; the
+other plusargs are those of the FPU bench.
 
 Native decoder testbench
 ^^^^^^^^^^^^^^^^^^^^^^^^

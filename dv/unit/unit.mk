@@ -132,9 +132,11 @@ $(UNIT_VPU_FP_RUNS): unit-vpu-fp-s%:
 	@mkdir -p $(UNIT_RESULTS) $(UNIT_BUILD)/vpu_fp
 	@{ python3 dv/unit/vpu_fp/vpu_fp_vectors.py --seed $* --random $(UNIT_VPU_FP_RANDOM) \
 	    $(if $(filter 1,$*),--directed $(UNIT_VPU_FP_DIRECTED)) --output $(UNIT_BUILD)/vpu_fp/seed$*.vec \
-	    --names $(UNIT_BUILD)/vpu_fp/seed$*.names && \
+	    --names $(UNIT_BUILD)/vpu_fp/seed$*.names --decode $(UNIT_BUILD)/vpu_fp/seed$*.decode && \
 	  $(if $(filter 2,$*),$(call sim_run_random,$(VPU_FP_RTL_FILES) dv/unit/vpu_fp/lod_vpu_fp_tb.sv \
-	    +vectors=$(UNIT_BUILD)/vpu_fp/seed$*.vec +names=$(UNIT_BUILD)/vpu_fp/seed$*.names,lod_vpu_fp_tb,$*,lod_vpu_fp), \
+	    +vectors=$(UNIT_BUILD)/vpu_fp/seed$*.vec +names=$(UNIT_BUILD)/vpu_fp/seed$*.names \
+	    +decode=$(UNIT_BUILD)/vpu_fp/seed$*.decode,lod_vpu_fp_tb,$*,lod_vpu_fp), \
 	  $(call sim_run,$(VPU_FP_RTL_FILES) dv/unit/vpu_fp/lod_vpu_fp_tb.sv +vectors=$(UNIT_BUILD)/vpu_fp/seed$*.vec \
-	    +names=$(UNIT_BUILD)/vpu_fp/seed$*.names $(call unit_vpu_fp_knobs,$*),lod_vpu_fp_tb,$*)); \
+	    +names=$(UNIT_BUILD)/vpu_fp/seed$*.names +decode=$(UNIT_BUILD)/vpu_fp/seed$*.decode \
+	    $(call unit_vpu_fp_knobs,$*),lod_vpu_fp_tb,$*)); \
 	} > $(UNIT_RESULTS)/$@.log 2>&1; $(call unit_verdict,$@)

@@ -189,6 +189,38 @@ module lod_vpu_fp_tb;
     end
   endtask
 
+  // Every OPFVV and OPFVF encoding: lane operation or not, divider or not
+  task automatic check_decode(string path);
+    int fd;
+    int count;
+    int checked;
+    logic [5:0] funct6;
+    logic [2:0] funct3;
+    logic [4:0] vs1_field;
+    logic vm;
+    logic valid;
+    logic divide;
+    vfp_uop_t uop;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      report_error($sformatf("cannot open decode file %s", path));
+      return;
+    end
+    checked = 0;
+    while (!$feof(fd)) begin
+      count = $fscanf(fd, "%h %h %h %h %h %h\n", funct6, funct3, vs1_field, vm, valid, divide);
+      if (count != 6) break;
+      uop = vfp_decode(funct6, funct3, vs1_field, vm);
+      if (uop.valid !== valid || (valid && (uop.divide !== divide || uop.masked !== ~vm))) begin
+        report_error($sformatf("decode of funct6 %b funct3 %b vs1 %b vm %b: valid %b divide %b masked %b",
+                               funct6, funct3, vs1_field, vm, uop.valid, uop.divide, uop.masked));
+      end
+      checked++;
+    end
+    $fclose(fd);
+    $display("decode checked on %0d encodings", checked);
+  endtask
+
   // Source of new work: retried parts first
   function automatic bit have_work();
     return retry.size() != 0 || next_vector < vectors.size();
@@ -423,6 +455,7 @@ module lod_vpu_fp_tb;
   initial begin
     string path;
     string name_path;
+    string decode_path;
     bit [NUM_STAGES-1:0] hold;
     bit [NUM_STAGES-1:0] kill;
     bit allow_new;
@@ -436,6 +469,7 @@ module lod_vpu_fp_tb;
     if (!$value$plusargs("bubble=%d", bubble_permille)) bubble_permille = 100;
     if (!$value$plusargs("wait=%d", wait_permille)) wait_permille = 200;
     read_vectors(path, name_path);
+    if ($value$plusargs("decode=%s", decode_path)) check_decode(decode_path);
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 1000 + $urandom_range(vectors.size() / 4);
 
     issue_pipe = '0;

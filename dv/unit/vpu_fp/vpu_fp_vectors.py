@@ -572,6 +572,24 @@ def random_parts(writer, rng, count):
         writer.add(index, rng.choice(sews(ins)), rng.randrange(5))
 
 
+def decode_table():
+    """Every funct6, funct3 (OPFVV, OPFVF), vs1 and vm with the decode expected of it."""
+    lines = []
+    unary = (0b010010, 0b010011)
+    for funct6 in range(64):
+        for funct3 in (OPFVV, OPFVF):
+            for vs1 in range(32):
+                for vm in (0, 1):
+                    match = [ins for ins in INSTRUCTIONS
+                             if ins["funct6"] == funct6 and ins["funct3"] == funct3
+                             and (funct6 not in unary or ins["vs1"] == vs1)
+                             and (ins["vm_fixed"] is None or ins["vm_fixed"] == vm)]
+                    valid = int(bool(match))
+                    divide = int(bool(match) and match[0]["name"].split(".")[0] in ("vfdiv", "vfrdiv", "vfsqrt"))
+                    lines.append("%x %x %x %x %x %x" % (funct6, funct3, vs1, vm, valid, divide))
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=1)
@@ -579,6 +597,7 @@ def main():
     parser.add_argument("--directed", type=int, default=0, help="parts per instruction, SEW and rounding mode")
     parser.add_argument("--output", required=True)
     parser.add_argument("--names", help="write the instruction names, one a line, to this file")
+    parser.add_argument("--decode", help="write the expected decode of every OPFVV and OPFVF encoding")
     args = parser.parse_args()
 
     sf.set_tininess_mode(sf.TininessMode.AFTER_ROUNDING)
@@ -590,6 +609,9 @@ def main():
     rng.shuffle(writer.lines)
     with open(args.output, "w") as handle:
         handle.write("\n".join(writer.lines) + "\n")
+    if args.decode:
+        with open(args.decode, "w") as handle:
+            handle.write("\n".join(decode_table()) + "\n")
     if args.names:
         with open(args.names, "w") as handle:
             handle.write("\n".join(ins["name"] for ins in INSTRUCTIONS) + "\n")
