@@ -1735,7 +1735,11 @@ Lane operations
 ``lod_vpu_fp_pkg`` decodes the RVV fields funct6, funct3 (OPFVV or OPFVF), vs1
 and vm with ``vfp_decode`` into a ``vfp_uop_t``. The function returns
 ``valid`` low for every encoding that is not an FP lane operation, the FP
-reductions and the moves between ``f`` and vector registers included.
+reductions and the moves between ``f`` and vector registers included. It does
+not see SEW or vs2, so the decoder must still reject as reserved every FP
+instruction at SEW 8, every one at SEW 16 but the six conversions between
+16-bit integers and single, the widening and narrowing forms at SEW 64, and
+``vfmv.v.f`` with vs2 other than ``v0``.
 
 ==============  =============================================================
 Field           Meaning
