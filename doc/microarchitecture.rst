@@ -1696,3 +1696,187 @@ the exit or in the exit cycle) instead rolls back to the checkpoint guest PC in 
 interrupt is taken at the first bundle. When a mispredict in E5 meets the exit
 in one cycle, the exit wins: the E5 bundle is killed, and ``lod_int`` drops
 its redirect and its predictor update.
+
+Vector integer lanes
+--------------------
+
+Each of the two vector pipes of ``lod_vpu`` carries one integer lane,
+``lod_vpu_int_pipe``. V0 is built with the multiplier and the divider
+(``HAS_MULTIPLY = 1``), V1 without them. A lane takes one part per cycle,
+starting when the part's bundle leaves E4, and presents the part's
+destination register at the end of E7. Its stage registers move with
+``issue_pipe`` exactly like those of the scalar multiplier and the FMA pipes
+(section "Stage control"). We compute every element width in its own
+datapath and select the width at the end of each stage, so no carry or shift
+chain ever has to be cut at an element boundary that changes with SEW.
+
+Lane operation encoding
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The decoders carry the RVV fields unchanged (``funct6``, ``funct3``, the
+``vs1`` field and ``vm``), and ``lod_vpu_pkg::vpu_int_decode`` turns them into
+a ``vpu_int_ctrl_t`` in the read stage. The operation says what each element
+does. The other fields say where the operands come from and at which width.
+
+=================  ===========================================================
+Field              Meaning
+=================  ===========================================================
+``legal``          the fields name an integer or fixed-point operation that
+                   this lane executes
+``op``             ``vpu_int_op_e``, listed below
+``source``         second operand: ``SRC_VECTOR`` (vs1), ``SRC_SCALAR`` (rs1)
+                   or ``SRC_IMMEDIATE``
+``masked``         ``vm`` = 0. For ``VI_ADC``, ``VI_SBC``, ``VI_MADC``,
+                   ``VI_MSBC`` and ``VI_MERGE`` the v0 bit is a data operand
+                   (carry, borrow or select), and no element is masked off
+``widen``          vs1 and vs2 have SEW elements, the result 2 × SEW
+``wide_source``    vs2 already has 2 × SEW elements (``.wv``, ``.wx`` and
+                   narrowing)
+``narrow``         the result has SEW elements taken from a 2 × SEW vs2
+``vs2_signed``     sign-extend narrow vs2 elements (widening, ``vsext``) and
+                   treat vs2 as signed in ``vmulh*``
+``vs1_signed``     the same for vs1 or the scalar
+``extend``         ``vzext``/``vsext`` factor as log2 (1, 2, 3 for vf2, vf4,
+                   vf8)
+``mask_result``    the result is one bit per element (compares, ``vmadc``,
+                   ``vmsbc``)
+``needs_v0``       only pipe V0 executes it (multiply, multiply-add, divide)
+``divide``         iterative, result at W
+=================  ===========================================================
+
+``vpu_int_op_e`` has one value per element function. The widening, narrowing
+and extending forms share the value of their base operation and set the width
+fields above. For example ``vwsubu.wx`` decodes to ``VI_SUB`` with
+``source = SRC_SCALAR``, ``widen``, ``wide_source`` and both signed bits
+clear, and ``vnclip.wi`` to ``VI_CLIP`` with ``narrow`` and
+``source = SRC_IMMEDIATE``.
+
+=====================================  =======================================
+Values                                 Instructions
+=====================================  =======================================
+``VI_ADD``, ``VI_SUB``, ``VI_RSUB``    ``vadd``, ``vsub``, ``vrsub``,
+                                       ``vwadd[u]``, ``vwsub[u]`` (all forms)
+``VI_ADC``, ``VI_SBC``, ``VI_MADC``,   ``vadc``, ``vsbc``, ``vmadc``,
+``VI_MSBC``                            ``vmsbc``
+``VI_AND``, ``VI_OR``, ``VI_XOR``      ``vand``, ``vor``, ``vxor``
+``VI_SLL``, ``VI_SRL``, ``VI_SRA``     ``vsll``, ``vsrl``, ``vsra``,
+                                       ``vnsrl``, ``vnsra``
+``VI_SEQ`` to ``VI_SGT``               ``vmseq``, ``vmsne``, ``vmsltu``,
+                                       ``vmslt``, ``vmsleu``, ``vmsle``,
+                                       ``vmsgtu``, ``vmsgt``
+``VI_MINU``, ``VI_MIN``, ``VI_MAXU``,  ``vminu``, ``vmin``, ``vmaxu``,
+``VI_MAX``                             ``vmax``
+``VI_MERGE``, ``VI_MOVE``              ``vmerge``, ``vmv.v.v``/``.v.x``/
+                                       ``.v.i``
+``VI_EXTEND``                          ``vzext``, ``vsext`` (vf2, vf4, vf8)
+``VI_SADDU``, ``VI_SADD``,             ``vsaddu``, ``vsadd``, ``vssubu``,
+``VI_SSUBU``, ``VI_SSUB``              ``vssub``
+``VI_AADDU``, ``VI_AADD``,             ``vaaddu``, ``vaadd``, ``vasubu``,
+``VI_ASUBU``, ``VI_ASUB``              ``vasub``
+``VI_SSRL``, ``VI_SSRA``,              ``vssrl``, ``vssra``, ``vnclipu``,
+``VI_CLIPU``, ``VI_CLIP``              ``vnclip``
+``VI_MUL``, ``VI_MULH``,               ``vmul``, ``vmulh``, ``vmulhu``,
+``VI_MULHU``, ``VI_MULHSU``            ``vmulhsu``, ``vwmul[u|su]``
+``VI_MACC``, ``VI_NMSAC``,             ``vmacc``, ``vnmsac``, ``vmadd``,
+``VI_MADD``, ``VI_NMSUB``              ``vnmsub``, ``vwmacc[u|su|us]``
+``VI_SMUL``                            ``vsmul``
+``VI_DIVU``, ``VI_DIV``, ``VI_REMU``,  ``vdivu``, ``vdiv``, ``vremu``,
+``VI_REM``                             ``vrem``
+=====================================  =======================================
+
+The decode function checks the fields alone. The rules that need ``vtype``
+(no widening or narrowing at SEW = 64, the ``vf`` factor against SEW and
+LMUL, register overlaps) belong to the cracker.
+
+Operands and results
+^^^^^^^^^^^^^^^^^^^^
+
+The read stage presents one part as ``vpu_lane_req_e4``
+(``vpu_int_req_t``). The mask and body bits index the elements of the
+destination register at its own element width, bit 0 being the register's
+first element. For a mask-producing part they index the part's source
+elements.
+
+===============  ===========  ================================================
+Field            Width        Content
+===============  ===========  ================================================
+``valid``        1            a part for this lane is in E4
+``ctrl``         struct       decoded operation (``vpu_int_ctrl_t``)
+``sew``          2            SEW as log2(SEW / 8)
+``part``         3            index of the destination register in its group
+                              (for a mask result, of the source register)
+``section``      3            which half (widening, narrowing) or which
+                              half, quarter or eighth (``vzext``, ``vsext``)
+                              of a narrow source register the part reads; for
+                              narrowing, also which half of the destination
+                              register it writes
+``vs2``          128          vs2 register of the part
+``vs1``          128          vs1 register of the part
+``scalar``       64           rs1, taken at SEW as the V specification says
+``immediate``    5            ``simm5``, or ``uimm5`` for shifts and clips
+``old``          128          old destination register
+``mask``         16           v0 bits of the part's elements
+``body``         16           elements with ``vstart`` <= index < ``vl``
+``vxrm``         2            fixed-point rounding mode
+===============  ===========  ================================================
+
+An element is active when its body bit is set and, for a masked operation,
+its v0 bit is set. Every inactive element keeps its old value, so a lane is
+always undisturbed, which both tail and mask policies allow. A part with no
+body element clears ``write``. A mask-producing part writes the whole
+destination register. It places its bits at indices ``part`` × 128 / SEW
+onwards and keeps every other bit from ``old``, so the parts of one compare
+chain through ``old``.
+
+==========================  ====================================================
+Output                      Content
+==========================  ====================================================
+``lane_vpu_result_e7``      ``valid``, ``write``, ``data`` (128 bits) and
+                            ``vxsat``, while the part is in E7
+``lane_vpu_divide``         the same for a divide part, one cycle, when the
+                            divider finishes (V0 only)
+``lane_vpu_divide_busy``    the divider holds a part (V0 only)
+==========================  ====================================================
+
+``vxsat`` is set when any active element saturated. A divide part has
+``valid`` clear in ``lane_vpu_result_e7``, because its result comes later.
+
+Stages
+^^^^^^
+
+=====  ========================================================================
+Stage  Work
+=====  ========================================================================
+E4     second operand selected and splatted at SEW; narrow sources picked by
+       ``section`` and extended; active bits; for V0 the multiplicand of
+       ``vnmsac``/``vnmsub`` negated
+E5     one add or subtract with carry per element, compares, min/max, logic,
+       merge, shifts with the guard and sticky bits; saturating add and
+       subtract clamped; fixed-point rounding increment chosen; V0: 17 × 17
+       partial products
+E6     rounding increment added (averaging add, scaling shift, clip); V0:
+       carry-save reduction with the accumulator
+E7     clip to SEW, narrowing and mask bits placed, inactive elements merged
+       from ``old``, ``vxsat``; V0: final product add, ``vsmul`` rounding and
+       saturation
+=====  ========================================================================
+
+The multiplier splits every element into 16-bit chunks and forms 32
+signed 17 × 17 products, each chunk extended with its sign only when it is
+the top chunk of a signed element. The products of one element are summed in
+a 128-bit field per 64-bit half, with carries cut at the boundaries of the
+2 × SEW products. A widening multiply extends its sources in E4 and
+multiplies at 2 × SEW, keeping the low half.
+
+Divider
+^^^^^^^
+
+``vdiv``, ``vdivu``, ``vrem`` and ``vremu`` run on one restoring divider in
+V0, one quotient bit per cycle, element after element. The divider takes the
+part when it leaves E4 and owns its bundle from then on, as the scalar
+divider does. An active element takes SEW + 2 cycles (magnitudes, SEW steps,
+signs and write), an inactive one takes one cycle, and one more cycle
+presents the result. A part of SEW = 32 with all four elements active
+therefore takes 4 × 34 + 1 = 137 cycles. Division by zero gives all ones and
+the dividend as remainder, and overflow gives the dividend and a zero
+remainder, as the V specification requires.
