@@ -9,7 +9,7 @@ JOBS ?= $(shell nproc)
 
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-verilator-core lint-verilator-checkers lint-slang lint-format format test elab model clean coverage
+.PHONY: all lint lint-verilator lint-verilator-core lint-verilator-checkers lint-verilator-vpu lint-slang lint-format format test elab model clean coverage
 
 all: lint test elab
 
@@ -17,7 +17,7 @@ lint: lint-verilator lint-slang lint-format
 
 # The design alone and with its checkers, as separate targets so that make -j
 # runs them side by side
-lint-verilator: lint-verilator-core lint-verilator-checkers
+lint-verilator: lint-verilator-core lint-verilator-checkers lint-verilator-vpu
 
 lint-verilator-core:
 	verilator --lint-only -Wall rtl/lint_waivers.vlt -f $(CORE_FILES) --top-module lod_core
@@ -25,9 +25,19 @@ lint-verilator-core:
 lint-verilator-checkers:
 	verilator --lint-only -Wall rtl/lint_waivers.vlt -f $(CORE_FILES) -f $(CHECKER_FILES) -f $(FORMAL_CHECKER_FILES) --top-module lod_core
 
+# The vector lanes are not yet instantiated in the core, so each pipe
+# configuration is linted as its own top, with its checker
+VPU_INT_FILES = $(filter rtl/lod_pkg.sv rtl/lod_vpu_pkg.sv rtl/lod_vpu_int%,$(shell cat $(CORE_FILES) $(CHECKER_FILES)))
+
+lint-verilator-vpu:
+	verilator --lint-only -Wall rtl/lint_waivers.vlt $(VPU_INT_FILES) --top-module lod_vpu_int_pipe -GHAS_MULTIPLY=1
+	verilator --lint-only -Wall rtl/lint_waivers.vlt $(VPU_INT_FILES) --top-module lod_vpu_int_pipe -GHAS_MULTIPLY=0
+
 lint-slang:
 	slang --quiet -f $(CORE_FILES) --top lod_core
 	slang --quiet -f $(CORE_FILES) -f $(CHECKER_FILES) -f $(FORMAL_CHECKER_FILES) --top lod_core
+	slang --quiet $(VPU_INT_FILES) --top lod_vpu_int_pipe -G HAS_MULTIPLY=1
+	slang --quiet $(VPU_INT_FILES) --top lod_vpu_int_pipe -G HAS_MULTIPLY=0
 
 # Verible layout of every RTL file, with the options in rtl/verible.flags
 RTL_SOURCES := $(wildcard rtl/*.sv)

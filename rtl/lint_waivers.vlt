@@ -4,6 +4,7 @@
 lint_off -rule UNUSEDPARAM -file "*/lod_pkg.sv"
 // The bound checkers sample the reset on the clock to disable their properties.
 lint_off -rule SYNCASYNCNET -file "*/lod_core.sv" -match "*rst_n*"
+lint_off -rule SYNCASYNCNET -file "*/lod_vpu_int_pipe.sv" -match "*rst_n*"
 // issue_pipe is one packed struct: the load/store unit's E3 stall reads its
 // kill field, which comes from registered sources only, while issue builds
 // the hold field from that stall. The loop exists only at struct granularity;

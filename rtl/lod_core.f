@@ -50,6 +50,14 @@ rtl/lod_fpu_add.sv
 rtl/lod_fpu_pipe.sv
 rtl/lod_fpu_divsqrt.sv
 rtl/lod_fpu.sv
+rtl/lod_vpu_pkg.sv
+rtl/lod_vpu_int_prepare.sv
+rtl/lod_vpu_int_alu.sv
+rtl/lod_vpu_int_round.sv
+rtl/lod_vpu_int_write.sv
+rtl/lod_vpu_int_mul.sv
+rtl/lod_vpu_int_div.sv
+rtl/lod_vpu_int_pipe.sv
 rtl/lod_lsu_pkg.sv
 rtl/lod_lsu_dtlb.sv
 rtl/lod_lsu_translate.sv

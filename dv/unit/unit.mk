@@ -1,4 +1,4 @@
-# Unit testbenches: FPU, native decoder and the native reference model.
+# Unit testbenches: FPU, native decoder, native reference model and vector integer lanes.
 # Each run writes build/results/NAME.result (PASS or FAIL) and NAME.log.
 
 ifndef sim_run
@@ -110,4 +110,23 @@ test-unit-fetch: $(UNIT_FETCH_RUNS)
 unit-fetch-itlb:
 	@mkdir -p $(UNIT_RESULTS)
 	@{ $(call sim_run,$(FETCH_ITLB_RTL_FILES) dv/unit/fetch/lod_fetch_itlb_tb.sv,lod_fetch_itlb_tb,1); \
+	} > $(UNIT_RESULTS)/$@.log 2>&1; $(call unit_verdict,$@)
+
+# Vector integer lanes against the reference simulator. The cases and Spike's
+# results are kept in the build folder and made again when the generator changes.
+VPU_INT_RTL_FILES ?= $(filter rtl/lod_pkg.sv rtl/lod_vpu_pkg.sv rtl/lod_vpu_int%,$(UNIT_DESIGN_FILES))
+UNIT_VPU_INT_SEEDS ?= 1 2 3
+UNIT_VPU_INT_RANDOM ?= 1500
+UNIT_VPU_INT_RUNS := $(addprefix unit-vpu-int-s,$(UNIT_VPU_INT_SEEDS))
+VPU_INT_ORACLE := dv/unit/vpu_int/vpu_int_oracle.py
+vpu_int_vectors = $(UNIT_BUILD)/vpu_int/seed$(1)-r$(UNIT_VPU_INT_RANDOM).vec
+.PHONY: test-unit-vpu-int $(UNIT_VPU_INT_RUNS)
+test-unit: test-unit-vpu-int
+test-unit-vpu-int: $(UNIT_VPU_INT_RUNS)
+
+$(UNIT_VPU_INT_RUNS): unit-vpu-int-s%:
+	@mkdir -p $(UNIT_RESULTS) $(UNIT_BUILD)/vpu_int
+	@{ { [ $(call vpu_int_vectors,$*) -nt $(VPU_INT_ORACLE) ] || \
+	    python3 $(VPU_INT_ORACLE) --seed $* --random $(UNIT_VPU_INT_RANDOM) --output $(call vpu_int_vectors,$*); } && \
+	  $(call sim_run,$(VPU_INT_RTL_FILES) dv/unit/vpu_int/lod_vpu_int_tb.sv +vectors=$(call vpu_int_vectors,$*),lod_vpu_int_tb,$*); \
 	} > $(UNIT_RESULTS)/$@.log 2>&1; $(call unit_verdict,$@)
