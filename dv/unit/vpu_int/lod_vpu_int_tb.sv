@@ -102,6 +102,8 @@ module lod_vpu_int_tb;
   int unsigned  idle_cycles;
   int unsigned  divide_parts;
   bit           divide_in_flight;
+  int unsigned  divide_start;
+  int unsigned  divide_cycles;
   bit           trace;
   int unsigned  checked_by_name[string];
   int unsigned  failed_by_name[string];
@@ -324,6 +326,10 @@ module lod_vpu_int_tb;
         end
       end
       if (!found) report_error("divide result with no divide outstanding");
+      if (cycle_count - divide_start != divide_cycles) begin
+        report_error($sformatf("divide part of %s took %0d cycles, expected %0d", current.name,
+                               cycle_count - divide_start, divide_cycles));
+      end
       divide_in_flight = 1'b0;
     end
     if (lane_vpu_divide[1].valid !== 1'b0 || lane_vpu_divide_busy[1] !== 1'b0) begin
@@ -383,6 +389,8 @@ module lod_vpu_int_tb;
     if (stage[ST_E4].valid && !hold[ST_E4] && !kill[ST_E4] && stage[ST_E4].divide) begin
       divide_in_flight = 1'b1;
       divide_parts++;
+      divide_start = cycle_count;
+      divide_cycles = expected_divide_cycles(current.parts[stage[ST_E4].part[0]]);
     end
     if (stage[ST_W].valid && !hold[ST_W] && !kill[ST_W]) complete(stage[ST_W]);
 
@@ -399,6 +407,19 @@ module lod_vpu_int_tb;
     end
     for (int s = ST_E4; s < NUM_STAGES; s++) stage[s] = next[s];
   endtask
+
+  // SEW + 2 cycles per active element, one per inactive element, one for the result
+  function automatic int unsigned expected_divide_cycles(part_t part);
+    vpu_int_ctrl_t ctrl;
+    int unsigned   cycles;
+    ctrl = decode(current.word);
+    cycles = 1;
+    for (int e = 0; e < 128 / current.sew; e++) begin
+      if (part.body[e] && (!ctrl.masked || part.mask[e])) cycles += current.sew + 2;
+      else cycles += 1;
+    end
+    return cycles;
+  endfunction
 
   function automatic bit pipeline_empty();
     for (int s = ST_E4; s < NUM_STAGES; s++) begin

@@ -45,6 +45,7 @@ NARROW_OPS = {"vnsrl": "wvi", "vnsra": "wvi", "vnclipu": "wvi", "vnclip": "wvi"}
 MASK_OPS = {"vmseq": "vvi", "vmsne": "vvi", "vmsltu": "vv", "vmslt": "vv", "vmsleu": "vvi",
             "vmsle": "vvi", "vmsgtu": "vi", "vmsgt": "vi", "vmadc": "vvic", "vmsbc": "vvc"}
 CARRY_OPS = {"vadc": "vvi", "vsbc": "vv", "vmerge": "vvi"}
+ROUNDED = {"vaaddu", "vaadd", "vasubu", "vasub", "vssrl", "vssra", "vnclipu", "vnclip", "vsmul"}
 UNSIGNED_IMMEDIATE = {"vsll", "vsrl", "vsra", "vssrl", "vssra", "vnsrl", "vnsra", "vnclipu",
                       "vnclip"}
 
@@ -124,7 +125,8 @@ def lmuls_for(kind, sew, rng):
 def special_value(width, rng):
     top = 1 << width
     choices = [0, 1, 2, top - 1, (top >> 1) - 1, top >> 1, (top >> 1) + 1, (top >> 1) - 2,
-               rng.randrange(17), top - 1 - rng.randrange(17), rng.randrange(top)]
+               rng.randrange(17), top - 1 - rng.randrange(17), rng.randrange(top),
+               1 << rng.randrange(width), (2 * rng.randrange(8) + 1) << rng.randrange(width)]
     return rng.choice(choices) % top
 
 
@@ -161,7 +163,7 @@ def set_element(value, index, width, new):
 
 
 class Case:
-    def __init__(self, index, name, suffix, kind, sew, lmul, masked, rng):
+    def __init__(self, index, name, suffix, kind, sew, lmul, masked, vxrm, rng):
         self.index = index
         self.name = name
         self.suffix = suffix
@@ -179,7 +181,7 @@ class Case:
             self.avl = self.vlmax
         else:
             self.avl = rng.randrange(self.vlmax + 1)
-        self.vxrm = rng.randrange(4)
+        self.vxrm = rng.randrange(4) if vxrm is None else vxrm
         self.immediate = rng.randrange(32) if name in UNSIGNED_IMMEDIATE else rng.randrange(-16, 16)
         wide_dest = kind in ("widen", "wacc")
         wide_vs2 = kind == "narrow" or (kind == "widen" and suffix.startswith("w"))
@@ -206,6 +208,18 @@ class Case:
                         other = minimum if self.name == "vsmul" else (1 << self.sew) - 1
                         self.vs1[register] = set_element(self.vs1[register], index, self.sew,
                                                          other)
+            # Products exactly half-way between two results, for the rounding modes
+            if self.name == "vsmul":
+                for register in range(8):
+                    for index in range(VLEN // self.sew):
+                        if rng.random() < 0.3:
+                            shift = rng.randrange(self.sew - 1)
+                            odd = rng.choice((1, 3, 5))
+                            sign = rng.choice((1, -1))
+                            self.vs2[register] = set_element(self.vs2[register], index, self.sew,
+                                                             sign * (1 << shift))
+                            self.vs1[register] = set_element(self.vs1[register], index, self.sew,
+                                                             odd << (self.sew - 2 - shift))
             if self.suffix == "vx" and rng.random() < 0.5:
                 self.scalar = ((1 << 64) - 1) if self.name != "vsmul" else \
                     (((1 << 64) - 1) ^ ((1 << self.sew) - 1)) | minimum
@@ -378,24 +392,26 @@ def main():
     rng = random.Random(args.seed)
     work = os.path.splitext(args.output)[0]
 
-    # Every form at every SEW, unmasked and masked, then random extras
+    # Every form at every SEW, unmasked and masked, fixed-point forms in every
+    # rounding mode, then random extras
     plan = []
     forms = instruction_list()
     for name, suffix, kind in forms:
         for sew in sews_for(name, suffix, kind):
             maskable = kind not in ("carry", "move") and name not in ("vmadc", "vmsbc")
             for masked in ([False, True] if maskable else [False]):
-                plan.append((name, suffix, kind, sew, masked))
+                for vxrm in (range(4) if name in ROUNDED else [None]):
+                    plan.append((name, suffix, kind, sew, masked, vxrm))
     for _ in range(args.random):
         name, suffix, kind = rng.choice(forms)
         sew = rng.choice(sews_for(name, suffix, kind))
         maskable = kind not in ("carry", "move") and name not in ("vmadc", "vmsbc")
-        plan.append((name, suffix, kind, sew, maskable and rng.random() < 0.5))
+        plan.append((name, suffix, kind, sew, maskable and rng.random() < 0.5, None))
 
     cases = []
-    for index, (name, suffix, kind, sew, masked) in enumerate(plan):
+    for index, (name, suffix, kind, sew, masked, vxrm) in enumerate(plan):
         lmul = lmuls_for(kind, sew, rng)
-        cases.append(Case(index, name, suffix, kind, sew, lmul, masked, rng))
+        cases.append(Case(index, name, suffix, kind, sew, lmul, masked, vxrm, rng))
 
     source = work + ".S"
     elf = work + ".elf"
