@@ -53,6 +53,9 @@ format:
 
 elab:
 	$(call elab_check,lod_core,$(CORE_FILES))
+	@mkdir -p $(BUILD)
+	@printf '%s\n' $(filter-out %_checker.sv,$(VPU_INT_FILES)) > $(BUILD)/vpu_int.f
+	$(call elab_check,lod_vpu_int_pipe,$(BUILD)/vpu_int.f)
 
 include dv/tests.mk
 include dv/unit/unit.mk

@@ -80,10 +80,13 @@ module lod_vpu_int_div
 
   for (genvar w = 0; w < WIDTHS; w++) begin : g_element
     localparam int unsigned W = 8 << w;
-    logic [W-1:0] dividend;
-    logic [W-1:0] divisor;
-    assign dividend = dividend_vector_q[int'(element_q)*W+:W];
-    assign divisor = divisor_vector_q[int'(element_q)*W+:W];
+    localparam int unsigned INDEX_W = ELEMENT_W - w;
+    logic [INDEX_W-1:0] index;
+    logic [W-1:0]       dividend;
+    logic [W-1:0]       divisor;
+    assign index = element_q[INDEX_W-1:0];
+    assign dividend = dividend_vector_q[int'(index)*W+:W];
+    assign divisor = divisor_vector_q[int'(index)*W+:W];
     assign width_dividend[w] = {{(ELEN - W) {signed_q & dividend[W-1]}}, dividend};
     assign width_divisor[w] = {{(ELEN - W) {signed_q & divisor[W-1]}}, divisor};
   end
@@ -114,9 +117,12 @@ module lod_vpu_int_div
   logic [WIDTHS-1:0][VLEN-1:0] width_result;
   for (genvar w = 0; w < WIDTHS; w++) begin : g_write
     localparam int unsigned W = 8 << w;
+    localparam int unsigned INDEX_W = ELEMENT_W - w;
+    logic [INDEX_W-1:0] index;
+    assign index = element_q[INDEX_W-1:0];
     always_comb begin
       width_result[w] = result_q;
-      width_result[w][int'(element_q)*W+:W] = element_value[W-1:0];
+      width_result[w][int'(index)*W+:W] = element_value[W-1:0];
     end
   end
 
