@@ -2881,6 +2881,51 @@ At the top level the record cannot be seen before the first redirect, because
 the first translated fetch always follows a trap return, so the reset value of
 the record is checked here.
 
+Vector integer lane testbench
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``lod_vpu_int_tb`` (``dv/unit/vpu_int``) drives both vector integer lanes,
+``lod_vpu_int_pipe`` with the multiplier as V0 and without it as V1, in place
+of ``lod_vpu``, with their bound checkers. Its expected values come from the
+reference simulator. ``vpu_int_oracle.py`` writes one bare-metal program per
+seed in which every case loads v0, the destination group v8 to v15 and the
+source groups v16 to v23 and v24 to v31 with whole-register loads, sets
+``vtype`` and ``vl`` with ``vsetvl`` (``vstart`` = 0, tail and mask
+undisturbed), clears ``vxsat``, sets ``vxrm``, runs one instruction and
+stores v8 to v15, ``vxsat``, ``vl`` and its own instruction word. Spike runs
+it with ``--isa=rv64gcv_zvl128b`` and dumps the stores through its signature.
+A case that traps fails the run. The script keeps the program, Spike's output
+and the case file in ``build/unit/vpu_int`` and makes them again only when
+it changes.
+
+Each seed has every operand form of every instruction in the lanes' list at
+every legal SEW, unmasked and masked where the form allows a mask, every
+fixed-point form in all four rounding modes, and 1,500 more cases drawn at
+random from the same list. LMUL is drawn per case (fractional for the forms
+that allow it, up to 8, and up to 4 for widening and narrowing), and ``vl``
+is 0, 1, VLMAX, or random below VLMAX, so the body bits of a part are a
+prefix of its elements. Operand elements are random or one of a set of edge
+values (zero, one, all ones, the signed limits and their neighbours, powers
+of two and small odd multiples of them), and the divide and ``vsmul`` cases
+also get forced overflows and exactly half-way products.
+
+The script cracks every instruction into parts by the rules of the
+microarchitecture description (section "Vector integer lanes"). The bench
+gives each part the registers, mask and body bits it names, takes the old
+destination from the group as the earlier parts left it, and waits for the
+previous part of a compare or of the second half of a narrowing before it
+issues the next one. Parts go to V0, or to either pipe when the operation
+does not need V0, and two independent parts share a bundle at random. The
+pipeline model is the one of the FPU bench: random holds from E3 to W, kills
+of IS to E4 or of every stage with the killed parts issued again, W held for
+a divide until its result arrives, and a divide never started while one is
+outstanding. A part's result is taken as its bundle leaves E7 (or from the
+divider's pulse) and written into the group when the bundle leaves W. At the
+end of a case the group and ``vxsat`` must equal Spike's. The bench also
+checks that every part sets ``write`` exactly when its body is not empty, that
+V1 never reports a divide, and that each divide part takes the cycles that the
+microarchitecture description gives.
+
 Running the tests
 ^^^^^^^^^^^^^^^^^
 
@@ -2916,6 +2961,9 @@ the log is ``TEST PASSED``.
    * - ``test-unit-fetch``
      - ``unit-fetch-itlb``
      - 1
+   * - ``test-unit-vpu-int``
+     - ``unit-vpu-int-s1`` to ``unit-vpu-int-s3``
+     - 1 to 3, about 3,200 cases each
 
 Each bench compiles ``lod_pkg.sv``, its unit's files and the unit's bound
 checker, taken in order from ``rtl/lod_core.f`` and ``rtl/lod_checkers.f``, so

@@ -72,23 +72,25 @@ module lod_vpu_int_div
   end
   assign last_element = element_q == last_index;
 
-  // Current element of both sources, extended to 64 bits
+  // The source vectors shift down one element as each element is done, so
+  // the current element is always at the bottom, extended to 64 bits
   logic [WIDTHS-1:0][ELEN-1:0] width_dividend;
   logic [WIDTHS-1:0][ELEN-1:0] width_divisor;
+  logic [WIDTHS-1:0][VLEN-1:0] width_dividend_next;
+  logic [WIDTHS-1:0][VLEN-1:0] width_divisor_next;
   logic [ELEN-1:0]             dividend_element;
   logic [ELEN-1:0]             divisor_element;
 
   for (genvar w = 0; w < WIDTHS; w++) begin : g_element
     localparam int unsigned W = 8 << w;
-    localparam int unsigned INDEX_W = ELEMENT_W - w;
-    logic [INDEX_W-1:0] index;
-    logic [W-1:0]       dividend;
-    logic [W-1:0]       divisor;
-    assign index = element_q[INDEX_W-1:0];
-    assign dividend = dividend_vector_q[int'(index)*W+:W];
-    assign divisor = divisor_vector_q[int'(index)*W+:W];
+    logic [W-1:0] dividend;
+    logic [W-1:0] divisor;
+    assign dividend = dividend_vector_q[W-1:0];
+    assign divisor = divisor_vector_q[W-1:0];
     assign width_dividend[w] = {{(ELEN - W) {signed_q & dividend[W-1]}}, dividend};
     assign width_divisor[w] = {{(ELEN - W) {signed_q & divisor[W-1]}}, divisor};
+    assign width_dividend_next[w] = dividend_vector_q >> W;
+    assign width_divisor_next[w] = divisor_vector_q >> W;
   end
 
   assign dividend_element = width_dividend[width_q];
@@ -144,7 +146,7 @@ module lod_vpu_int_div
       owner_q <= owner_next;
       case (state_q)
         DIV_LOAD: begin
-          if (active_q[element_q]) begin
+          if (active_q[0]) begin
             state_q <= DIV_STEP;
             count_q <= COUNT_W'((8 << width_q) - 1);
           end else if (last_element) begin
@@ -187,6 +189,10 @@ module lod_vpu_int_div
       dividend_vector_q <= prepared_e4.a;
       divisor_vector_q <= prepared_e4.b;
       result_q <= prepared_e4.old;
+    end else if (state_q == DIV_LOAD && !active_q[0]) begin
+      dividend_vector_q <= width_dividend_next[width_q];
+      divisor_vector_q <= width_divisor_next[width_q];
+      active_q <= active_q >> 1;
     end else if (state_q == DIV_LOAD) begin
       logic dividend_negative;
       logic divisor_negative;
@@ -206,6 +212,9 @@ module lod_vpu_int_div
       quotient_q <= {quotient_q[ELEN-2:0], !difference[ELEN]};
     end else if (state_q == DIV_FINISH) begin
       result_q <= width_result[width_q];
+      dividend_vector_q <= width_dividend_next[width_q];
+      divisor_vector_q <= width_divisor_next[width_q];
+      active_q <= active_q >> 1;
     end
   end
 

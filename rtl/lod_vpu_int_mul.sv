@@ -38,16 +38,15 @@ module lod_vpu_int_mul
 
   typedef logic [BLOCK_W-1:0] block_t;
 
+  typedef logic signed [CHUNK_W:0] operand_t;
+
   typedef struct packed {
-    vpu_int_op_e      op;
-    sew_e             width;
-    vxrm_e            vxrm;
-    logic             x_signed;
-    logic             y_signed;
-    logic             accumulate;
-    logic [VLEN-1:0]  x;
-    logic [VLEN-1:0]  y;
-    logic [VLEN-1:0]  z;
+    vpu_int_op_e                                       op;
+    sew_e                                              width;
+    vxrm_e                                             vxrm;
+    logic [HALVES-1:0][CHUNKS-1:0][CHUNKS-1:0][CHUNK_W:0] x_block;
+    logic [HALVES-1:0][CHUNKS-1:0][CHUNKS-1:0][CHUNK_W:0] y_block;
+    logic [VLEN-1:0]                                   z;
   } mul_e5_t;
 
   typedef struct packed {
@@ -101,30 +100,28 @@ module lod_vpu_int_mul
     end
   end
 
+  // E4 also cuts the operands into the multiplier inputs, so that E5 holds the
+  // 17 x 17 multiplies alone. An unused block gets zero operands.
   always_comb begin
+    logic [VLEN-1:0] x;
+    logic [VLEN-1:0] y;
+    logic            x_signed;
+    logic            y_signed;
+    x = multiply_destination ? prepared_e4.old : prepared_e4.a;
+    y = negate ? negated[prepared_e4.width] : prepared_e4.b;
+    x_signed = prepared_e4.ctrl.vs2_signed;
+    y_signed = prepared_e4.ctrl.vs1_signed;
     stage_e4.op = prepared_e4.ctrl.op;
     stage_e4.width = prepared_e4.width;
     stage_e4.vxrm = prepared_e4.vxrm;
-    stage_e4.x_signed = prepared_e4.ctrl.vs2_signed;
-    stage_e4.y_signed = prepared_e4.ctrl.vs1_signed;
-    stage_e4.accumulate = prepared_e4.ctrl.op inside {VI_MACC, VI_NMSAC, VI_MADD, VI_NMSUB};
-    stage_e4.x = multiply_destination ? prepared_e4.old : prepared_e4.a;
-    stage_e4.y = negate ? negated[prepared_e4.width] : prepared_e4.b;
-    stage_e4.z = multiply_destination ? prepared_e4.a : prepared_e4.old;
-  end
+    stage_e4.z = '0;
+    if (prepared_e4.ctrl.op inside {VI_MACC, VI_NMSAC, VI_MADD, VI_NMSUB}) begin
+      stage_e4.z = multiply_destination ? prepared_e4.a : prepared_e4.old;
+    end
 
-  // E5: chunk products
-  always_comb begin
-    stage_e5.op = stage_e5_q.op;
-    stage_e5.width = stage_e5_q.width;
-    stage_e5.vxrm = stage_e5_q.vxrm;
-    stage_e5.z = stage_e5_q.accumulate ? stage_e5_q.z : '0;
     for (int k = 0; k < HALVES; k++) begin
       for (int i = 0; i < CHUNKS; i++) begin
         for (int j = 0; j < CHUNKS; j++) begin
-          logic signed [CHUNK_W:0]   x_operand;
-          logic signed [CHUNK_W:0]   y_operand;
-          logic signed [BLOCK_W-1:0] block;
           logic [CHUNK_W-1:0] x_chunk;
           logic [CHUNK_W-1:0] y_chunk;
           logic [7:0]         x_byte;
@@ -132,20 +129,16 @@ module lod_vpu_int_mul
           logic               used;
           logic               x_top;
           logic               y_top;
-          x_chunk = stage_e5_q.x[64*k+CHUNK_W*i+:CHUNK_W];
-          y_chunk = stage_e5_q.y[64*k+CHUNK_W*j+:CHUNK_W];
-          x_byte = stage_e5_q.x[64*k+8*(2*i+int'(j != i))+:8];
-          y_byte = stage_e5_q.y[64*k+8*(2*i+int'(j != i))+:8];
-          x_operand = '0;
-          y_operand = '0;
+          operand_t           x_operand;
+          operand_t           y_operand;
+          x_chunk = x[64*k+CHUNK_W*i+:CHUNK_W];
+          y_chunk = y[64*k+CHUNK_W*j+:CHUNK_W];
+          x_byte = x[64*k+8*(2*i+int'(j != i))+:8];
+          y_byte = y[64*k+8*(2*i+int'(j != i))+:8];
           x_top = 1'b0;
           y_top = 1'b0;
-          case (stage_e5_q.width)
-            SEW_8: begin
-              used = j == i || j == (i ^ 1);
-              x_operand = {{(CHUNK_W - 7) {stage_e5_q.x_signed & x_byte[7]}}, x_byte};
-              y_operand = {{(CHUNK_W - 7) {stage_e5_q.y_signed & y_byte[7]}}, y_byte};
-            end
+          case (prepared_e4.width)
+            SEW_8: used = j == i || j == (i ^ 1);
             SEW_16: begin
               used = j == i;
               x_top = 1'b1;
@@ -162,12 +155,36 @@ module lod_vpu_int_mul
               y_top = j == CHUNKS - 1;
             end
           endcase
-          if (stage_e5_q.width != SEW_8) begin
-            x_operand = {stage_e5_q.x_signed & x_top & x_chunk[CHUNK_W-1], x_chunk};
-            y_operand = {stage_e5_q.y_signed & y_top & y_chunk[CHUNK_W-1], y_chunk};
+          if (prepared_e4.width == SEW_8) begin
+            x_operand = {{(CHUNK_W - 7) {x_signed & x_byte[7]}}, x_byte};
+            y_operand = {{(CHUNK_W - 7) {y_signed & y_byte[7]}}, y_byte};
+          end else begin
+            x_operand = {x_signed & x_top & x_chunk[CHUNK_W-1], x_chunk};
+            y_operand = {y_signed & y_top & y_chunk[CHUNK_W-1], y_chunk};
           end
+          stage_e4.x_block[k][i][j] = used ? x_operand : '0;
+          stage_e4.y_block[k][i][j] = used ? y_operand : '0;
+        end
+      end
+    end
+  end
+
+  // E5: chunk products
+  always_comb begin
+    stage_e5.op = stage_e5_q.op;
+    stage_e5.width = stage_e5_q.width;
+    stage_e5.vxrm = stage_e5_q.vxrm;
+    stage_e5.z = stage_e5_q.z;
+    for (int k = 0; k < HALVES; k++) begin
+      for (int i = 0; i < CHUNKS; i++) begin
+        for (int j = 0; j < CHUNKS; j++) begin
+          operand_t                  x_operand;
+          operand_t                  y_operand;
+          logic signed [BLOCK_W-1:0] block;
+          x_operand = stage_e5_q.x_block[k][i][j];
+          y_operand = stage_e5_q.y_block[k][i][j];
           block = x_operand * y_operand;
-          stage_e5.block[k][i][j] = used ? block : '0;
+          stage_e5.block[k][i][j] = block;
         end
       end
     end
