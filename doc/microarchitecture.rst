@@ -1848,8 +1848,9 @@ Stages
 Stage  Work
 =====  ========================================================================
 E4     second operand selected and splatted at SEW; narrow sources picked by
-       ``section`` and extended; active bits; for V0 the multiplicand of
-       ``vnmsac``/``vnmsub`` negated
+       ``section`` and extended; active bits; V0: the multiplier of
+       ``vnmsac``/``vnmsub`` negated, and both factors cut into the 17-bit
+       inputs of the multiplier array
 E5     one add or subtract with carry per element, compares, min/max, logic,
        merge, shifts with the guard and sticky bits; saturating add and
        subtract clamped; fixed-point rounding increment chosen; V0: 17 × 17
@@ -1876,7 +1877,8 @@ V0, one quotient bit per cycle, element after element. The divider takes the
 part when it leaves E4 and owns its bundle from then on, as the scalar
 divider does. An active element takes SEW + 2 cycles (magnitudes, SEW steps,
 signs and write), an inactive one takes one cycle, and one more cycle
-presents the result. A part of SEW = 32 with all four elements active
+presents the result. The cycles are counted from the one in which the part
+leaves E4, so the result is presented that many cycles later. A part of SEW = 32 with all four elements active
 therefore takes 4 × 34 + 1 = 137 cycles. Division by zero gives all ones and
 the dividend as remainder, and overflow gives the dividend and a zero
 remainder, as the V specification requires.
