@@ -1,12 +1,13 @@
 // Vector integer multiplier of pipe V0: products of every SEW on one array
 //
-// Both 64-bit halves of a part are cut into 16-bit chunks, and 32 signed
-// 17 x 17 multipliers form the chunk products in E5. A chunk carries its sign
-// bit only when it is the top chunk of a signed element, so one array serves
-// signed and unsigned forms, and at SEW 8 each multiplier takes one byte pair.
-// E6 reduces the products and the accumulator in carry-save form, with the
-// carries cut at the boundaries of the 2 x SEW products, and E7 adds, picks
-// the low or high half and rounds and saturates vsmul.
+// Both 64-bit halves of a part are cut into 16-bit chunks, and 32 unsigned
+// 16 x 16 multipliers form the chunk products in E5 (one byte pair each at
+// SEW 8). A signed element x = xu - xs * 2^SEW contributes -xs * yu * 2^SEW,
+// and likewise for y, to its 2 x SEW product, so E4 prepares these terms as
+// ~yu and ~xu plus a one in the upper half of each product field. E6 reduces
+// the chunk products, the corrections and the accumulator in carry-save form,
+// with the carries cut at the field boundaries, and E7 adds, picks the low or
+// high half and rounds and saturates vsmul.
 module lod_vpu_int_mul
   import lod_pkg::*;
   import lod_vpu_pkg::*;
@@ -27,34 +28,36 @@ module lod_vpu_int_mul
   localparam int unsigned HALVES = 2;
   localparam int unsigned CHUNK_W = 16;
   localparam int unsigned CHUNKS = 64 / CHUNK_W;
-  localparam int unsigned BLOCK_W = 2 * (CHUNK_W + 1);
+  localparam int unsigned BLOCK_W = 2 * CHUNK_W;
   localparam int unsigned FIELD_W = 2 * 64;
-  localparam int unsigned NUM_TERMS = CHUNKS * CHUNKS + 1;
-  localparam int unsigned CSA_LEVELS = 6;
+  localparam int unsigned CORRECTIONS = 3;
+  localparam int unsigned NUM_TERMS = CHUNKS * CHUNKS + CORRECTIONS + 1;
+  localparam int unsigned CSA_LEVELS = 7;
 
   // Terms left before each carry-save level, and the 3:2 groups it uses
-  localparam int unsigned LEVEL_TERMS[CSA_LEVELS] = '{17, 12, 8, 6, 4, 3};
-  localparam int unsigned LEVEL_GROUPS[CSA_LEVELS] = '{5, 4, 2, 2, 1, 1};
+  localparam int unsigned LEVEL_TERMS[CSA_LEVELS] = '{20, 14, 10, 7, 5, 4, 3};
+  localparam int unsigned LEVEL_GROUPS[CSA_LEVELS] = '{6, 4, 3, 2, 1, 1, 1};
 
   typedef logic [BLOCK_W-1:0] block_t;
-
-  typedef logic signed [CHUNK_W:0] operand_t;
+  typedef logic [HALVES-1:0][CORRECTIONS-1:0][FIELD_W-1:0] correction_t;
 
   typedef struct packed {
-    vpu_int_op_e                                       op;
-    sew_e                                              width;
-    vxrm_e                                             vxrm;
-    logic [HALVES-1:0][CHUNKS-1:0][CHUNKS-1:0][CHUNK_W:0] x_block;
-    logic [HALVES-1:0][CHUNKS-1:0][CHUNKS-1:0][CHUNK_W:0] y_block;
-    logic [VLEN-1:0]                                   z;
+    vpu_int_op_e                                          op;
+    sew_e                                                 width;
+    vxrm_e                                                vxrm;
+    logic [HALVES-1:0][CHUNKS-1:0][CHUNKS-1:0][CHUNK_W-1:0] x_block;
+    logic [HALVES-1:0][CHUNKS-1:0][CHUNKS-1:0][CHUNK_W-1:0] y_block;
+    correction_t                                          correction;
+    logic [VLEN-1:0]                                      z;
   } mul_e5_t;
 
   typedef struct packed {
-    vpu_int_op_e                                       op;
-    sew_e                                              width;
-    vxrm_e                                             vxrm;
+    vpu_int_op_e                                          op;
+    sew_e                                                 width;
+    vxrm_e                                                vxrm;
     logic [HALVES-1:0][CHUNKS-1:0][CHUNKS-1:0][BLOCK_W-1:0] block;
-    logic [VLEN-1:0]                                   z;
+    correction_t                                          correction;
+    logic [VLEN-1:0]                                      z;
   } mul_e6_t;
 
   typedef struct packed {
@@ -85,6 +88,10 @@ module lod_vpu_int_mul
   // E4: multiplicand, multiplier and addend; vnmsac and vnmsub negate the
   // multiplier, which only changes the low half that they keep
   logic [WIDTHS-1:0][VLEN-1:0] negated;
+  logic [VLEN-1:0]             x;
+  logic [VLEN-1:0]             y;
+  logic                        x_signed;
+  logic                        y_signed;
   logic                        multiply_destination;
   logic                        negate;
 
@@ -100,20 +107,48 @@ module lod_vpu_int_mul
     end
   end
 
-  // E4 also cuts the operands into the multiplier inputs, so that E5 holds the
-  // 17 x 17 multiplies alone. An unused block gets zero operands.
+  assign x = multiply_destination ? prepared_e4.old : prepared_e4.a;
+  assign y = negate ? negated[prepared_e4.width] : prepared_e4.b;
+  assign x_signed = prepared_e4.ctrl.vs2_signed;
+  assign y_signed = prepared_e4.ctrl.vs1_signed;
+
+  // Sign corrections per width, each in the upper half of its product field
+  correction_t [WIDTHS-1:0] width_correction;
+
+  for (genvar w = 0; w < WIDTHS; w++) begin : g_correct
+    localparam int unsigned W = 8 << w;
+    localparam int unsigned PER_HALF = 64 / W;
+    always_comb begin
+      width_correction[w] = '0;
+      for (int k = 0; k < HALVES; k++) begin
+        for (int m = 0; m < PER_HALF; m++) begin
+          logic [W-1:0] x_element;
+          logic [W-1:0] y_element;
+          logic         x_negative;
+          logic         y_negative;
+          x_element = x[64*k+W*m+:W];
+          y_element = y[64*k+W*m+:W];
+          x_negative = x_signed & x_element[W-1];
+          y_negative = y_signed & y_element[W-1];
+          if (x_negative) begin
+            width_correction[w][k][0][2*W*m+W+:W] = ~y_element;
+          end
+          if (y_negative) begin
+            width_correction[w][k][1][2*W*m+W+:W] = ~x_element;
+          end
+          width_correction[w][k][2][2*W*m+W+:2] = 2'(x_negative) + 2'(y_negative);
+        end
+      end
+    end
+  end
+
+  // E4 also cuts the factors into the multiplier inputs, so that E5 holds the
+  // multiplies alone. An unused block gets zero inputs.
   always_comb begin
-    logic [VLEN-1:0] x;
-    logic [VLEN-1:0] y;
-    logic            x_signed;
-    logic            y_signed;
-    x = multiply_destination ? prepared_e4.old : prepared_e4.a;
-    y = negate ? negated[prepared_e4.width] : prepared_e4.b;
-    x_signed = prepared_e4.ctrl.vs2_signed;
-    y_signed = prepared_e4.ctrl.vs1_signed;
     stage_e4.op = prepared_e4.ctrl.op;
     stage_e4.width = prepared_e4.width;
     stage_e4.vxrm = prepared_e4.vxrm;
+    stage_e4.correction = width_correction[prepared_e4.width];
     stage_e4.z = '0;
     if (prepared_e4.ctrl.op inside {VI_MACC, VI_NMSAC, VI_MADD, VI_NMSUB}) begin
       stage_e4.z = multiply_destination ? prepared_e4.a : prepared_e4.old;
@@ -122,46 +157,21 @@ module lod_vpu_int_mul
     for (int k = 0; k < HALVES; k++) begin
       for (int i = 0; i < CHUNKS; i++) begin
         for (int j = 0; j < CHUNKS; j++) begin
-          logic [CHUNK_W-1:0] x_chunk;
-          logic [CHUNK_W-1:0] y_chunk;
-          logic [7:0]         x_byte;
-          logic [7:0]         y_byte;
+          logic [CHUNK_W-1:0] x_operand;
+          logic [CHUNK_W-1:0] y_operand;
           logic               used;
-          logic               x_top;
-          logic               y_top;
-          operand_t           x_operand;
-          operand_t           y_operand;
-          x_chunk = x[64*k+CHUNK_W*i+:CHUNK_W];
-          y_chunk = y[64*k+CHUNK_W*j+:CHUNK_W];
-          x_byte = x[64*k+8*(2*i+int'(j != i))+:8];
-          y_byte = y[64*k+8*(2*i+int'(j != i))+:8];
-          x_top = 1'b0;
-          y_top = 1'b0;
+          x_operand = x[64*k+CHUNK_W*i+:CHUNK_W];
+          y_operand = y[64*k+CHUNK_W*j+:CHUNK_W];
           case (prepared_e4.width)
-            SEW_8: used = j == i || j == (i ^ 1);
-            SEW_16: begin
-              used = j == i;
-              x_top = 1'b1;
-              y_top = 1'b1;
+            SEW_8: begin
+              used = j == i || j == (i ^ 1);
+              x_operand = CHUNK_W'(x[64*k+8*(2*i+int'(j != i))+:8]);
+              y_operand = CHUNK_W'(y[64*k+8*(2*i+int'(j != i))+:8]);
             end
-            SEW_32: begin
-              used = i / 2 == j / 2;
-              x_top = i % 2 == 1;
-              y_top = j % 2 == 1;
-            end
-            default: begin
-              used = 1'b1;
-              x_top = i == CHUNKS - 1;
-              y_top = j == CHUNKS - 1;
-            end
+            SEW_16: used = j == i;
+            SEW_32: used = i / 2 == j / 2;
+            default: used = 1'b1;
           endcase
-          if (prepared_e4.width == SEW_8) begin
-            x_operand = {{(CHUNK_W - 7) {x_signed & x_byte[7]}}, x_byte};
-            y_operand = {{(CHUNK_W - 7) {y_signed & y_byte[7]}}, y_byte};
-          end else begin
-            x_operand = {x_signed & x_top & x_chunk[CHUNK_W-1], x_chunk};
-            y_operand = {y_signed & y_top & y_chunk[CHUNK_W-1], y_chunk};
-          end
           stage_e4.x_block[k][i][j] = used ? x_operand : '0;
           stage_e4.y_block[k][i][j] = used ? y_operand : '0;
         end
@@ -174,24 +184,20 @@ module lod_vpu_int_mul
     stage_e5.op = stage_e5_q.op;
     stage_e5.width = stage_e5_q.width;
     stage_e5.vxrm = stage_e5_q.vxrm;
+    stage_e5.correction = stage_e5_q.correction;
     stage_e5.z = stage_e5_q.z;
     for (int k = 0; k < HALVES; k++) begin
       for (int i = 0; i < CHUNKS; i++) begin
         for (int j = 0; j < CHUNKS; j++) begin
-          operand_t                  x_operand;
-          operand_t                  y_operand;
-          logic signed [BLOCK_W-1:0] block;
-          x_operand = stage_e5_q.x_block[k][i][j];
-          y_operand = stage_e5_q.y_block[k][i][j];
-          block = x_operand * y_operand;
-          stage_e5.block[k][i][j] = block;
+          stage_e5.block[k][i][j] = BLOCK_W'(stage_e5_q.x_block[k][i][j]) *
+                                    BLOCK_W'(stage_e5_q.y_block[k][i][j]);
         end
       end
     end
   end
 
-  // E6: carry-save reduction per width, each chunk product sign-extended
-  // within its own 2 x SEW field
+  // E6: carry-save reduction per width, each chunk product placed in its own
+  // 2 x SEW field
   logic [WIDTHS-1:0][HALVES-1:0][FIELD_W-1:0] width_sum;
   logic [WIDTHS-1:0][HALVES-1:0][FIELD_W-1:0] width_carry;
 
@@ -227,14 +233,17 @@ module lod_vpu_int_mul
               offset = CHUNK_W * (i % (W / CHUNK_W) + j % (W / CHUNK_W));
             end
             work[i*CHUNKS+j] = '0;
-            for (int b = 0; b < PRODUCT_W; b++) begin
-              if (b >= offset) begin
-                work[i*CHUNKS+j][base+b] = b - offset < BLOCK_W ? block[b-offset] : block[BLOCK_W-1];
+            for (int b = 0; b < BLOCK_W; b++) begin
+              if (offset + b < PRODUCT_W) begin
+                work[i*CHUNKS+j][base+offset+b] = block[b];
               end
             end
           end
         end
 
+        for (int c = 0; c < CORRECTIONS; c++) begin
+          work[CHUNKS*CHUNKS+c] = stage_e6_q.correction[k][c];
+        end
         work[NUM_TERMS-1] = '0;
         for (int m = 0; m < PER_HALF; m++) begin
           work[NUM_TERMS-1][PRODUCT_W*m+:W] = stage_e6_q.z[64*k+W*m+:W];
