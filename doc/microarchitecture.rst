@@ -1849,12 +1849,12 @@ Stage  Work
 =====  ========================================================================
 E4     second operand selected and splatted at SEW; narrow sources picked by
        ``section`` and extended; active bits; V0: the multiplier of
-       ``vnmsac``/``vnmsub`` negated, and both factors cut into the 17-bit
-       inputs of the multiplier array
+       ``vnmsac``/``vnmsub`` negated, and both factors cut into the 16-bit
+       inputs of the multiplier array, sign corrections
 E5     one add or subtract with carry per element, compares, min/max, logic,
        merge, shifts with the guard and sticky bits; saturating add and
-       subtract clamped; fixed-point rounding increment chosen; V0: 17 × 17
-       partial products
+       subtract clamped; fixed-point rounding increment chosen; V0: 16 × 16
+       chunk products
 E6     rounding increment added (averaging add, scaling shift, clip); V0:
        carry-save reduction with the accumulator
 E7     clip to SEW, narrowing and mask bits placed, inactive elements merged
@@ -1863,9 +1863,12 @@ E7     clip to SEW, narrowing and mask bits placed, inactive elements merged
 =====  ========================================================================
 
 The multiplier splits every element into 16-bit chunks and forms 32
-signed 17 × 17 products, each chunk extended with its sign only when it is
-the top chunk of a signed element. The products of one element are summed in
-a 128-bit field per 64-bit half, with carries cut at the boundaries of the
+unsigned 16 × 16 products (one byte pair each at SEW = 8). A signed element
+x = xu - xs × 2^SEW adds -xs × yu × 2^SEW to its product, and likewise for
+the other factor, so E4 prepares two correction terms and a constant in the
+upper half of each product field, as the scalar multiplier does. The chunk
+products, the corrections and the accumulator of one element are summed in a
+128-bit field per 64-bit half, with carries cut at the boundaries of the
 2 × SEW products. A widening multiply extends its sources in E4 and
 multiplies at 2 × SEW, keeping the low half.
 
@@ -1875,10 +1878,10 @@ Divider
 ``vdiv``, ``vdivu``, ``vrem`` and ``vremu`` run on one restoring divider in
 V0, one quotient bit per cycle, element after element. The divider takes the
 part when it leaves E4 and owns its bundle from then on, as the scalar
-divider does. An active element takes SEW + 2 cycles (magnitudes, SEW steps,
-signs and write), an inactive one takes one cycle, and one more cycle
-presents the result. The cycles are counted from the one in which the part
+divider does. An active element takes SEW + 3 cycles (element select, magnitudes,
+SEW steps, signs and write), an inactive one takes one cycle, and one more
+cycle presents the result. The cycles are counted from the one in which the part
 leaves E4, so the result is presented that many cycles later. A part of SEW = 32 with all four elements active
-therefore takes 4 × 34 + 1 = 137 cycles. Division by zero gives all ones and
+therefore takes 4 × 35 + 1 = 141 cycles. Division by zero gives all ones and
 the dividend as remainder, and overflow gives the dividend and a zero
 remainder, as the V specification requires.

@@ -25,12 +25,10 @@ module lod_vpu_int_alu
   logic        arithmetic_shift;
 
   assign op = stage.ctrl.op;
-  assign reverse = op == VI_RSUB;
-  assign subtract = op inside {VI_SUB, VI_RSUB, VI_SBC, VI_MSBC, VI_SSUBU, VI_SSUB, VI_ASUBU,
-                               VI_ASUB, VI_SEQ, VI_SNE, VI_SLTU, VI_SLT, VI_SLEU, VI_SLE,
-                               VI_SGTU, VI_SGT, VI_MINU, VI_MIN, VI_MAXU, VI_MAX};
-  assign signed_average = op inside {VI_AADD, VI_ASUB};
-  assign arithmetic_shift = op inside {VI_SRA, VI_SSRA, VI_CLIP};
+  assign reverse = stage.reverse;
+  assign subtract = stage.subtract;
+  assign signed_average = stage.signed_average;
+  assign arithmetic_shift = stage.arithmetic_shift;
 
   for (genvar w = 0; w < WIDTHS; w++) begin : g_width
     localparam int unsigned W = 8 << w;
@@ -80,9 +78,9 @@ module lod_vpu_int_alu
         x = reverse ? b : a;
         y = subtract ? ~(reverse ? a : b) : b;
         carry_in = subtract;
-        if (op == VI_ADC || (op == VI_MADC && stage.ctrl.masked)) begin
+        if (stage.carry_v0) begin
           carry_in = v0;
-        end else if (op == VI_SBC || (op == VI_MSBC && stage.ctrl.masked)) begin
+        end else if (stage.borrow_v0) begin
           carry_in = !v0;
         end
         {carry, sum} = {1'b0, x} + {1'b0, y} + (W + 1)'(carry_in);

@@ -1,9 +1,9 @@
 // Vector integer divider of pipe V0: vdiv, vdivu, vrem and vremu
 //
 // We divide one element at a time with a restoring divider on magnitudes,
-// one quotient bit per cycle. An active element takes a load cycle, SEW
-// steps and a cycle that applies the signs and writes the element into the
-// result, which starts as the old destination. An inactive element takes one
+// one quotient bit per cycle. An active element takes a load cycle, a cycle
+// that takes the magnitudes, SEW steps and a cycle that applies the signs and
+// writes the element into the result, which starts as the old destination. An inactive element takes one
 // cycle. Like the scalar divider, it owns the bundle that started it,
 // follows it with the stage control and aborts when that bundle is killed.
 module lod_vpu_int_div
@@ -29,9 +29,10 @@ module lod_vpu_int_div
   typedef enum logic [2:0] {
     DIV_IDLE   = 3'd0,
     DIV_LOAD   = 3'd1,
-    DIV_STEP   = 3'd2,
-    DIV_FINISH = 3'd3,
-    DIV_DONE   = 3'd4
+    DIV_SIGN   = 3'd2,
+    DIV_STEP   = 3'd3,
+    DIV_FINISH = 3'd4,
+    DIV_DONE   = 3'd5
   } div_state_e;
 
   div_state_e               state_q;
@@ -96,6 +97,11 @@ module lod_vpu_int_div
   assign dividend_element = width_dividend[width_q];
   assign divisor_element = width_divisor[width_q];
 
+  logic dividend_negative;
+  logic divisor_negative;
+  assign dividend_negative = signed_q & dividend_q[ELEN-1];
+  assign divisor_negative = signed_q & divisor_q[ELEN-1];
+
   // One restoring step
   logic [ELEN:0] shifted;
   logic [ELEN:0] difference;
@@ -147,7 +153,7 @@ module lod_vpu_int_div
       case (state_q)
         DIV_LOAD: begin
           if (active_q[0]) begin
-            state_q <= DIV_STEP;
+            state_q <= DIV_SIGN;
             count_q <= COUNT_W'((8 << width_q) - 1);
           end else if (last_element) begin
             state_q <= DIV_DONE;
@@ -155,6 +161,7 @@ module lod_vpu_int_div
             element_q <= element_q + 1'b1;
           end
         end
+        DIV_SIGN: state_q <= DIV_STEP;
         DIV_STEP: begin
           count_q <= count_q - 1'b1;
           if (count_q == '0) begin
@@ -194,18 +201,16 @@ module lod_vpu_int_div
       divisor_vector_q <= width_divisor_next[width_q];
       active_q <= active_q >> 1;
     end else if (state_q == DIV_LOAD) begin
-      logic dividend_negative;
-      logic divisor_negative;
-      dividend_negative = signed_q & dividend_element[ELEN-1];
-      divisor_negative = signed_q & divisor_element[ELEN-1];
-      dividend_q <= (dividend_negative ? -dividend_element : dividend_element) <<
-                    (ELEN - (8 << width_q));
-      divisor_q <= divisor_negative ? -divisor_element : divisor_element;
+      dividend_q <= dividend_element;
+      divisor_q <= divisor_element;
+    end else if (state_q == DIV_SIGN) begin
+      dividend_q <= (dividend_negative ? -dividend_q : dividend_q) << (ELEN - (8 << width_q));
+      divisor_q <= divisor_negative ? -divisor_q : divisor_q;
       remainder_q <= '0;
       quotient_q <= '0;
       quotient_negative_q <= dividend_negative ^ divisor_negative;
       remainder_negative_q <= dividend_negative;
-      divide_by_zero_q <= divisor_element == '0;
+      divide_by_zero_q <= divisor_q == '0;
     end else if (state_q == DIV_STEP) begin
       dividend_q <= dividend_q << 1;
       remainder_q <= difference[ELEN] ? shifted[ELEN-1:0] : difference[ELEN-1:0];
@@ -223,6 +228,6 @@ module lod_vpu_int_div
   assign lane_vpu_divide.data = result_q;
   assign lane_vpu_divide.vxsat = 1'b0;
 
-  assign lane_vpu_divide_busy = state_q inside {DIV_LOAD, DIV_STEP, DIV_FINISH};
+  assign lane_vpu_divide_busy = state_q inside {DIV_LOAD, DIV_SIGN, DIV_STEP, DIV_FINISH};
 
 endmodule

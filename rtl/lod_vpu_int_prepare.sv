@@ -104,6 +104,17 @@ module lod_vpu_int_prepare
     prepared.v0 = req.mask;
     prepared.any_body = |req.body;
 
+    // Adder and shifter controls, decoded here to keep them off the E5 adder
+    prepared.reverse = req.ctrl.op == VI_RSUB;
+    prepared.subtract = req.ctrl.op inside {VI_SUB, VI_RSUB, VI_SBC, VI_MSBC, VI_SSUBU, VI_SSUB,
+                                            VI_ASUBU, VI_ASUB, VI_SEQ, VI_SNE, VI_SLTU, VI_SLT,
+                                            VI_SLEU, VI_SLE, VI_SGTU, VI_SGT, VI_MINU, VI_MIN,
+                                            VI_MAXU, VI_MAX};
+    prepared.carry_v0 = req.ctrl.op == VI_ADC || (req.ctrl.op == VI_MADC && req.ctrl.masked);
+    prepared.borrow_v0 = req.ctrl.op == VI_SBC || (req.ctrl.op == VI_MSBC && req.ctrl.masked);
+    prepared.signed_average = req.ctrl.op inside {VI_AADD, VI_ASUB};
+    prepared.arithmetic_shift = req.ctrl.op inside {VI_SRA, VI_SSRA, VI_CLIP};
+
     if (req.ctrl.widen && !req.ctrl.wide_source) begin
       prepared.a = vs2_extended[width][1];
     end else if (req.ctrl.op == VI_EXTEND) begin

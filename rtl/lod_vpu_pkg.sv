@@ -148,6 +148,12 @@ package lod_vpu_pkg;
     logic [MAX_ELEMENTS-1:0]  active;
     logic [MAX_ELEMENTS-1:0]  v0;
     logic                     any_body;
+    logic                     subtract;
+    logic                     reverse;
+    logic                     carry_v0;
+    logic                     borrow_v0;
+    logic                     signed_average;
+    logic                     arithmetic_shift;
   } vpu_int_e5_t;
 
   typedef struct packed {

@@ -408,14 +408,14 @@ module lod_vpu_int_tb;
     for (int s = ST_E4; s < NUM_STAGES; s++) stage[s] = next[s];
   endtask
 
-  // SEW + 2 cycles per active element, one per inactive element, one for the result
+  // SEW + 3 cycles per active element, one per inactive element, one for the result
   function automatic int unsigned expected_divide_cycles(part_t part);
     vpu_int_ctrl_t ctrl;
     int unsigned   cycles;
     ctrl = decode(current.word);
     cycles = 1;
     for (int e = 0; e < 128 / current.sew; e++) begin
-      if (part.body[e] && (!ctrl.masked || part.mask[e])) cycles += current.sew + 2;
+      if (part.body[e] && (!ctrl.masked || part.mask[e])) cycles += current.sew + 3;
       else cycles += 1;
     end
     return cycles;
