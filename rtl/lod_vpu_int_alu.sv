@@ -35,6 +35,35 @@ module lod_vpu_int_alu
     localparam int unsigned COUNT = VLEN / W;
     localparam int unsigned SHIFT_W = 3 + w;
 
+    // Kogge-Stone carries, written out because synthesis otherwise builds this
+    // adder as a ripple chain that misses the clock
+    function automatic logic [W:0] prefix_add(logic [W-1:0] x, logic [W-1:0] y, logic carry_in);
+      logic [W-1:0] generate_bits;
+      logic [W-1:0] propagate_bits;
+      logic [W-1:0] half_sum;
+      logic [W:0]   carry;
+      generate_bits = x & y;
+      propagate_bits = x ^ y;
+      half_sum = propagate_bits;
+      for (int distance = 1; distance < W; distance = distance * 2) begin
+        logic [W-1:0] generate_next;
+        logic [W-1:0] propagate_next;
+        generate_next = generate_bits;
+        propagate_next = propagate_bits;
+        for (int i = distance; i < W; i++) begin
+          generate_next[i] = generate_bits[i] | (propagate_bits[i] & generate_bits[i-distance]);
+          propagate_next[i] = propagate_bits[i] & propagate_bits[i-distance];
+        end
+        generate_bits = generate_next;
+        propagate_bits = propagate_next;
+      end
+      carry[0] = carry_in;
+      for (int i = 0; i < W; i++) begin
+        carry[i+1] = generate_bits[i] | (propagate_bits[i] & carry_in);
+      end
+      return {carry[W], half_sum ^ carry[W-1:0]};
+    endfunction
+
     always_comb begin
       width_value[w] = '0;
       width_increment[w] = '0;
@@ -83,7 +112,7 @@ module lod_vpu_int_alu
         end else if (stage.borrow_v0) begin
           carry_in = !v0;
         end
-        {carry, sum} = {1'b0, x} + {1'b0, y} + (W + 1)'(carry_in);
+        {carry, sum} = prefix_add(x, y, carry_in);
         overflow = (x[W-1] == y[W-1]) && (sum[W-1] != x[W-1]);
         equal = a == b;
         less_unsigned = !carry;
