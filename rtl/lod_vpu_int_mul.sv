@@ -31,12 +31,16 @@ module lod_vpu_int_mul
   localparam int unsigned BLOCK_W = 2 * CHUNK_W;
   localparam int unsigned FIELD_W = 2 * 64;
   localparam int unsigned CORRECTIONS = 3;
-  localparam int unsigned NUM_TERMS = CHUNKS * CHUNKS + CORRECTIONS + 1;
-  localparam int unsigned CSA_LEVELS = 7;
+  localparam int unsigned NUM_TERMS = 2 * CHUNKS * CHUNKS + CORRECTIONS + 1;
+  localparam int unsigned CSA_LEVELS = 8;
+  localparam int unsigned ROW_LEVELS = 6;
 
-  // Terms left before each carry-save level, and the 3:2 groups it uses
-  localparam int unsigned LEVEL_TERMS[CSA_LEVELS] = '{20, 14, 10, 7, 5, 4, 3};
-  localparam int unsigned LEVEL_GROUPS[CSA_LEVELS] = '{6, 4, 3, 2, 1, 1, 1};
+  // Terms left before each carry-save level, and the 3:2 groups it uses, for
+  // the field sums in E6 and for the rows of one chunk product in E5
+  localparam int unsigned LEVEL_TERMS[CSA_LEVELS] = '{36, 24, 16, 11, 8, 6, 4, 3};
+  localparam int unsigned LEVEL_GROUPS[CSA_LEVELS] = '{12, 8, 5, 3, 2, 2, 1, 1};
+  localparam int unsigned ROW_TERMS[ROW_LEVELS] = '{16, 11, 8, 6, 4, 3};
+  localparam int unsigned ROW_GROUPS[ROW_LEVELS] = '{5, 3, 2, 2, 1, 1};
 
   typedef logic [BLOCK_W-1:0] block_t;
   typedef logic [HALVES-1:0][CORRECTIONS-1:0][FIELD_W-1:0] correction_t;
@@ -55,7 +59,7 @@ module lod_vpu_int_mul
     vpu_int_op_e                                          op;
     sew_e                                                 width;
     vxrm_e                                                vxrm;
-    logic [HALVES-1:0][CHUNKS-1:0][CHUNKS-1:0][BLOCK_W-1:0] block;
+    logic [HALVES-1:0][CHUNKS-1:0][CHUNKS-1:0][1:0][BLOCK_W-1:0] block;
     correction_t                                          correction;
     logic [VLEN-1:0]                                      z;
   } mul_e6_t;
@@ -179,7 +183,8 @@ module lod_vpu_int_mul
     end
   end
 
-  // E5: chunk products
+  // E5: chunk products, each left as a sum and a carry row. Both rows are
+  // below 2^32 because their sum is, so no carry is lost at bit 32.
   always_comb begin
     stage_e5.op = stage_e5_q.op;
     stage_e5.width = stage_e5_q.width;
@@ -189,8 +194,26 @@ module lod_vpu_int_mul
     for (int k = 0; k < HALVES; k++) begin
       for (int i = 0; i < CHUNKS; i++) begin
         for (int j = 0; j < CHUNKS; j++) begin
-          stage_e5.block[k][i][j] = BLOCK_W'(stage_e5_q.x_block[k][i][j]) *
-                                    BLOCK_W'(stage_e5_q.y_block[k][i][j]);
+          block_t rows [CHUNK_W];
+          block_t next [CHUNK_W];
+          for (int r = 0; r < CHUNK_W; r++) begin
+            rows[r] = BLOCK_W'(stage_e5_q.x_block[k][i][j] & {CHUNK_W{stage_e5_q.y_block[k][i][j][r]}})
+                      << r;
+          end
+          for (int level = 0; level < ROW_LEVELS; level++) begin
+            next = rows;
+            for (int g = 0; g < ROW_GROUPS[level]; g++) begin
+              next[2*g] = rows[3*g] ^ rows[3*g+1] ^ rows[3*g+2];
+              next[2*g+1] = ((rows[3*g] & rows[3*g+1]) | (rows[3*g] & rows[3*g+2]) |
+                             (rows[3*g+1] & rows[3*g+2])) << 1;
+            end
+            for (int r = 3 * ROW_GROUPS[level]; r < ROW_TERMS[level]; r++) begin
+              next[r-ROW_GROUPS[level]] = rows[r];
+            end
+            rows = next;
+          end
+          stage_e5.block[k][i][j][0] = rows[0];
+          stage_e5.block[k][i][j][1] = rows[1];
         end
       end
     end
@@ -221,10 +244,8 @@ module lod_vpu_int_mul
 
         for (int i = 0; i < CHUNKS; i++) begin
           for (int j = 0; j < CHUNKS; j++) begin
-            int     base;
-            int     offset;
-            block_t block;
-            block = stage_e6_q.block[k][i][j];
+            int base;
+            int offset;
             if (W == 8) begin
               base = 16 * (2 * i + int'(j != i));
               offset = 0;
@@ -232,17 +253,19 @@ module lod_vpu_int_mul
               base = PRODUCT_W * (i / (W / CHUNK_W));
               offset = CHUNK_W * (i % (W / CHUNK_W) + j % (W / CHUNK_W));
             end
-            work[i*CHUNKS+j] = '0;
-            for (int b = 0; b < BLOCK_W; b++) begin
-              if (offset + b < PRODUCT_W) begin
-                work[i*CHUNKS+j][base+offset+b] = block[b];
+            for (int row = 0; row < 2; row++) begin
+              work[2*(i*CHUNKS+j)+row] = '0;
+              for (int b = 0; b < BLOCK_W; b++) begin
+                if (offset + b < PRODUCT_W) begin
+                  work[2*(i*CHUNKS+j)+row][base+offset+b] = stage_e6_q.block[k][i][j][row][b];
+                end
               end
             end
           end
         end
 
         for (int c = 0; c < CORRECTIONS; c++) begin
-          work[CHUNKS*CHUNKS+c] = stage_e6_q.correction[k][c];
+          work[2*CHUNKS*CHUNKS+c] = stage_e6_q.correction[k][c];
         end
         work[NUM_TERMS-1] = '0;
         for (int m = 0; m < PER_HALF; m++) begin
