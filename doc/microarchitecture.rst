@@ -1854,7 +1854,7 @@ E4     second operand selected and splatted at SEW; narrow sources picked by
 E5     one add or subtract with carry per element, compares, min/max, logic,
        merge, shifts with the guard and sticky bits; saturating add and
        subtract clamped; fixed-point rounding increment chosen; V0: 16 × 16
-       chunk products
+       chunk products, each left as a sum and a carry row
 E6     rounding increment added (averaging add, scaling shift, clip); V0:
        carry-save reduction with the accumulator
 E7     clip to SEW, narrowing and mask bits placed, inactive elements merged
@@ -1866,10 +1866,12 @@ The multiplier splits every element into 16-bit chunks and forms 32
 unsigned 16 × 16 products (one byte pair each at SEW = 8). A signed element
 x = xu - xs × 2^SEW adds -xs × yu × 2^SEW to its product, and likewise for
 the other factor, so E4 prepares two correction terms and a constant in the
-upper half of each product field, as the scalar multiplier does. The chunk
-products, the corrections and the accumulator of one element are summed in a
-128-bit field per 64-bit half, with carries cut at the boundaries of the
-2 × SEW products. A widening multiply extends its sources in E4 and
+upper half of each product field, as the scalar multiplier does. The two
+rows of every chunk product, the corrections and the accumulator of one
+element are summed in a 128-bit field per 64-bit half, with carries cut at
+the boundaries of the 2 × SEW products. The adders of E5 to E7 are written
+as prefix adders in the RTL, because synthesis builds ripple chains from a
+plain ``+`` that miss the clock. A widening multiply extends its sources in E4 and
 multiplies at 2 × SEW, keeping the low half.
 
 Divider

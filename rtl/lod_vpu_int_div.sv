@@ -97,6 +97,44 @@ module lod_vpu_int_div
   assign dividend_element = width_dividend[width_q];
   assign divisor_element = width_divisor[width_q];
 
+  // Kogge-Stone carries, written out because synthesis otherwise builds these
+  // adders as ripple chains that miss the clock
+  function automatic logic [ELEN:0] prefix_add(logic [ELEN:0] x, logic [ELEN:0] y, logic carry_in);
+    logic [ELEN:0] generate_bits;
+    logic [ELEN:0] propagate_bits;
+    logic [ELEN:0] half_sum;
+    logic [ELEN:0] carry;
+    generate_bits = x & y;
+    propagate_bits = x ^ y;
+    half_sum = propagate_bits;
+    for (int distance = 1; distance <= ELEN; distance = distance * 2) begin
+      logic [ELEN:0] generate_next;
+      logic [ELEN:0] propagate_next;
+      generate_next = generate_bits;
+      propagate_next = propagate_bits;
+      for (int i = distance; i <= ELEN; i++) begin
+        generate_next[i] = generate_bits[i] | (propagate_bits[i] & generate_bits[i-distance]);
+        propagate_next[i] = propagate_bits[i] & propagate_bits[i-distance];
+      end
+      generate_bits = generate_next;
+      propagate_bits = propagate_next;
+    end
+    carry[0] = carry_in;
+    for (int i = 0; i < ELEN; i++) begin
+      carry[i+1] = generate_bits[i] | (propagate_bits[i] & carry_in);
+    end
+    return half_sum ^ carry;
+  endfunction
+
+  function automatic logic [ELEN-1:0] negate(logic [ELEN-1:0] value);
+    // The carry out of a negation is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [ELEN:0] result;
+    /* verilator lint_on UNUSEDSIGNAL */
+    result = prefix_add({1'b0, ~value}, '0, 1'b1);
+    return result[ELEN-1:0];
+  endfunction
+
   logic dividend_negative;
   logic divisor_negative;
   assign dividend_negative = signed_q & dividend_q[ELEN-1];
@@ -106,15 +144,15 @@ module lod_vpu_int_div
   logic [ELEN:0] shifted;
   logic [ELEN:0] difference;
   assign shifted = {remainder_q, dividend_q[ELEN-1]};
-  assign difference = shifted - {1'b0, divisor_q};
+  assign difference = prefix_add(shifted, ~{1'b0, divisor_q}, 1'b1);
 
   // Signs and the special cases of the V specification
   logic [ELEN-1:0] quotient_value;
   logic [ELEN-1:0] remainder_value;
   logic [ELEN-1:0] element_value;
   always_comb begin
-    quotient_value = quotient_negative_q ? -quotient_q : quotient_q;
-    remainder_value = remainder_negative_q ? -remainder_q : remainder_q;
+    quotient_value = quotient_negative_q ? negate(quotient_q) : quotient_q;
+    remainder_value = remainder_negative_q ? negate(remainder_q) : remainder_q;
     if (divide_by_zero_q) begin
       quotient_value = '1;
       remainder_value = dividend_element;
@@ -204,8 +242,8 @@ module lod_vpu_int_div
       dividend_q <= dividend_element;
       divisor_q <= divisor_element;
     end else if (state_q == DIV_SIGN) begin
-      dividend_q <= (dividend_negative ? -dividend_q : dividend_q) << (ELEN - (8 << width_q));
-      divisor_q <= divisor_negative ? -divisor_q : divisor_q;
+      dividend_q <= (dividend_negative ? negate(dividend_q) : dividend_q) << (ELEN - (8 << width_q));
+      divisor_q <= divisor_negative ? negate(divisor_q) : divisor_q;
       remainder_q <= '0;
       quotient_q <= '0;
       quotient_negative_q <= dividend_negative ^ divisor_negative;
