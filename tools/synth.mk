@@ -48,7 +48,7 @@ syn_run = mkdir -p $(2) && rm -rf $(2)/summary.txt $(2)/stages && $(SYNTHESIS_TO
   defines "$(SYN_DEFINES)" files "$(4)" > $(2)/synth.log 2>&1 \
   || { echo "synthesis of $(1) failed, see $(2)/synth.log"; false; }
 
-.PHONY: synth synth-units $(addprefix synth-,$(SYN_UNITS))
+.PHONY: synth synth-units synth-vpu-int $(addprefix synth-,$(SYN_UNITS))
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -74,3 +74,10 @@ synth-units:
 	  fi; \
 	done; \
 	exit $$status
+
+# Vector integer lane as pipe V0 (multiplier and divider included), which the
+# core does not instantiate yet
+synth-vpu-int:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(call syn_run,lod_vpu_int_pipe,$(SYN_BUILD)/vpu_int,$(ROOT)/syn/lod_unit.sdc,$(filter-out %_checker.sv,$(VPU_INT_FILES)))
+	@cat $(SYN_BUILD)/vpu_int/summary.txt
