@@ -1869,10 +1869,13 @@ the other factor, so E4 prepares two correction terms and a constant in the
 upper half of each product field, as the scalar multiplier does. The two
 rows of every chunk product, the corrections and the accumulator of one
 element are summed in a 128-bit field per 64-bit half, with carries cut at
-the boundaries of the 2 × SEW products. The adders of E5 to E7 are written
-as prefix adders in the RTL, because synthesis builds ripple chains from a
-plain ``+`` that miss the clock. A widening multiply extends its sources in E4 and
-multiplies at 2 × SEW, keeping the low half.
+the boundaries of the 2 × SEW products. A widening multiply extends its
+sources in E4 and multiplies at 2 × SEW, keeping the low half.
+
+The element adder of E5, the rounding increment of E6 and the subtract and
+negations of the divider are written as prefix adders in the RTL, because
+synthesis builds a plain ``+`` there as a ripple chain that misses the
+clock.
 
 Divider
 ^^^^^^^
