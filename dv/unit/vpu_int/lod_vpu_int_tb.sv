@@ -115,6 +115,7 @@ module lod_vpu_int_tb;
   int unsigned  kill_permille;
   int unsigned  bubble_permille;
   int unsigned  pair_permille;
+  int unsigned  reset_at;
 
   function automatic bit chance(int unsigned permille);
     return $urandom_range(999) < permille;
@@ -480,6 +481,7 @@ module lod_vpu_int_tb;
     if (!$value$plusargs("bubble=%d", bubble_permille)) bubble_permille = 150;
     if (!$value$plusargs("pair=%d", pair_permille)) pair_permille = 600;
     read_cases(path);
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 2000 + $urandom_range(10 * cases.size());
     $display("%0d cases from %s", cases.size(), path);
 
     issue_pipe = '0;
@@ -497,6 +499,32 @@ module lod_vpu_int_tb;
       bit allow_new;
       @(negedge clk);
       cycle_count++;
+
+      // Reset in mid-traffic: parts in flight are lost and issued again, and
+      // the next bundle enters E4 in the first cycle after the reset
+      if (cycle_count == reset_at) begin
+        rst_n = 1'b0;
+        for (int s = 0; s < NUM_STAGES; s++) begin
+          if (stage[s].valid) requeue(stage[s]);
+          stage[s] = empty_bundle();
+        end
+        divide_in_flight = 1'b0;
+        issue_pipe = '0;
+        vpu_lane_req_e4 = '0;
+        repeat (3) begin
+          @(negedge clk);
+          for (int p = 0; p < NUM_PIPES; p++) begin
+            if (lane_vpu_result_e7[p].valid !== 1'b0 || lane_vpu_divide[p].valid !== 1'b0 ||
+                lane_vpu_divide_busy[p] !== 1'b0) begin
+              report_error($sformatf("pipe V%0d outputs not idle in reset", p));
+            end
+          end
+        end
+        rst_n = 1'b1;
+        $display("[%0t] reset in mid-traffic at cycle %0d, case %0d", $time, cycle_count,
+                 current.index);
+        continue;
+      end
 
       if (!active) begin
         if (next_case == cases.size()) break;
