@@ -1877,6 +1877,12 @@ negations of the divider are written as prefix adders in the RTL, because
 synthesis builds a plain ``+`` there as a ripple chain that misses the
 clock.
 
+Synthesized alone as V0 at the slow corner of ASAP7 with the unit
+constraints (``make synth-vpu-int``), a lane has 84,205 cells and 6,275
+flops and meets the 2,500 ps clock with 127 ps of setup slack, the worst
+path being the operand cut of the multiplier in E4. It has not been laid
+out.
+
 Divider
 ^^^^^^^
 

@@ -2920,8 +2920,11 @@ pipeline model is the one of the FPU bench: random holds from E3 to W, kills
 of IS to E4 or of every stage with the killed parts issued again, W held for
 a divide until its result arrives, and a divide never started while one is
 outstanding. A part's result is taken as its bundle leaves E7 (or from the
-divider's pulse) and written into the group when the bundle leaves W. At the
-end of a case the group and ``vxsat`` must equal Spike's. The bench also
+divider's pulse) and written into the group when the bundle leaves W. Once per
+run, at a random cycle, reset is asserted for three cycles in mid-traffic.
+Both lanes must show no valid result and no busy divider during it, the parts
+in flight are issued again, and the next bundle enters E4 in the first cycle
+after it. At the end of a case the group and ``vxsat`` must equal Spike's. The bench also
 checks that every part sets ``write`` exactly when its body is not empty, that
 V1 never reports a divide, and that each divide part takes the cycles that the
 microarchitecture description gives.
