@@ -2927,7 +2927,12 @@ in flight are issued again, and the next bundle enters E4 in the first cycle
 after it. At the end of a case the group and ``vxsat`` must equal Spike's. The bench also
 checks that every part sets ``write`` exactly when its body is not empty, that
 V1 never reports a divide, and that each divide part takes the cycles that the
-microarchitecture description gives.
+microarchitecture description gives. Before the cases it decodes a list of reserved and foreign
+encodings (``vadc`` with ``vm`` = 1, ``vsub.vi``, ``vrsub.vv``,
+``vmsgt.vv``, ``vminu.vi``, the whole-register move, ``vrgather``, the
+reserved ``vs1`` values of VXUNARY0, ``vwmaccus.vv``, the FP and
+configuration categories), none of which may be legal for the lane, and
+``vmv.v.v``, which must be.
 
 Running the tests
 ^^^^^^^^^^^^^^^^^

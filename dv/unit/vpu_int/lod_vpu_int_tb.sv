@@ -467,6 +467,42 @@ module lod_vpu_int_tb;
     end
   endtask
 
+  // Reserved and foreign encodings that no Spike case reaches
+  task automatic check_decode_rules();
+    typedef struct {
+      logic [5:0] funct6;
+      logic [2:0] funct3;
+      logic [4:0] vs1;
+      logic       vm;
+      bit         legal;
+      string      name;
+    } rule_t;
+    rule_t rules[$];
+    rules.push_back('{6'b010000, OPIVV, 5'd0, 1'b1, 1'b0, "vadc with vm = 1"});
+    rules.push_back('{6'b010010, OPIVI, 5'd0, 1'b0, 1'b0, "vsbc.vim"});
+    rules.push_back('{6'b000010, OPIVI, 5'd0, 1'b1, 1'b0, "vsub.vi"});
+    rules.push_back('{6'b000011, OPIVV, 5'd0, 1'b1, 1'b0, "vrsub.vv"});
+    rules.push_back('{6'b011111, OPIVV, 5'd0, 1'b1, 1'b0, "vmsgt.vv"});
+    rules.push_back('{6'b000100, OPIVI, 5'd0, 1'b1, 1'b0, "vminu.vi"});
+    rules.push_back('{6'b100111, OPIVI, 5'd0, 1'b1, 1'b0, "vmv<nr>r.v"});
+    rules.push_back('{6'b001100, OPIVV, 5'd0, 1'b1, 1'b0, "vrgather.vv"});
+    rules.push_back('{6'b010010, OPMVV, 5'd0, 1'b1, 1'b0, "VXUNARY0 vs1 = 0"});
+    rules.push_back('{6'b010010, OPMVV, 5'd1, 1'b1, 1'b0, "VXUNARY0 vs1 = 1"});
+    rules.push_back('{6'b010010, OPMVX, 5'd6, 1'b1, 1'b0, "vzext from a scalar"});
+    rules.push_back('{6'b111110, OPMVV, 5'd0, 1'b1, 1'b0, "vwmaccus.vv"});
+    rules.push_back('{6'b000000, 3'b001, 5'd0, 1'b1, 1'b0, "OPFVV"});
+    rules.push_back('{6'b000000, 3'b111, 5'd0, 1'b1, 1'b0, "OPCFG"});
+    rules.push_back('{6'b010111, OPIVV, 5'd3, 1'b1, 1'b1, "vmv.v.v"});
+    foreach (rules[r]) begin
+      vpu_int_ctrl_t ctrl;
+      ctrl = vpu_int_decode(rules[r].funct6, rules[r].funct3, rules[r].vs1, rules[r].vm);
+      if (ctrl.legal !== rules[r].legal) begin
+        report_error($sformatf("decode of %s: legal %b, expected %b", rules[r].name, ctrl.legal,
+                               rules[r].legal));
+      end
+    end
+  endtask
+
   initial begin
     string path;
     bit [NUM_STAGES-1:0] hold;
@@ -481,6 +517,7 @@ module lod_vpu_int_tb;
     if (!$value$plusargs("bubble=%d", bubble_permille)) bubble_permille = 150;
     if (!$value$plusargs("pair=%d", pair_permille)) pair_permille = 600;
     read_cases(path);
+    check_decode_rules();
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 2000 + $urandom_range(10 * cases.size());
     $display("%0d cases from %s", cases.size(), path);
 
