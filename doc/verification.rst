@@ -2928,7 +2928,7 @@ after it. At the end of a case the group and ``vxsat`` must equal Spike's. The b
 checks that every part sets ``write`` exactly when its body is not empty, that
 V1 never reports a divide, and that each divide part takes the cycles that the
 microarchitecture description gives. Before the cases it decodes a list of reserved and foreign
-encodings (``vadc`` with ``vm`` = 1, ``vsub.vi``, ``vrsub.vv``,
+encodings (``vadc`` with ``vm`` = 1, ``vsbc.vim``, ``vsub.vi``, ``vrsub.vv``,
 ``vmsgt.vv``, ``vminu.vi``, the whole-register move, ``vrgather``, the
 reserved ``vs1`` values of VXUNARY0, ``vwmaccus.vv``, the FP and
 configuration categories), none of which may be legal for the lane, and
