@@ -9,12 +9,12 @@ JOBS ?= $(shell nproc)
 
 include tools/tools.mk
 
-.PHONY: lint-vpu-fp elab-vpu-fp
+.PHONY: lint-vpu-fp elab-vpu-fp lint-vpu-int elab-vpu-int
 .PHONY: all lint lint-verilator lint-verilator-core lint-verilator-checkers lint-slang lint-format format test elab model clean coverage
 
 all: lint test elab
 
-lint: lint-verilator lint-slang lint-format lint-vpu-fp
+lint: lint-verilator lint-slang lint-format lint-vpu-fp lint-vpu-int
 
 # The design alone and with its checkers, as separate targets so that make -j
 # runs them side by side
@@ -42,6 +42,18 @@ lint-vpu-fp:
 	slang --quiet $(VPU_FP_SHARED) -f $(VPU_FP_LIST) --top lod_vpu_fp
 	slang --quiet $(VPU_FP_SHARED) -f $(VPU_FP_LIST) -f $(VPU_FP_CHECKER_LIST) --top lod_vpu_fp
 
+# Vector integer lanes, not yet part of the core: each pipe configuration on its own
+VPU_INT_LIST := rtl/lod_vpu_int.f
+VPU_INT_CHECKER_LIST := rtl/lod_vpu_int_checkers.f
+
+lint-vpu-int:
+	verilator --lint-only -Wall rtl/lint_waivers.vlt rtl/lod_pkg.sv -f $(VPU_INT_LIST) -f $(VPU_INT_CHECKER_LIST) \
+	  --top-module lod_vpu_int_pipe -GHAS_MULTIPLY=1
+	verilator --lint-only -Wall rtl/lint_waivers.vlt rtl/lod_pkg.sv -f $(VPU_INT_LIST) -f $(VPU_INT_CHECKER_LIST) \
+	  --top-module lod_vpu_int_pipe -GHAS_MULTIPLY=0
+	slang --quiet rtl/lod_pkg.sv -f $(VPU_INT_LIST) -f $(VPU_INT_CHECKER_LIST) --top lod_vpu_int_pipe -G HAS_MULTIPLY=1
+	slang --quiet rtl/lod_pkg.sv -f $(VPU_INT_LIST) -f $(VPU_INT_CHECKER_LIST) --top lod_vpu_int_pipe -G HAS_MULTIPLY=0
+
 # Verible layout of every RTL file, with the options in rtl/verible.flags
 RTL_SOURCES := $(wildcard rtl/*.sv)
 
@@ -54,13 +66,18 @@ lint-format:
 format:
 	verible-verilog-format --flagfile=rtl/verible.flags --inplace $(RTL_SOURCES)
 
-elab: elab-vpu-fp
+elab: elab-vpu-fp elab-vpu-int
 	$(call elab_check,lod_core,$(CORE_FILES))
 
 elab-vpu-fp:
 	@mkdir -p $(BUILD)
 	@printf '%s\n' $(VPU_FP_SHARED) $$(cat $(VPU_FP_LIST)) > $(BUILD)/lod_vpu_fp_all.f
 	$(call elab_check,lod_vpu_fp,$(BUILD)/lod_vpu_fp_all.f)
+
+elab-vpu-int:
+	@mkdir -p $(BUILD)
+	@printf '%s\n' rtl/lod_pkg.sv $$(cat $(VPU_INT_LIST)) > $(BUILD)/lod_vpu_int_all.f
+	$(call elab_check,lod_vpu_int_pipe,$(BUILD)/lod_vpu_int_all.f)
 
 include dv/tests.mk
 include dv/unit/unit.mk

@@ -1,0 +1,1 @@
+rtl/lod_vpu_int_checker.sv
