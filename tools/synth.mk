@@ -86,3 +86,11 @@ synth-vpu-fp:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	$(call syn_run,lod_vpu_fp,$(SYN_BUILD)/vpu_fp,$(ROOT)/syn/lod_unit.sdc,$(VPU_FP_SYN_SOURCES),lod_fpu_pipe)
 	@cat $(SYN_BUILD)/vpu_fp/summary.txt
+
+# Vector integer lane as pipe V0 (multiplier and divider included), which the
+# core does not instantiate yet
+.PHONY: synth-vpu-int
+synth-vpu-int:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(call syn_run,lod_vpu_int_pipe,$(SYN_BUILD)/vpu_int,$(ROOT)/syn/lod_unit.sdc,rtl/lod_pkg.sv $(shell cat rtl/lod_vpu_int.f))
+	@cat $(SYN_BUILD)/vpu_int/summary.txt
