@@ -1,7 +1,6 @@
 // Vector FP lanes: operation encoding, part request and result, RVV decode
 package lod_vpu_fp_pkg;
 
-  localparam int unsigned VLEN = 128;
   localparam int unsigned LANES = 4;
   localparam int unsigned PART_W = 3;
 
@@ -76,10 +75,10 @@ package lod_vpu_fp_pkg;
     logic [PART_W-1:0]     part;
     logic                  half;
     logic [2:0]            frm;
-    logic [VLEN-1:0]       vs2;
-    logic [VLEN-1:0]       vs1;
+    logic [lod_pkg::VLEN-1:0]       vs2;
+    logic [lod_pkg::VLEN-1:0]       vs1;
     logic [63:0]           scalar;
-    logic [VLEN-1:0]       old;
+    logic [lod_pkg::VLEN-1:0]       old;
     logic [LANES-1:0]      mask;
     logic [LANES-1:0]      body;
   } vfp_req_t;
@@ -87,7 +86,7 @@ package lod_vpu_fp_pkg;
   typedef struct packed {
     logic            valid;
     logic            write;
-    logic [VLEN-1:0] data;
+    logic [lod_pkg::VLEN-1:0] data;
     logic [4:0]      flags;
   } vfp_result_t;
 
@@ -105,7 +104,7 @@ package lod_vpu_fp_pkg;
   // estimate results already in place, and what E7 needs to merge the lanes
   typedef struct packed {
     logic             write;
-    logic [VLEN-1:0]  base;
+    logic [lod_pkg::VLEN-1:0]  base;
     logic [LANES-1:0] take;
     logic [4:0]       flags;
     vfp_place_e       place;

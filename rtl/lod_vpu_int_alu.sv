@@ -5,6 +5,7 @@
 // the clamps of the saturating forms and the averaging sum. Fixed-point
 // shifts leave the rounding increment for E6, which adds it.
 module lod_vpu_int_alu
+  import lod_pkg::*;
   import lod_vpu_pkg::*;
 (
   input  vpu_int_e5_t  stage,

@@ -5,6 +5,7 @@
 // the operation width. Every extension width has its own candidate, selected
 // by SEW at the end, so no element lane depends on a shift by SEW.
 module lod_vpu_int_prepare
+  import lod_pkg::*;
   import lod_vpu_pkg::*;
 (
   /* verilator lint_off UNUSEDSIGNAL */

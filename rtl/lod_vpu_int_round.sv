@@ -1,5 +1,6 @@
 // Vector integer lane, E6: fixed-point rounding increment
 module lod_vpu_int_round
+  import lod_pkg::*;
   import lod_vpu_pkg::*;
 (
   input  vpu_int_e6_t  stage,

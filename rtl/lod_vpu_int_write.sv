@@ -5,6 +5,7 @@
 // the destination that its section names, and a mask-producing part places
 // one bit per element at its element indices, keeping every other bit.
 module lod_vpu_int_write
+  import lod_pkg::*;
   import lod_vpu_pkg::*;
 (
   /* verilator lint_off UNUSEDSIGNAL */

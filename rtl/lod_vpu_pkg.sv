@@ -1,21 +1,13 @@
 // Vector unit: lane operation encoding, lane requests and results, RVV decode
 package lod_vpu_pkg;
 
-  localparam int unsigned VLEN = 128;
-  localparam int unsigned ELEN = 64;
   localparam int unsigned NUM_SEW = 4;
-  localparam int unsigned SEW_W = $clog2(NUM_SEW);
   localparam int unsigned PART_W = 3;
   localparam int unsigned SECTION_W = 3;
   localparam int unsigned IMMEDIATE_W = 5;
-  localparam int unsigned MAX_ELEMENTS = VLEN / 8;
+  localparam int unsigned MAX_ELEMENTS = lod_pkg::VLEN / 8;
 
-  typedef enum logic [SEW_W-1:0] {
-    SEW_8  = 2'd0,
-    SEW_16 = 2'd1,
-    SEW_32 = 2'd2,
-    SEW_64 = 2'd3
-  } sew_e;
+  typedef lod_pkg::vsew_e sew_e;
 
   // Fixed-point rounding modes (vxrm)
   typedef enum logic [1:0] {
@@ -116,11 +108,11 @@ package lod_vpu_pkg;
     sew_e                       sew;
     logic [PART_W-1:0]          part;
     logic [SECTION_W-1:0]       section;
-    logic [VLEN-1:0]            vs2;
-    logic [VLEN-1:0]            vs1;
-    logic [ELEN-1:0]            scalar;
+    logic [lod_pkg::VLEN-1:0]            vs2;
+    logic [lod_pkg::VLEN-1:0]            vs1;
+    logic [lod_pkg::ELEN-1:0]            scalar;
     logic [IMMEDIATE_W-1:0]     immediate;
-    logic [VLEN-1:0]            old;
+    logic [lod_pkg::VLEN-1:0]            old;
     logic [MAX_ELEMENTS-1:0]    mask;
     logic [MAX_ELEMENTS-1:0]    body;
     vxrm_e                      vxrm;
@@ -129,7 +121,7 @@ package lod_vpu_pkg;
   typedef struct packed {
     logic             valid;
     logic             write;
-    logic [VLEN-1:0]  data;
+    logic [lod_pkg::VLEN-1:0]  data;
     logic             vxsat;
   } vpu_int_result_t;
 
@@ -142,9 +134,9 @@ package lod_vpu_pkg;
     logic [PART_W-1:0]        part;
     logic                     half;
     vxrm_e                    vxrm;
-    logic [VLEN-1:0]          a;
-    logic [VLEN-1:0]          b;
-    logic [VLEN-1:0]          old;
+    logic [lod_pkg::VLEN-1:0]          a;
+    logic [lod_pkg::VLEN-1:0]          b;
+    logic [lod_pkg::VLEN-1:0]          old;
     logic [MAX_ELEMENTS-1:0]  active;
     logic [MAX_ELEMENTS-1:0]  v0;
     logic                     any_body;
@@ -162,10 +154,10 @@ package lod_vpu_pkg;
     sew_e                     width;
     logic [PART_W-1:0]        part;
     logic                     half;
-    logic [VLEN-1:0]          old;
+    logic [lod_pkg::VLEN-1:0]          old;
     logic [MAX_ELEMENTS-1:0]  active;
     logic                     any_body;
-    logic [VLEN-1:0]          value;
+    logic [lod_pkg::VLEN-1:0]          value;
     logic [MAX_ELEMENTS-1:0]  increment;
     logic [MAX_ELEMENTS-1:0]  flag;
     logic [MAX_ELEMENTS-1:0]  saturate;
