@@ -8,7 +8,9 @@
 // stack move when fetch accepts a block; a mispredict repairs history from the
 // block's record and sends the return stack back to its resolved state. For a
 // decode correction we drop the stale next-fetch entry at once, then read its
-// BTB set and clear the matching way while F1 waits.
+// BTB set and clear the matching way while F1 waits. Fetch also gets the
+// return stack top of the cycle before, which it looks up in the TLC beside a
+// native block, and F2 tells it when an exit return goes to that address.
 module lod_bpu
   import lod_pkg::*;
   import lod_bpu_pkg::*;
@@ -19,6 +21,7 @@ module lod_bpu
   input  fetch_bpu_t fetch_bpu,
   output nfp_pred_t bpu_fetch_nfp,
   output block_pred_t bpu_fetch_pred,
+  output logic [XLEN-1:0] bpu_fetch_return,
   input  bpu_update_t int_bpu_update,
   input  runahead_ctrl_t runahead_ctrl,
   input  runahead_bpu_t runahead_bpu_ctrl,
@@ -158,6 +161,8 @@ module lod_bpu
   logic                        native_f2_q;
   nfp_pred_t                   nfp_f2_q;
   logic                        accept_f2;
+  logic [TARGET_W-1:0]         probe_f1_q;
+  logic [TARGET_W-1:0]         probe_f2_q;
 
   lod_bpu_nfp u_nfp (
     .clk              (clk),
@@ -250,6 +255,7 @@ module lod_bpu
       pc_f2_q <= fetch_bpu.f1_pc;
       native_f2_q <= fetch_bpu.f1_native;
       nfp_f2_q <= bpu_fetch_nfp;
+      probe_f2_q <= probe_f1_q;
       drop_f2_q <= history_drop_f1;
       btb_tag_f2_q <= hash_f1.btb_tag;
       tage_tag_f2_q <= hash_f1.tage_tag;
@@ -267,6 +273,20 @@ module lod_bpu
   logic                           ind_hit_f2;
   ras_checkpoint_t                ras_checkpoint;
   logic [TARGET_W-1:0]            ras_top;
+
+  // Return address for the lookup beside a native block. The top is taken a
+  // cycle late, to keep the ring's read off the F1 address of the TLC, so a
+  // call or return in the block just ahead leaves the probe stale and F2
+  // finds no match.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_f1_q <= '0;
+    end else begin
+      probe_f1_q <= ras_top;
+    end
+  end
+
+  assign bpu_fetch_return = target_expand(probe_f1_q);
 
   assign start_f2 = pc_f2_q[FETCH_OFFSET_W-1:0];
   assign ind_hit_f2 = ind_f2.valid && ind_f2.tag == ind_tag_f2_q;
@@ -399,6 +419,8 @@ module lod_bpu
     bpu_fetch_pred = '0;
     bpu_fetch_pred.valid = sweep_done && !write_queue_full && !correct_busy;
     bpu_fetch_pred.taken = taken_f2;
+    bpu_fetch_pred.probe_match = taken_exit_f2 && taken_kind_f2 == CT_EXIT_RETURN
+                                 && ras_top == probe_f2_q;
     bpu_fetch_pred.finish = taken_f2 ? {1'b0, taken_last_f2} + 1'b1
                                      : (FETCH_OFFSET_W + 1)'(FETCH_BYTES);
     bpu_fetch_pred.pred.taken = taken_f2;

@@ -74,6 +74,13 @@ module lod_bpu_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     valid_f2 && !bpu_fetch_pred.taken |-> bpu_fetch_pred.finish == 6'd32);
 
+  // A probe match names an exit return and its guest target
+  pred_probe_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bpu_fetch_pred.probe_match
+    |-> bpu_fetch_pred.taken && bpu_fetch_pred.pred.exit
+        && bpu_fetch_pred.pred.kind == CT_EXIT_RETURN);
+
   // Next-fetch guesses
   nfp_single_hit :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(nfp_hit));

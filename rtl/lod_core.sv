@@ -66,6 +66,7 @@ module lod_core
   fetch_bpu_t                    fetch_bpu;
   nfp_pred_t                     bpu_fetch_nfp;
   block_pred_t                   bpu_fetch_pred;
+  logic [XLEN-1:0]               bpu_fetch_return;
   bpu_update_t                   int_bpu_update;
   uint_req_t                     bpu_commit_uint;
   logic                          commit_bpu_uint_ack;
@@ -154,6 +155,7 @@ module lod_core
     .fetch_bpu            (fetch_bpu),
     .bpu_fetch_nfp        (bpu_fetch_nfp),
     .bpu_fetch_pred       (bpu_fetch_pred),
+    .bpu_fetch_return     (bpu_fetch_return),
     .fetch_dec_window     (fetch_dec_window),
     .gdec_fetch_consume   (gdec_fetch_consume),
     .ndec_fetch_consume   (ndec_fetch_consume),
@@ -181,6 +183,7 @@ module lod_core
     .fetch_bpu           (fetch_bpu),
     .bpu_fetch_nfp       (bpu_fetch_nfp),
     .bpu_fetch_pred      (bpu_fetch_pred),
+    .bpu_fetch_return    (bpu_fetch_return),
     .int_bpu_update      (int_bpu_update),
     .runahead_ctrl       (runahead_ctrl),
     .runahead_bpu_ctrl   (runahead_bpu_ctrl),

@@ -9,7 +9,9 @@
 // fetches it again. A fault travels with its block and stops fetch until the
 // next redirect. A guest block at a redirect target also reads the
 // translation lookup cache in F1; a hit in F2 sends F1 to the native routine
-// instead, and a miss starts a bucket refill that fetch never waits for.
+// instead, and a miss starts a bucket refill that fetch never waits for. A
+// native block leaves the ITLB and TLC free, so it looks up the return stack
+// top there, and an exit return predicted in F2 goes straight to its hit.
 module lod_fetch
   import lod_pkg::*;
 (
@@ -20,6 +22,7 @@ module lod_fetch
   output fetch_bpu_t fetch_bpu,
   input  nfp_pred_t bpu_fetch_nfp,
   input  block_pred_t bpu_fetch_pred,
+  input  logic [XLEN-1:0] bpu_fetch_return,
   output fetch_block_t [1:0] fetch_dec_window,
   input  fetch_consume_t gdec_fetch_consume,
   input  fetch_consume_t ndec_fetch_consume,
@@ -82,6 +85,8 @@ module lod_fetch
   logic [XLEN-1:0]            pc_f2_q;
   logic                       native_f2_q;
   logic                       lookup_f2_q;
+  logic                       probe_f2_q;
+  logic [XLEN-1:0]            target_f2_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // A next-fetch hit is always a taken guess
   nfp_pred_t                  nfp_f2_q;
@@ -131,6 +136,13 @@ module lod_fetch
 
   assign redirect_lookup = !redirect.native && !redirect.no_lookup && redirect.cause != RD_ROLLBACK;
 
+  // Guest address for the ITLB and TLC: the block's own, or for a native
+  // block the return address that an exit return in it would go to
+  logic [XLEN-1:0]            target_f1;
+  logic                       probe_read_f1;
+
+  assign target_f1 = native_f1_q ? bpu_fetch_return : pc_f1_q;
+
   // Translation and address checks in F2
   logic                       live_f2;
   logic                       translate_f2;
@@ -179,8 +191,8 @@ module lod_fetch
     .rst_n                  (rst_n),
     .csr_cfg                (csr_cfg),
     .read_valid_f1          (fire_f1),
-    .read_pc_f1             (pc_f1_q),
-    .lookup_pc_f2           (pc_f2_q),
+    .read_pc_f1             (target_f1),
+    .lookup_pc_f2           (target_f2_q),
     .lookup_hit_f2          (tlb_hit_f2),
     .lookup_ppn_f2          (tlb_ppn_f2),
     .lookup_user_f2         (tlb_user_f2),
@@ -232,9 +244,43 @@ module lod_fetch
 
   assign live_f2 = valid_f2_q && !redirect_valid;
 
+  // The lookup's own checks treat its address as a guest fetch. For a guest
+  // block they give what u_check gives.
+  logic                       target_translate_f2;
+  logic                       target_need_tlb_f2;
+  logic                       target_fault_f2;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only whether the address would fetch matters
+  logic [PADDR_W-1:0]         target_paddr_f2;
+  cause_e                     target_fault_cause_f2;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  lod_fetch_check #(
+    .ITLB_WAYS(ITLB_WAYS)
+  ) u_target_check (
+    .csr_cfg             (csr_cfg),
+    .pc_f2               (target_f2_q),
+    .native_f2           (1'b0),
+    .tlb_hit_f2          (tlb_hit_f2),
+    .tlb_ppn_f2          (tlb_ppn_f2),
+    .tlb_user_f2         (tlb_user_f2),
+    .tlb_executable_f2   (tlb_executable_f2),
+    .tlb_accessed_f2     (tlb_accessed_f2),
+    .tlb_fault_f2        (tlb_fault_f2),
+    .tlb_access_fault_f2 (tlb_access_fault_f2),
+    .tlb_way_select_f2   (tlb_way_select_f2),
+    .tlb_way_ppn_f2      (tlb_way_ppn_f2),
+    .translate_f2        (target_translate_f2),
+    .paddr_f2            (target_paddr_f2),
+    .need_tlb_f2         (target_need_tlb_f2),
+    .fault_f2            (target_fault_f2),
+    .fault_cause_f2      (target_fault_cause_f2)
+  );
+
   // Lookup hit, refill and pending miss
   logic [PADDR_W-1:0]         tlc_native_f2;
   logic                       tlc_hit_f2;
+  logic                       probe_hit_f2;
   logic                       tlc_redirect_f2;
   logic                       tlc_invalidate_all;
   logic                       tlc_invalidate_line;
@@ -262,18 +308,21 @@ module lod_fetch
     .read_valid_f1      (fire_f1),
     .read_lookup_f1     (lookup_f1_q),
     .read_native_f1     (native_f1_q),
-    .read_pc_f1         (pc_f1_q),
+    .read_pc_f1         (target_f1),
     .read_tlc_f1        (tlc_read_f1),
+    .read_probe_f1      (probe_read_f1),
     .blocked_f1         (blocked_f1),
     .live_f2            (live_f2),
     .lookup_f2          (lookup_f2_q),
-    .lookup_pc_f2       (pc_f2_q),
-    .translate_f2       (translate_f2),
-    .fault_f2           (fault_f2),
-    .need_tlb_f2        (need_tlb_f2),
+    .probe_f2           (probe_f2_q),
+    .lookup_pc_f2       (target_f2_q),
+    .translate_f2       (target_translate_f2),
+    .fault_f2           (target_fault_f2),
+    .need_tlb_f2        (target_need_tlb_f2),
     .tlb_way_select_f2  (tlb_way_select_f2),
     .tlb_way_ppn_f2     (tlb_way_ppn_f2),
     .hit_f2             (tlc_hit_f2),
+    .probe_hit_f2       (probe_hit_f2),
     .redirect_f2        (tlc_redirect_f2),
     .native_f2          (tlc_native_f2),
     .invalidate_all     (tlc_invalidate_all),
@@ -345,6 +394,7 @@ module lod_fetch
   logic                       fault_block_f2;
   logic                       replay_f2;
   logic                       mismatch_f2;
+  logic                       probe_taken_f2;
   logic                       correct_f2;
   logic [XLEN-1:0]            block_base_f2;
   logic [XLEN-1:0]            correct_target_f2;
@@ -360,7 +410,10 @@ module lod_fetch
                            && (bpu_fetch_pred.finish != nfp_f2_q.finish
                                || bpu_fetch_pred.pred.exit != nfp_f2_q.exit
                                || bpu_fetch_pred.pred.target != nfp_f2_q.target));
-  assign correct_f2 = accept_f2 && mismatch_f2;
+  // An exit return to the probed address goes native at once. The bundle
+  // keeps its guest target, which is what resolution compares with.
+  assign probe_taken_f2 = probe_hit_f2 && bpu_fetch_pred.probe_match;
+  assign correct_f2 = accept_f2 && (mismatch_f2 || probe_taken_f2);
   assign correct_target_f2 = bpu_fetch_pred.taken ? bpu_fetch_pred.pred.target
                                                   : block_base_f2 + XLEN'(FETCH_BYTES);
 
@@ -420,9 +473,10 @@ module lod_fetch
     end else if (fault_block_f2) begin
       state_f1_q <= F1_STOP;
     end else if (correct_f2) begin
-      pc_f1_q <= correct_target_f2;
-      native_f1_q <= native_f2_q && !correct_exit_f2;
-      lookup_f1_q <= bpu_fetch_pred.taken && (!native_f2_q || correct_exit_f2);
+      pc_f1_q <= probe_taken_f2 ? XLEN'(tlc_native_f2) : correct_target_f2;
+      native_f1_q <= probe_taken_f2 || (native_f2_q && !correct_exit_f2);
+      lookup_f1_q <= !probe_taken_f2 && bpu_fetch_pred.taken
+                     && (!native_f2_q || correct_exit_f2);
     end else if (fire_f1) begin
       pc_f1_q <= next_f1;
       native_f1_q <= native_f1_q && !nfp_exit_f1;
@@ -447,6 +501,8 @@ module lod_fetch
       pc_f2_q <= pc_f1_q;
       native_f2_q <= native_f1_q;
       lookup_f2_q <= tlc_read_f1;
+      probe_f2_q <= probe_read_f1;
+      target_f2_q <= target_f1;
       nfp_f2_q <= bpu_fetch_nfp;
     end
   end

@@ -40,6 +40,9 @@ module lod_fetch_checker
   // Lookup cache and its refill engine
   input  csr_cfg_t                    csr_cfg,
   input  logic                        tlc_read_f1,
+  input  logic                        probe_read_f1,
+  input  logic                        probe_taken_f2,
+  input  logic                        correct_f2,
   input  logic                        tlc_redirect_f2,
   input  logic                        native_f2,
   input  logic                        blocked_f1,
@@ -234,7 +237,8 @@ module lod_fetch_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     lookup_error |-> tlc_error_q && !tlc_outstanding_q);
   install_no_read_lost :
-  assert property (@(posedge clk) disable iff (!rst_n) install_done |-> !tlc_read_f1);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    install_done |-> !tlc_read_f1 && !probe_read_f1);
 
   // Lookups only in guest mode, never at a blocked rollback PC or a rollback target
   lookup_guest_only :
@@ -242,6 +246,17 @@ module lod_fetch_checker
     tlc_redirect_f2 |-> !native_f2 && csr_cfg.lookup_enable && csr_cfg.native_enable);
   lookup_not_blocked :
   assert property (@(posedge clk) disable iff (!rst_n) tlc_read_f1 |-> !blocked_f1);
+
+  // A return address probe reads beside a native block only, under the same
+  // enables and block, and its hit sends F1 native only behind a native block
+  probe_native_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    probe_read_f1 |-> !tlc_read_f1 && !blocked_f1 && csr_cfg.lookup_enable
+                      && csr_cfg.native_enable);
+  probe_redirect_native_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    correct_f2 && probe_taken_f2
+    |-> native_f2 && csr_cfg.lookup_enable && csr_cfg.native_enable);
   lookup_not_rollback :
   assert property (@(posedge clk) disable iff (!rst_n)
     redirect.valid && redirect.cause == RD_ROLLBACK |=> !lookup_f1);
@@ -260,6 +275,9 @@ module lod_fetch_checker
   lookup_not_in_guest_runahead :
   assert property (@(posedge clk) disable iff (!rst_n)
     runahead_ctrl.active && episode_guest_q |-> !tlc_redirect_f2);
+  probe_not_in_guest_runahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    runahead_ctrl.active && episode_guest_q |-> !(correct_f2 && probe_taken_f2));
 
   // Maintenance answers with a single-cycle pulse
   commit_done_pulse :
@@ -294,6 +312,9 @@ bind lod_fetch lod_fetch_checker #(
   .fetch_commit_done    (fetch_commit_done),
   .csr_cfg              (csr_cfg),
   .tlc_read_f1          (tlc_read_f1),
+  .probe_read_f1        (probe_read_f1),
+  .probe_taken_f2       (probe_taken_f2),
+  .correct_f2           (correct_f2),
   .tlc_redirect_f2      (tlc_redirect_f2),
   .native_f2            (native_f2_q),
   .blocked_f1           (blocked_f1),

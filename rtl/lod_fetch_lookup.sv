@@ -6,7 +6,9 @@
 // the native routine. A miss starts a bucket refill, or waits in a one-entry
 // pending slot while the refill engine is busy. After a rollback the
 // checkpoint PC is not looked up until an instruction there retires in guest
-// mode, so a region that keeps rolling back still makes progress.
+// mode, so a region that keeps rolling back still makes progress. A native
+// block probes the TLC with a return address under the same hit rule, but its
+// misses refill nothing.
 module lod_fetch_lookup
   import lod_pkg::*;
 #(
@@ -33,17 +35,20 @@ module lod_fetch_lookup
   input  logic                            read_native_f1,
   input  logic [XLEN-1:0]                 read_pc_f1,
   output logic                            read_tlc_f1,
+  output logic                            read_probe_f1,
   output logic                            blocked_f1,
 
   // Hit check in F2
   input  logic                            live_f2,
   input  logic                            lookup_f2,
+  input  logic                            probe_f2,
   input  logic                            translate_f2,
   input  logic                            fault_f2,
   input  logic                            need_tlb_f2,
   input  logic [ITLB_WAYS-1:0]            tlb_way_select_f2,
   input  logic [ITLB_WAYS-1:0][PPN_W-1:0] tlb_way_ppn_f2,
   output logic                            hit_f2,
+  output logic                            probe_hit_f2,
   output logic                            redirect_f2,
   output logic [PADDR_W-1:0]              native_f2,
 
@@ -84,6 +89,13 @@ module lod_fetch_lookup
   assign read_tlc_f1 = read_valid_f1 && read_lookup_f1 && !read_native_f1 && lookup_enabled
                        && !blocked_f1;
 
+  // A waiting install goes ahead of a probe, so that native code, which
+  // would otherwise read the TLC every cycle, never holds it back
+  logic install_request;
+
+  assign read_probe_f1 = read_valid_f1 && read_native_f1 && lookup_enabled && !blocked_f1
+                         && !install_request;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       blocked_valid_q <= 1'b0;
@@ -101,7 +113,6 @@ module lod_fetch_lookup
   logic                   match_f2;
   logic                   page_hit_f2;
   logic                   refill_idle;
-  logic                   install_request;
   logic [TLC_GUEST_W-1:0] install_guest;
   tlc_entry_t             install_entry;
 
@@ -122,7 +133,11 @@ module lod_fetch_lookup
     end
   end
 
-  assign hit_f2 = lookup_f2 && page_hit_f2 && !fault_f2 && !need_tlb_f2 && !runahead_guest_q;
+  logic target_hit_f2;
+
+  assign target_hit_f2 = page_hit_f2 && !fault_f2 && !need_tlb_f2 && !runahead_guest_q;
+  assign hit_f2 = lookup_f2 && target_hit_f2;
+  assign probe_hit_f2 = probe_f2 && target_hit_f2;
   assign redirect_f2 = live_f2 && hit_f2;
   assign invalidate = invalidate_all || invalidate_line;
 
@@ -173,7 +188,7 @@ module lod_fetch_lookup
   ) u_tlc (
     .clk                 (clk),
     .rst_n               (rst_n),
-    .read_valid_f1       (read_tlc_f1),
+    .read_valid_f1       (read_tlc_f1 || read_probe_f1),
     .read_guest_f1       (read_pc_f1[TLC_GUEST_W:1]),
     .lookup_guest_f2     (lookup_pc_f2[TLC_GUEST_W:1]),
     .lookup_priv_f2      (csr_cfg.priv),

@@ -442,9 +442,12 @@ package lod_pkg;
     logic [XLEN-1:0]            target;
   } nfp_pred_t;
 
+  // probe_match: the taken transfer is an EXIT through x1 or x5 whose target
+  // is the return address that fetch looked up in F1 beside the native block
   typedef struct packed {
     logic                       valid;
     logic                       taken;
+    logic                       probe_match;
     logic [FETCH_OFFSET_W:0]    finish;
     prediction_t                pred;
   } block_pred_t;
