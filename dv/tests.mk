@@ -743,6 +743,12 @@ NATIVE_SELF_TESTS += native_fetch_invalidate
 NATIVE_XLATE_native_fetch_invalidate := --native $(TOP_CASES)/native_fetch_invalidate.nat
 NATIVE_ARGS_native_fetch_invalidate := +l2_latency=200 +dram_latency=300
 $(NATIVE_PROG)/native_fetch_invalidate.tc.hex: $(TOP_CASES)/native_fetch_invalidate.nat
+# An exit return predicted by the BTB and return stack, whose return site's
+# lookup entry the firmware switches and invalidates; the old translation must
+# not run again (design review row D1)
+NATIVE_SELF_TESTS += exit_probe_stale
+NATIVE_XLATE_exit_probe_stale := --native $(TOP_CASES)/exit_probe_stale.nat
+$(NATIVE_PROG)/exit_probe_stale.tc.hex: $(TOP_CASES)/exit_probe_stale.nat
 # Code modification in native mode: the store rolls back, then enters the
 # firmware in guest mode; no stale translation runs afterwards
 NATIVE_SPIKE_TESTS += codemod_native
