@@ -221,12 +221,14 @@ test is not yet in the suite says so.
        and return stack correct it in F2, and the target reaches its lookup
        one cycle later. The exit into the translation costs three bubbles.
      - missed target
-     - Not fixed. The lookup hit itself still costs two bubbles, and the third
-       is the cost of a taken transfer that only the BTB predicts, which guest
-       jumps pay as well. Keeping the native address of the last hit in the
-       predictor would skip the lookup's F2 check on the way into F1 and needs
-       a new array path there. The case is listed in the known issues.
-     - ``top.exit_to_native_btb_empty`` (``make exit-btb-empty-figure``): an ``EXIT x1`` from a function called from two translated return sites, so only the BTB and return stack predict it, with a CSR write before each call so that the fetch queue is empty ahead of the exit. It measures 3 bubbles, the figure of the microarchitecture description, against the lookup-hit target of 2. ``top.exit_to_native_btb`` runs the same loop without the CSR writes and measures 1.50, because the bundles already in the queue cover part of the bubbles there
+     - A native block leaves the ITLB and the TLC free in F1, so fetch reads
+       them there for the return stack top of the cycle before. F2 checks
+       that lookup by the full hit rule, and when the block's taken transfer
+       is an exit return to that same address, it sends F1 to the native
+       address at once. No native address is stored, so an invalidate, a
+       remap or a cleared enable can never leave a stale one behind. A
+       ``CT_EXIT`` that only the BTB predicts still costs three bubbles.
+     - ``top.exit_to_native_btb_empty`` (``make exit-btb-empty-figure``): an ``EXIT x1`` from a function called from two translated return sites, so only the BTB and return stack predict it, with a CSR write before each call so that the fetch queue is empty ahead of the exit, at most 2 bubbles (3.00 before the fix, 1.00 after). ``top.exit_to_native_btb`` runs the same loop without the CSR writes (1.50 before, 0.00 after). ``top.exit_probe_stale``: under exit returns that the BTB and return stack predict, the firmware switches the entry of a return site to a second translation with a TLC invalidate of the line, then back with an invalidate of everything, and the translation switched away from must never run again. A trial copy of fetch that reused the native address of the last hit on the same return address failed it
    * - D2
      - A translated function returns with ``EXIT x1`` to an untranslated
        return site and the next-fetch predictor hits. The native decoder

@@ -369,8 +369,10 @@ Every guest-mode block that F1 fetches at a redirect target reads the four
 ways in F1: a redirect from issue or a decoder that is not a rollback and does
 not carry ``no_lookup``, a taken next-fetch guess, and a taken block prediction
 that corrects F1 in F2. The guest target of a predicted EXIT is one of them. A
-replayed block keeps its lookup. F2 compares the four
-tags and the held refill result (below) with the target and ``csr_cfg.priv``.
+replayed block keeps its lookup. A native block reads them as well, for the
+return address that an ``EXIT x1`` in it would go to (section "Exit
+prediction"). F2 compares the four tags and the held refill result (below)
+with the target and ``csr_cfg.priv``.
 A positive hit is used only when the guest fetch of the target translates
 without a fault and its physical page equals the entry's page (with
 translation off, the target's own page). Fetch then drops the guest block,
@@ -404,8 +406,9 @@ target in the cycle after the miss, and the read is sent from the cycle after
 that, because the add did not fit behind the F2 choice between a new miss and
 the pending slot. After the last beat it holds a positive entry,
 or a negative one when nothing matched, in its result register until a cycle in
-which F1 does not read the TLC, and writes it then into the first invalid way
-of the set or, with none free, the way named by a two-bit round-robin counter.
+which F1 does not read the TLC for a guest block (the read for a native block
+waits behind it), and writes it then into the first invalid way of the set
+or, with none free, the way named by a two-bit round-robin counter.
 F2 compares the result register like a fifth way, so a steady loop that reads
 the TLC every cycle still sees the entry and never loses an F1 cycle to the
 write. The engine has one refill in flight. A miss while it is busy is kept in
@@ -436,7 +439,9 @@ Both answer ``fetch_commit_done`` one cycle later.
 Native fetch
 ^^^^^^^^^^^^
 
-In native mode F1 fetches physical native addresses and skips the ITLB. F2
+In native mode F1 fetches physical native addresses and needs neither the ITLB
+nor the TLC for them, so both are read with the return address instead
+(section "Exit prediction"). F2
 raises an instruction access fault on a native block outside the translation
 cache range, outside main memory or above 40 bits, and marks every block it
 writes into the queue with the mode of its address. The next-fetch predictor,
@@ -466,7 +471,9 @@ chosen. Its target comes from the 32-entry return stack for returns, from the
 indirect table for other register jumps, and from the BTB otherwise, and an
 EXIT is predicted by the same rules (section "Exit prediction"). When the
 choice differs from the next-fetch guess in its end, its target or the mode of
-its target, F1 is redirected, so a BTB-only hit costs one bubble.
+its target, F1 is redirected, so a BTB-only hit costs one bubble. F2 also
+tells fetch when the chosen transfer is an exit return to the address that F1
+looked up beside the block (``probe_match``, section "Exit prediction").
 
 Each block shifts two bits into the global history (taken, and where it was
 taken). Each accepted block keeps one of 32 prediction records, which
@@ -673,6 +680,45 @@ that ends at the taken mark. A JAL under an exit mark is redirected from D2
 like a JAL with a wrong target, even when its native target has the value of
 the guest one, and the redirected bundle carries no ``pred.exit``.
 
+A translated function ends with ``EXIT x1``, and the return site is often
+translated as well. Looked up as its guest block enters F1, the return site's
+entry would send fetch native two cycles later, and three cycles after the
+exit's block when only the BTB predicts the exit. We look the return address
+up earlier, beside the exit's own block, and call this read the return probe.
+A native block needs neither the ITLB nor the TLC, so F1 reads both for
+``bpu_fetch_return``, the return stack top of the cycle before (registered, so
+that the ring's read stays off the array address). F2 checks the hit by the
+rule of a guest lookup: the privilege, the entry's page against the ITLB
+translation of the return address, no fault and no missing ITLB entry, the
+lookup enables, the blocked rollback PC and the guest-mode runahead episode.
+The block prediction sets ``probe_match`` when its taken transfer is a
+``CT_EXIT_RETURN`` of a native block and the return stack top it pops is the
+address that F1 looked up. A hit with ``probe_match`` corrects F1 to the
+native address at once. The EXIT's block enters the queue as before, with the
+guest target in ``pred.target`` for resolution, and the next-fetch predictor
+still learns the guest target.
+
+For example, a guest ``JAL`` calls a translated function whose one block ends
+with ``EXIT x1``, and the return site is translated. The function's native
+block is in F1 in cycle 0, with the pushed return address in
+``bpu_fetch_return``, and both arrays are read for it. In cycle 1 the block is
+in F2, the BTB finds the ``CT_EXIT_RETURN`` and F2 finds the hit, and in
+cycle 2 the return site's native block is in F1. That is one bubble, where the
+lookup of the return site's guest block would have taken two with a
+next-fetch hit and three without.
+
+No native address is kept from an earlier lookup. Each use comes from a TLC
+read in the cycle before and passes the hit check in F2, so a TLC invalidate,
+an SFENCE.VMA, a remapped page or a cleared enable takes effect as it would
+for the guest block. A probe that misses refills nothing, because the
+target's guest block makes its own lookup when fetch goes there. The probe
+gives way to a waiting refill install, so native code, which would otherwise
+read the TLC every cycle, never holds an install back. The exit costs what it
+cost before when the block just ahead pushed or popped the return stack,
+because the registered top is then stale, when an install was waiting in the
+probe's F1 cycle, and when the return address misses the TLC. A ``CT_EXIT``
+gets no probe, because its target comes out of the BTB only in F2.
+
 When the bundle with the control transfer leaves E4, ``lod_int`` compares the
 resolved target and mode with the predicted target and mode that the bundle
 carries. The predicted target is ``pred.target`` when ``pred.taken`` is set,
@@ -705,13 +751,15 @@ A guest-mode episode takes no lookup hit for a predicted target either.
 The table gives the most bubbles that a predicted EXIT costs, counted as the
 cycles between the EXIT's bundle and the first bundle of its target at W, less
 one, with the code in the I-cache and the target's TLC entry installed. A
-target that runs in guest mode misses the lookup or hits a negative entry.
+target that runs in guest mode misses the lookup or hits a negative entry. The
+first two rows also hold for a ``CT_EXIT_RETURN`` whose probe was lost.
 
 =============================================================  ============
 Predicted EXIT                                                 Bubbles
 =============================================================  ============
 next-fetch hit, lookup hit on the target                       2
 BTB hit without a next-fetch hit, lookup hit on the target     3
+``CT_EXIT_RETURN`` with a hit on the return address            1
 next-fetch hit, target runs in guest mode                      0
 BTB hit without a next-fetch hit, target runs in guest mode    1
 =============================================================  ============

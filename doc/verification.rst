@@ -795,7 +795,10 @@ Tests
      - lookup hits, then a bucket entry changed by the firmware and a TLC invalidate of that address, then of everything. The probe returns 1 in guest mode and 2 or 3 from its first and second translation, so the value shows which code ran. The probe is called until the expected translation answers, because a lookup misses while its refill is in flight
    * - ``exit_to_native_btb_empty``
      - figure
-     - row D1 measured: the loop of ``exit_to_native_btb`` with a CSR write before each call, so the fetch queue is empty ahead of each exit; exactly 3 bubbles, the figure of the microarchitecture description (below)
+     - row D1 measured: the loop of ``exit_to_native_btb`` with a CSR write before each call, so the fetch queue is empty ahead of each exit; at most 2 (the lookup-hit target, below)
+   * - ``exit_probe_stale``
+     - self
+     - row D1: exit returns into a translated return site, predicted by the BTB and the return stack, while the firmware switches the site's bucket entry to a second translation with a TLC invalidate of the line and then back with an invalidate of everything; the translation switched away from must never run again (below)
    * - ``late_read_distance_native``, ``late_read_rewrite_native``, ``late_read_hold_native``
      - Spike
      - the guest sweeps translated one guest instruction a bundle with a commit point every 16 instructions; no translated routine may retire in guest mode in the checked rounds (rows 19 and 20)
@@ -848,14 +851,15 @@ way. The loop calls ``btb_callee`` from two call sites, and each return site
 has a translation that exits through ``t2`` to the guest code after it. The
 callee's translation ends with ``EXIT x1``, so its block alternates between
 two targets and the next-fetch entry always holds the wrong one. That is the
-case of row D1 in the design review, which the microarchitecture description
-puts at three bubbles. The table there allows fewer bubbles when the fetch
-queue covers them. In both loops fetch sets the pace, because every exit into
-a translation follows the lookup hit that entered the routine before it, and
-the queue is empty when the routine's block arrives. ``exit_to_native``
-measures 1.00 and ``exit_to_native_btb`` 1.50, part of each exit's bubbles
-being covered by the bundles of the routine's own block. Neither figure
-therefore tells the rows of the table apart. Before the guest decoder started
+case of row D1 in the design review. Without the return probe of the
+microarchitecture description (section "Exit prediction") it costs three
+bubbles, and with it one. In both loops fetch sets the pace, because every
+exit into a translation follows the lookup hit that entered the routine
+before it, and the queue is empty when the routine's block arrives.
+``exit_to_native`` measures 1.00, part of each exit's two bubbles being
+covered by the bundles of the routine's own block. ``exit_to_native_btb``
+measured 1.50 before the return probe and measures 0.00 with it. Neither
+figure tells the rows of the table apart. Before the guest decoder started
 behind the exit, both measured 0, because the two bubbles of each exit to
 guest code let the queue fill, and each round took one cycle more.
 
@@ -864,12 +868,24 @@ routines) does. Each call is preceded by ``csrw fflags, zero``, a CSR write
 that retires with a flush and a refetch of the call, so fetch starts again
 from an empty queue behind a drained pipeline. The call's lookup hit then
 brings the callee's EXIT to decode with nothing queued behind it, and the
-bubbles of the exit show at W. The check is the description's figure for a
-BTB hit without a next-fetch hit, exactly 3 over the 64 exits into a return
-site in the measured rounds, and fewer would mean the queue still hid part of
-them. On the release RTL and with the late register read every one of the
-64 exits costs 3 bubbles. This
-misses the lookup-hit target of 2, which row D1 leaves unfixed.
+bubbles of the exit show at W. The check is the lookup-hit target, at most 2
+bubbles over the 64 exits into a return site in the measured rounds. On the
+release RTL and with the late register read every one of them cost 3 bubbles,
+which missed the target. With the return probe each costs 1.
+
+``exit_probe_stale`` keeps the two call sites and the callee of
+``exit_btb.c``, so the exit returns are predicted by the BTB and the return
+stack and go through the return probe. The return site ``stale_return_a``
+adds 1 in guest mode, 2 in its first translation and 3 in its second, and the
+other site adds 16 in both modes, so the sum of a round tells which code ran.
+The firmware routine of ``native_fetch_invalidate`` rewrites the site's
+bucket entry, cleans the line and invalidates the TLC, by line for the switch
+to the second translation and whole for the switch back. After each switch
+the rounds may sum to the guest value until the refill installs the new
+entry, then must give the new translation's sum for 64 rounds in a row, and
+the old translation's sum fails the test at once. A trial copy of fetch that
+reused the native address of the last probe hit on the same return address
+ran the old translation after the first switch and failed with exit code 7.
 
 ``exit_call_site`` checks the native code contract for a region that reaches
 a guest call (row D4). The region at ``call_region`` ends with an EXIT through
@@ -1764,6 +1780,58 @@ mutants M29, M33 and M38, the proof of M38, ``make lint`` and ``make elab``
 were run on the final tree and pass, and no RTL or testbench file changed
 after the clone. A whole ``.ci/run`` of the final tree was not run before it
 was merged, and CI then passed on it (section "Run time").
+
+Runs after the return probe
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The return probe of fetch (design review row D1) was checked by ``make lint``,
+``make elab``, the unit testbench runs ``unit-bpu-profile``, ``unit-bpu-ras``
+and ``unit-fetch-itlb``, and 72 top-level results, all of which passed: every
+test whose name starts with ``exit_``, ``return_``, ``native_lookup``,
+``native_fetch``, ``codemod``, ``btb`` or ``branch_`` (``exit_probe_stale``
+included), the results of ``make ipc``, ``make native-figure`` and ``make
+lookup-figure``, and 26 more tests of native mode and runahead
+(``fwckpt_rollback``, ``native_alias``, ``native_basic``,
+``native_bus_error``, ``native_commit_regions``, ``native_device``,
+``native_firmware``, ``native_illegal``, ``native_interrupt``,
+``native_misaligned``, ``native_page_fault``, ``native_random_1`` to ``_4``,
+``native_random_irq_1``, ``native_remap``, ``native_store_load``,
+``runahead_lookup_guest``, ``runahead_mispredict_native``,
+``runahead_native_exit``, ``runahead_native_interrupt``,
+``runahead_native_64``, ``tcprot_native``, ``uint_exit_commit`` and
+``uint_native_privilege``). The figures before and after the change:
+
+================================================  ==========================  ======  =====
+Figure                                            Make target                 Before  After
+================================================  ==========================  ======  =====
+EXIT into a translation, next-fetch hit           ``exit-native-figure``      1.00    1.00
+EXIT into a translation, BTB only                 ``exit-btb-figure``         1.50    0.00
+EXIT into a translation, BTB only, queue empty    ``exit-btb-empty-figure``   3.00    1.00
+``EXIT x1`` back to guest code                    ``exit-guest-figure``       0.00    0.00
+lookup hit, without and with the prefetcher       ``lookup-figure``           2.00    2.00
+guest IPC, without and with the prefetcher        ``ipc``                     1.99    1.99
+taken branch, next-fetch hit and BTB only         ``ipc``                     0.05,   0.05,
+                                                                              1.03    1.03
+micro-ops per cycle, every alignment, both        ``native-figure``           6.58    6.58
+================================================  ==========================  ======  =====
+
+``make synth-bpu``, ``make synth-fetch`` and ``make synth`` were run with two
+threads on this tree and on the tree before it. The predictor's estimate went
+from 24 to 10 ps and its netlist slack from -43 to -44 ps, and fetch went from
+33 to 23 ps and from -131 to -141 ps. The predictor's second worst path now
+runs from the return stack's top pointer through the probe compare to
+``bpu_fetch_pred`` (18 ps). The full core grew from 801,543 to 808,095 cells
+and from 127,781 to 127,926 flops, and its estimate went from 57 to 54 ps,
+with its three worst paths in the issue unit and the commit timer as before.
+Its netlist slack went from -374 to -412 ps, at a load/store unit endpoint
+that the change does not touch.
+
+These were not run after the change: ``make test`` as a whole, ``make
+coverage``, ``make mutants`` (row M22 lies in ``lod_fetch.sv``, whose line
+is unchanged), ``make formal``, ``make gate``, and the layout and equivalence
+runs. No test remaps the page of a return site under a probed exit. The probe
+takes the page check of the guest lookup, which ``native_remap`` covers for a
+guest redirect.
 
 Continuous integration
 ----------------------
