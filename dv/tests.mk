@@ -749,6 +749,11 @@ $(NATIVE_PROG)/native_fetch_invalidate.tc.hex: $(TOP_CASES)/native_fetch_invalid
 NATIVE_SELF_TESTS += exit_probe_stale
 NATIVE_XLATE_exit_probe_stale := --native $(TOP_CASES)/exit_probe_stale.nat
 $(NATIVE_PROG)/exit_probe_stale.tc.hex: $(TOP_CASES)/exit_probe_stale.nat
+# The same kind of exit return into a return site whose page is remapped
+NATIVE_SPIKE_TESTS += exit_probe_remap
+NATIVE_XLATE_exit_probe_remap := --default-priv S --va xlate_remap2_b1=c0001000 \
+  --native $(TOP_CASES)/exit_probe_remap.nat
+$(NATIVE_PROG)/exit_probe_remap.tc.hex: $(TOP_CASES)/exit_probe_remap.nat
 # Code modification in native mode: the store rolls back, then enters the
 # firmware in guest mode; no stale translation runs afterwards
 NATIVE_SPIKE_TESTS += codemod_native
