@@ -228,7 +228,7 @@ test is not yet in the suite says so.
        address at once. No native address is stored, so an invalidate, a
        remap or a cleared enable can never leave a stale one behind. A
        ``CT_EXIT`` that only the BTB predicts still costs three bubbles.
-     - ``top.exit_to_native_btb_empty`` (``make exit-btb-empty-figure``): an ``EXIT x1`` from a function called from two translated return sites, so only the BTB and return stack predict it, with a CSR write before each call so that the fetch queue is empty ahead of the exit, at most 2 bubbles (3.00 before the fix, 1.00 after). ``top.exit_to_native_btb`` runs the same loop without the CSR writes (1.50 before, 0.00 after). ``top.exit_probe_stale``: under exit returns that the BTB and return stack predict, the firmware switches the entry of a return site to a second translation with a TLC invalidate of the line, then back with an invalidate of everything, and the translation switched away from must never run again. A trial copy of fetch that reused the native address of the last hit on the same return address failed it
+     - ``top.exit_to_native_btb_empty`` (``make exit-btb-empty-figure``): an ``EXIT x1`` from a function called from two translated return sites, so only the BTB and return stack predict it, with a CSR write before each call so that the fetch queue is empty ahead of the exit, at most 2 bubbles (3.00 before the fix, 1.00 after). ``top.exit_to_native_btb`` runs the same loop without the CSR writes (1.50 before, 0.00 after). ``top.exit_probe_stale``: under exit returns that the BTB and return stack predict, the firmware switches the entry of a return site to a second translation with a TLC invalidate of the line, then back with an invalidate of everything, and the translation switched away from must never run again. ``top.exit_probe_remap``: the same kind of exit return into a translated return site at the start of a page that is switched to another frame with SFENCE.VMA and back, against Spike. A trial copy of fetch that kept the native addresses of its last two probe hits and used them again for the same return address without the TLC read failed both
    * - D2
      - A translated function returns with ``EXIT x1`` to an untranslated
        return site and the next-fetch predictor hits. The native decoder

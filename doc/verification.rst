@@ -799,6 +799,9 @@ Tests
    * - ``exit_probe_stale``
      - self
      - row D1: exit returns into a translated return site, predicted by the BTB and the return stack, while the firmware switches the site's bucket entry to a second translation with a TLC invalidate of the line and then back with an invalidate of everything; the translation switched away from must never run again (below)
+   * - ``exit_probe_remap``
+     - Spike
+     - row D1: the same kind of exit return, in S-mode, into a return site at the start of a page that is switched to a second frame with SFENCE.VMA and back (below)
    * - ``late_read_distance_native``, ``late_read_rewrite_native``, ``late_read_hold_native``
      - Spike
      - the guest sweeps translated one guest instruction a bundle with a commit point every 16 instructions; no translated routine may retire in guest mode in the checked rounds (rows 19 and 20)
@@ -883,9 +886,25 @@ bucket entry, cleans the line and invalidates the TLC, by line for the switch
 to the second translation and whole for the switch back. After each switch
 the rounds may sum to the guest value until the refill installs the new
 entry, then must give the new translation's sum for 64 rounds in a row, and
-the old translation's sum fails the test at once. A trial copy of fetch that
-reused the native address of the last probe hit on the same return address
-ran the old translation after the first switch and failed with exit code 7.
+the old translation's sum fails the test at once.
+
+``exit_probe_remap`` runs in S-mode with Sv39. The callee is identity-mapped,
+and its translation ends with ``EXIT x1``. One call returns to a translated
+site in identity-mapped code, which jumps to the last word of page A at
+``0xc0000ffc``, and the call there returns to ``0xc0001000``, the first word
+of page B. The translation of that site was made from the first frame of page
+B, which adds 1, and the second frame adds 7. Page B holds the first frame
+for 48 rounds, then the second, then the first again, each switch followed by
+SFENCE.VMA. Spike runs the same program, so a round that entered the first
+frame's translation while the second frame is mapped fails the comparison,
+and the program checks the three sums as well.
+
+A trial copy of fetch that kept the native addresses of its last two probe
+hits and used them again for the same return address, without the TLC read,
+failed both tests: ``exit_probe_stale`` ran the old translation after the
+first switch (exit code 7), and ``exit_probe_remap`` ran the first frame's
+translation while the second frame was mapped. With only the last hit kept,
+``exit_probe_remap`` passed, because its two return sites alternate.
 
 ``exit_call_site`` checks the native code contract for a region that reaches
 a guest call (row D4). The region at ``call_region`` ends with an EXIT through
@@ -1786,20 +1805,15 @@ Runs after the return probe
 
 The return probe of fetch (design review row D1) was checked by ``make lint``,
 ``make elab``, the unit testbench runs ``unit-bpu-profile``, ``unit-bpu-ras``
-and ``unit-fetch-itlb``, and 72 top-level results, all of which passed: every
-test whose name starts with ``exit_``, ``return_``, ``native_lookup``,
-``native_fetch``, ``codemod``, ``btb`` or ``branch_`` (``exit_probe_stale``
-included), the results of ``make ipc``, ``make native-figure`` and ``make
-lookup-figure``, and 26 more tests of native mode and runahead
-(``fwckpt_rollback``, ``native_alias``, ``native_basic``,
-``native_bus_error``, ``native_commit_regions``, ``native_device``,
-``native_firmware``, ``native_illegal``, ``native_interrupt``,
-``native_misaligned``, ``native_page_fault``, ``native_random_1`` to ``_4``,
-``native_random_irq_1``, ``native_remap``, ``native_store_load``,
-``runahead_lookup_guest``, ``runahead_mispredict_native``,
-``runahead_native_exit``, ``runahead_native_interrupt``,
-``runahead_native_64``, ``tcprot_native``, ``uint_exit_commit`` and
-``uint_native_privilege``). The figures before and after the change:
+and ``unit-fetch-itlb``, and 130 top-level results: all 117 tests of the
+native lists in ``dv/tests.mk`` (``NATIVE_SPIKE_TESTS``,
+``NATIVE_SELF_TESTS`` and ``NATIVE_FIGURE_TESTS``, ``exit_probe_stale`` and
+``exit_probe_remap`` included), every other test whose name starts with
+``return_``, ``native_fetch``, ``btb`` or ``branch_``, and the results of
+``make ipc``. All passed but the two known failures,
+``runahead_native_same_bundle`` and ``_copy``, which still have no native
+episode. In guest mode the probe reads nothing and fetch takes the same
+addresses as before. The figures before and after the change:
 
 ================================================  ==========================  ======  =====
 Figure                                            Make target                 Before  After
@@ -1826,12 +1840,12 @@ with its three worst paths in the issue unit and the commit timer as before.
 Its netlist slack went from -374 to -412 ps, at a load/store unit endpoint
 that the change does not touch.
 
-These were not run after the change: ``make test`` as a whole, ``make
-coverage``, ``make mutants`` (row M22 lies in ``lod_fetch.sv``, whose line
-is unchanged), ``make formal``, ``make gate``, and the layout and equivalence
-runs. No test remaps the page of a return site under a probed exit. The probe
-takes the page check of the guest lookup, which ``native_remap`` covers for a
-guest redirect.
+The mutant rows of fetch and of the predictor that have a test (M03, M11,
+M18, M19 and M22) were run with ``make mutants MUTANT_FLAGS="--ids ..."`` and
+all five were killed. These were not run after the change: ``make test`` as a
+whole, the other mutant rows and the proofs of ``make mutants-prove``, ``make
+coverage``, ``make formal``, ``make gate``, and the layout and equivalence
+runs.
 
 Continuous integration
 ----------------------
