@@ -370,8 +370,8 @@ ways in F1: a redirect from issue or a decoder that is not a rollback and does
 not carry ``no_lookup``, a taken next-fetch guess, and a taken block prediction
 that corrects F1 in F2. The guest target of a predicted EXIT is one of them. A
 replayed block keeps its lookup. A native block reads them as well, for the
-return address that an ``EXIT x1`` in it would go to (section "Exit
-prediction"). F2 compares the four tags and the held refill result (below)
+return address that an ``EXIT x1`` or ``EXIT x5`` in it would go to (section
+"Exit prediction"). F2 compares the four tags and the held refill result (below)
 with the target and ``csr_cfg.priv``.
 A positive hit is used only when the guest fetch of the target translates
 without a fault and its physical page equals the entry's page (with
