@@ -1840,12 +1840,18 @@ with its three worst paths in the issue unit and the commit timer as before.
 Its netlist slack went from -374 to -412 ps, at a load/store unit endpoint
 that the change does not touch.
 
+``make gate-native`` passed on the netlist of that full-core run (36,169
+cycles, none with an unknown control output), and so did the same netlist
+run of ``exit_probe_stale`` (15,966 cycles, none unknown either, run as
+``make gate-exit_probe_stale`` with the test added to ``GATE_TESTS`` on the
+command line).
+
 The mutant rows of fetch and of the predictor that have a test (M03, M11,
 M18, M19 and M22) were run with ``make mutants MUTANT_FLAGS="--ids ..."`` and
 all five were killed. These were not run after the change: ``make test`` as a
 whole, the other mutant rows and the proofs of ``make mutants-prove``, ``make
-coverage``, ``make formal``, ``make gate``, and the layout and equivalence
-runs.
+coverage``, ``make formal``, the netlist run of ``hello``, and the layout and
+equivalence runs.
 
 Continuous integration
 ----------------------
