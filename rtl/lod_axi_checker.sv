@@ -4,7 +4,8 @@
 module lod_axi_checker
   import lod_pkg::*;
 #(
-  // One read burst in flight per ID, as the core's requesters keep it
+  // One read burst in flight per ID, as the core's requesters keep it, except
+  // the lookup refill, whose bucket reads share read ID 12 in order
   parameter bit ONE_READ_PER_ID = 1'b1
 ) (
   input  logic                  clk,
@@ -164,7 +165,8 @@ module lod_axi_checker
 
   read_one_per_id :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ONE_READ_PER_ID && axi_arvalid && axi_arready |-> !read_open_q[axi_arid]
+    ONE_READ_PER_ID && axi_arvalid && axi_arready && axi_arid != AXI_ID_TLC
+    |-> !read_open_q[axi_arid]
       || (axi_rvalid && axi_rready && axi_rlast && axi_rid == axi_arid));
 
   // Beats of each W burst against its AW, in order; W may run ahead of AW

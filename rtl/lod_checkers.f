@@ -4,6 +4,7 @@ rtl/lod_axi_checker.sv
 rtl/lod_commit_checker.sv
 rtl/lod_runahead_checker.sv
 rtl/lod_fetch_checker.sv
+rtl/lod_fetch_refill_checker.sv
 rtl/lod_fetch_queue_checker.sv
 rtl/lod_bpu_checker.sv
 rtl/lod_fpu_checker.sv

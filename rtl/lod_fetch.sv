@@ -232,7 +232,7 @@ module lod_fetch
 
   assign live_f2 = valid_f2_q && !redirect_valid;
 
-  // Lookup hit, refill and pending miss
+  // Lookup hit and refill
   logic [PADDR_W-1:0]         tlc_native_f2;
   logic                       tlc_hit_f2;
   logic                       tlc_redirect_f2;
@@ -243,10 +243,7 @@ module lod_fetch
   /* verilator lint_off UNUSEDSIGNAL */
   // Refill state, watched by the bound checker
   logic                       tlc_invalidate;
-  logic                       refill_start;
   logic                       install_done;
-  logic                       refill_stale;
-  logic                       refill_in_flight;
   /* verilator lint_on UNUSEDSIGNAL */
 
   lod_fetch_lookup #(
@@ -286,9 +283,6 @@ module lod_fetch
     .biu_fetch_ar_ready (biu_fetch_ar_ready),
     .biu_fetch_r        (biu_fetch_r),
     .lookup_error       (fetch_commit_lookup_error),
-    .refill_start       (refill_start),
-    .refill_stale       (refill_stale),
-    .refill_in_flight   (refill_in_flight),
     .install_done       (install_done)
   );
 

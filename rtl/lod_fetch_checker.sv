@@ -1,4 +1,4 @@
-// Fetch queue, bus handshake, line refill and lookup refill checks
+// Fetch queue, bus handshake, line refill and lookup checks
 /* verilator lint_off UNUSEDSIGNAL */
 // A checker watches only part of each struct it is given
 module lod_fetch_checker
@@ -43,11 +43,7 @@ module lod_fetch_checker
   input  logic                        tlc_redirect_f2,
   input  logic                        native_f2,
   input  logic                        blocked_f1,
-  input  logic                        refill_start,
-  input  logic                        refill_in_flight,
   input  logic                        install_done,
-  input  logic                        tlc_invalidate,
-  input  logic                        lookup_error,
   input  logic                        lookup_f1,
   input  runahead_ctrl_t              runahead_ctrl,
 
@@ -164,75 +160,7 @@ module lod_fetch_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     fetch_bpu.dec_correct_valid |-> !fetch_bpu.f1_valid);
 
-  // Lookup refill: one bucket burst at a time, four beats, nothing installed
-  // after a generation change, an invalidate or an error, and the install
-  // never takes an F1 read
-  logic       tlc_ar_fire;
-  logic       tlc_beat;
-  logic       tlc_beat_error;
-  logic       tlc_outstanding_q;
-  logic [2:0] tlc_beats_q;
-  logic       tlc_moved_q;
-  logic       tlc_error_q;
-  logic [GENERATION_W-1:0] tlc_generation_q;
-
-  assign tlc_ar_fire = fetch_biu_ar.valid && biu_fetch_ar_ready && fetch_biu_ar.id == AXI_ID_TLC;
-  assign tlc_beat = biu_fetch_r.valid && biu_fetch_r.id == AXI_ID_TLC;
-  assign tlc_beat_error = biu_fetch_r.resp == AXI_RESP_SLVERR || biu_fetch_r.resp == AXI_RESP_DECERR;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tlc_outstanding_q <= 1'b0;
-      tlc_beats_q <= '0;
-      tlc_moved_q <= 1'b0;
-      tlc_error_q <= 1'b0;
-      tlc_generation_q <= '0;
-    end else begin
-      if (tlc_ar_fire) begin
-        tlc_outstanding_q <= 1'b1;
-      end else if (tlc_beat && biu_fetch_r.last) begin
-        tlc_outstanding_q <= 1'b0;
-      end
-      if (tlc_beat) begin
-        tlc_beats_q <= biu_fetch_r.last ? 3'd0 : tlc_beats_q + 3'd1;
-      end
-      if (refill_start) begin
-        tlc_moved_q <= 1'b0;
-        tlc_error_q <= 1'b0;
-        tlc_generation_q <= csr_cfg.generation;
-      end else begin
-        if (csr_cfg.generation != tlc_generation_q || tlc_invalidate) begin
-          tlc_moved_q <= 1'b1;
-        end
-        if (tlc_beat && tlc_beat_error) begin
-          tlc_error_q <= 1'b1;
-        end
-      end
-    end
-  end
-
-  refill_single :
-  assert property (@(posedge clk) disable iff (!rst_n) tlc_ar_fire |-> !tlc_outstanding_q);
-  refill_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    refill_start |-> !tlc_outstanding_q && !refill_in_flight);
-  refill_beat_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    tlc_beat |-> tlc_outstanding_q && refill_in_flight);
-  refill_beat_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    tlc_beat |-> biu_fetch_r.last == (tlc_beats_q == 3'd3));
-  refill_generation_drop :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    install_done |-> !tlc_moved_q && csr_cfg.generation == tlc_generation_q && !tlc_invalidate);
-  refill_error_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) install_done |-> !tlc_error_q);
-  refill_error_report :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    tlc_beat && biu_fetch_r.last && (tlc_error_q || tlc_beat_error) |=> lookup_error);
-  refill_error_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    lookup_error |-> tlc_error_q && !tlc_outstanding_q);
+  // A TLC write never takes an F1 read
   install_no_read_lost :
   assert property (@(posedge clk) disable iff (!rst_n) install_done |-> !tlc_read_f1);
 
@@ -297,11 +225,7 @@ bind lod_fetch lod_fetch_checker #(
   .tlc_redirect_f2      (tlc_redirect_f2),
   .native_f2            (native_f2_q),
   .blocked_f1           (blocked_f1),
-  .refill_start         (refill_start),
-  .refill_in_flight     (refill_in_flight),
   .install_done         (install_done),
-  .tlc_invalidate       (tlc_invalidate),
-  .lookup_error         (fetch_commit_lookup_error),
   .lookup_f1            (lookup_f1_q),
   .runahead_ctrl        (runahead_ctrl),
   .fetch_bpu            (fetch_bpu),

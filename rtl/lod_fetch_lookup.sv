@@ -1,12 +1,11 @@
-// Translation lookup of guest redirect targets: TLC hit, refill start and the
-// pending miss
+// Translation lookup of guest redirect targets: TLC hit and miss
 //
 // A guest block at a redirect target reads the TLC in F1, and in F2 a hit on
 // an entry whose page matches the target's current translation sends fetch to
-// the native routine. A miss starts a bucket refill, or waits in a one-entry
-// pending slot while the refill engine is busy. After a rollback the
-// checkpoint PC is not looked up until an instruction there retires in guest
-// mode, so a region that keeps rolling back still makes progress.
+// the native routine. A miss goes to the refill engine's queue. After a
+// rollback the checkpoint PC is not looked up until an instruction there
+// retires in guest mode, so a region that keeps rolling back still makes
+// progress.
 module lod_fetch_lookup
   import lod_pkg::*;
 #(
@@ -61,10 +60,7 @@ module lod_fetch_lookup
   input  axi_r_t                          biu_fetch_r,
   output logic                            lookup_error,
 
-  // Refill state, watched by the bound checker
-  output logic                            refill_start,
-  output logic                            refill_stale,
-  output logic                            refill_in_flight,
+  // TLC write, watched by the bound checker
   output logic                            install_done
 );
 
@@ -100,7 +96,6 @@ module lod_fetch_lookup
   // one the target translates to now, so a remapped page never hits
   logic                   match_f2;
   logic                   page_hit_f2;
-  logic                   refill_idle;
   logic                   install_request;
   logic [TLC_GUEST_W-1:0] install_guest;
   tlc_entry_t             install_entry;
@@ -126,47 +121,11 @@ module lod_fetch_lookup
   assign redirect_f2 = live_f2 && hit_f2;
   assign invalidate = invalidate_all || invalidate_line;
 
-  // A miss that finds the refill engine busy waits in one pending slot and
-  // starts when the engine is free, so the call right behind a refill still
-  // gets its entry. A lookup of a faulting block refills nothing.
-  logic                    miss_f2;
-  logic                    miss_in_flight_f2;
-  logic                    pending_valid_q;
-  logic [TLC_GUEST_W-1:0]  pending_guest_q;
-  priv_e                   pending_priv_q;
-  logic [GENERATION_W-1:0] pending_generation_q;
-  logic                    pending_drop;
-  logic                    pending_start;
-  logic [TLC_GUEST_W-1:0]  refill_guest;
-  priv_e                   refill_priv;
+  // Every miss goes to the refill engine, which drops the targets it already
+  // holds. A lookup of a faulting block refills nothing.
+  logic miss_f2;
 
   assign miss_f2 = live_f2 && lookup_f2 && !match_f2 && !fault_f2 && !need_tlb_f2 && !invalidate;
-  assign miss_in_flight_f2 = !refill_idle && install_guest == lookup_pc_f2[TLC_GUEST_W:1]
-                             && install_entry.priv == csr_cfg.priv;
-  assign pending_drop = pending_valid_q
-                        && (invalidate || csr_cfg.generation != pending_generation_q
-                            || (install_done && install_guest == pending_guest_q
-                                && install_entry.priv == pending_priv_q));
-  assign pending_start = pending_valid_q && !pending_drop && refill_idle && !miss_f2;
-  assign refill_start = (miss_f2 || pending_start) && refill_idle;
-  assign refill_guest = pending_start ? pending_guest_q : lookup_pc_f2[TLC_GUEST_W:1];
-  assign refill_priv = pending_start ? pending_priv_q : csr_cfg.priv;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending_valid_q <= 1'b0;
-      pending_guest_q <= '0;
-      pending_priv_q <= PRIV_M;
-      pending_generation_q <= '0;
-    end else if (pending_start || pending_drop) begin
-      pending_valid_q <= 1'b0;
-    end else if (miss_f2 && !refill_idle && !miss_in_flight_f2 && !pending_valid_q) begin
-      pending_valid_q <= 1'b1;
-      pending_guest_q <= lookup_pc_f2[TLC_GUEST_W:1];
-      pending_priv_q <= csr_cfg.priv;
-      pending_generation_q <= csr_cfg.generation;
-    end
-  end
 
   lod_fetch_tlc #(
     .TLB_WAYS(ITLB_WAYS)
@@ -193,14 +152,15 @@ module lod_fetch_lookup
     .invalidate_guest    (invalidate_guest)
   );
 
-  lod_fetch_refill u_refill (
+  lod_fetch_refill #(
+    .SLOTS(TLC_REFILL_SLOTS)
+  ) u_refill (
     .clk                (clk),
     .rst_n              (rst_n),
     .csr_cfg            (csr_cfg),
-    .start_valid        (refill_start),
-    .start_guest        (refill_guest),
-    .start_priv         (refill_priv),
-    .idle               (refill_idle),
+    .miss_valid_f2      (miss_f2),
+    .miss_guest_f2      (lookup_pc_f2[TLC_GUEST_W:1]),
+    .miss_priv_f2       (csr_cfg.priv),
     .install_request    (install_request),
     .install_guest      (install_guest),
     .install_entry      (install_entry),
@@ -211,9 +171,7 @@ module lod_fetch_lookup
     .fetch_biu_ar       (fetch_biu_ar),
     .biu_fetch_ar_ready (biu_fetch_ar_ready),
     .biu_fetch_r        (biu_fetch_r),
-    .lookup_error       (lookup_error),
-    .stale              (refill_stale),
-    .in_flight          (refill_in_flight)
+    .lookup_error       (lookup_error)
   );
 
 endmodule

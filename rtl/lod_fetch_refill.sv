@@ -1,14 +1,18 @@
-// Lookup refill engine. A TLC miss hands us its target; we read the target's
-// 64-byte hash bucket as one burst on read ID 12, compare each 16-byte beat
-// (one bucket entry) with the target as it arrives, and hold the first match,
-// or a negative entry, until the TLC writes it. One refill is in flight at a
-// time. A refill that sees a generation change or a TLC invalidate installs
-// nothing, and an error response installs nothing and is reported to commit.
-// The bucket read shares the fetch read port with the line fills, taking turns
-// with them when both wait.
+// Lookup refill engine. A TLC miss from F2 is registered and, in the next
+// cycle, queued unless the queue or the held result already has its target
+// and privilege. The queue is a ring of SLOTS flop slots that send their
+// bucket reads in order on read ID 12, several in flight, and since one ID
+// returns in order each burst fills the oldest slot still waiting for data.
+// The head slot's result moves to a held register that the TLC installs and
+// compares like a fifth way. A generation change or a TLC invalidate drops
+// the slots not yet sent and marks the rest stale, so they install nothing.
 module lod_fetch_refill
   import lod_pkg::*;
-(
+#(
+  parameter  int unsigned SLOTS     = 4,
+  localparam int unsigned PLACE_W   = $clog2(SLOTS),
+  localparam int unsigned POINTER_W = PLACE_W + 1
+) (
   input  logic                     clk,
   input  logic                     rst_n,
   /* verilator lint_off UNUSEDSIGNAL */
@@ -17,10 +21,9 @@ module lod_fetch_refill
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Miss from F2
-  input  logic                     start_valid,
-  input  logic [TLC_GUEST_W-1:0]   start_guest,
-  input  priv_e                    start_priv,
-  output logic                     idle,
+  input  logic                     miss_valid_f2,
+  input  logic [TLC_GUEST_W-1:0]   miss_guest_f2,
+  input  priv_e                    miss_priv_f2,
 
   // Result for the TLC
   output logic                     install_request,
@@ -35,43 +38,110 @@ module lod_fetch_refill
   output axi_ar_t                  fetch_biu_ar,
   input  logic                     biu_fetch_ar_ready,
   input  axi_r_t                   biu_fetch_r,
-  output logic                     lookup_error,
-
-  // State for the bound checker
-  output logic                     stale,
-  output logic                     in_flight
+  output logic                     lookup_error
 );
-
-  typedef enum logic [1:0] {
-    REFILL_IDLE    = 2'd0,
-    REFILL_ADDRESS = 2'd1,
-    REFILL_DATA    = 2'd2,
-    REFILL_HELD    = 2'd3
-  } refill_state_e;
 
   localparam int unsigned BUCKET_OFFSET_W = 6;
   localparam int unsigned MAX_HASH_BITS = 16;
 
-  refill_state_e               state_q;
-  logic [TLC_GUEST_W-1:0]      guest_q;
-  priv_e                       priv_q;
-  logic [GENERATION_W-1:0]     generation_q;
-  logic                        stale_q;
-  logic                        found_q;
-  logic                        error_q;
-  tlc_entry_t                  entry_q;
-  logic [PADDR_W-1:0]          bucket_q;
-  axi_ar_t                     refill_ar;
-  logic                        refill_ar_ready;
+  // Ring pointers: head <= receive <= send <= tail. Slots from head to
+  // receive have their data, receive to send are in flight and send to tail
+  // wait for their address.
+  logic [POINTER_W-1:0]         head_q;
+  logic [POINTER_W-1:0]         receive_q;
+  logic [POINTER_W-1:0]         send_q;
+  logic [POINTER_W-1:0]         tail_q;
+  logic [PLACE_W-1:0]           head_place;
+  logic [PLACE_W-1:0]           receive_place;
+  logic [PLACE_W-1:0]           send_place;
+  logic [PLACE_W-1:0]           tail_place;
 
-  // Bucket address, added from the held target in the first address cycle and
-  // sent from the second. The add sat behind the late choice between the F2
-  // miss and the pending slot and missed the clock there, so a refill now
-  // takes one more cycle.
-  logic [MAX_HASH_BITS-1:0]    hash_mask;
-  logic [MAX_HASH_BITS-1:0]    bucket_index;
-  logic [PADDR_W-1:0]          bucket_address;
-  logic                        bucket_valid_q;
+  logic [POINTER_W-1:0]         queue_count;
+
+  assign head_place = head_q[PLACE_W-1:0];
+  assign receive_place = receive_q[PLACE_W-1:0];
+  assign send_place = send_q[PLACE_W-1:0];
+  assign tail_place = tail_q[PLACE_W-1:0];
+  assign queue_count = tail_q - head_q;
+
+  // Slots
+  logic [SLOTS-1:0]                         slot_valid_q;
+  logic [SLOTS-1:0]                         slot_stale_q;
+  logic [SLOTS-1:0]                         slot_error_q;
+  logic [SLOTS-1:0][TLC_GUEST_W-1:0]        slot_guest_q;
+  priv_e [SLOTS-1:0]                        slot_priv_q;
+  logic [SLOTS-1:0][MAX_HASH_BITS-1:0]      slot_fold_q;
+  logic [SLOTS-1:0]                         slot_negative_q;
+  logic [SLOTS-1:0][TLC_NATIVE_W-1:0]       slot_native_q;
+  logic [SLOTS-1:0][PPN_W-1:0]              slot_ppn_q;
+
+  // Held result
+  logic                         held_valid_q;
+  tlc_entry_t                   held_entry_q;
+
+  // A generation change or an invalidate empties the engine
+  logic [GENERATION_W-1:0]      generation_q;
+  logic                         flush;
+
+  assign flush = csr_cfg.generation != generation_q || invalidate;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      generation_q <= '0;
+    end else begin
+      generation_q <= csr_cfg.generation;
+    end
+  end
+
+  // Miss register and duplicate check. The compare runs on flops in the cycle
+  // after F2 so that it stays off the TLC hit path.
+  logic                         miss_valid_q;
+  logic [TLC_GUEST_W-1:0]       miss_guest_q;
+  priv_e                        miss_priv_q;
+  logic [SLOTS-1:0]             slot_same;
+  logic                         held_same;
+  logic                         duplicate;
+  logic                         full;
+  logic                         queue_push;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss_valid_q <= 1'b0;
+    end else begin
+      miss_valid_q <= miss_valid_f2 && !flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (miss_valid_f2) begin
+      miss_guest_q <= miss_guest_f2;
+      miss_priv_q <= miss_priv_f2;
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_same[slot] = slot_valid_q[slot] && !slot_stale_q[slot]
+                        && slot_guest_q[slot] == miss_guest_q && slot_priv_q[slot] == miss_priv_q;
+    end
+  end
+
+  assign held_same = held_valid_q && held_entry_q.guest == miss_guest_q
+                     && held_entry_q.priv == miss_priv_q;
+  assign duplicate = |slot_same || held_same;
+  assign full = queue_count == POINTER_W'(SLOTS);
+  assign queue_push = miss_valid_q && !duplicate && !full && !flush;
+
+  // Bucket address of the oldest waiting slot, added into a register and
+  // shown on AR from the next cycle
+  logic [MAX_HASH_BITS-1:0]     hash_mask;
+  logic [MAX_HASH_BITS-1:0]     bucket_index;
+  logic [PADDR_W-1:0]           bucket_address;
+  logic                         address_valid_q;
+  logic [PADDR_W-1:0]           bucket_q;
+  logic                         send_waiting;
+  logic                         refill_ar_ready;
+  logic                         sent;
 
   always_comb begin
     hash_mask = '0;
@@ -80,117 +150,196 @@ module lod_fetch_refill
     end
   end
 
-  assign bucket_index = tlc_fold(guest_q) & hash_mask;
+  assign bucket_index = slot_fold_q[send_place] & hash_mask;
   assign bucket_address = {csr_cfg.hash_base[PADDR_W-1:BUCKET_OFFSET_W], BUCKET_OFFSET_W'(0)}
                           + PADDR_W'({bucket_index, BUCKET_OFFSET_W'(0)});
+  assign send_waiting = send_q != tail_q && !address_valid_q && !flush;
+  assign sent = address_valid_q && refill_ar_ready;
 
-  // Beats
-  logic                        beat;
-  logic                        beat_error;
-  logic                        beat_match;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      address_valid_q <= 1'b0;
+    end else if (sent) begin
+      address_valid_q <= 1'b0;
+    end else if (send_waiting) begin
+      address_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (send_waiting) begin
+      bucket_q <= bucket_address;
+    end
+  end
+
+  // Beats of the burst in front, compared one bucket entry at a time
+  logic                         beat;
+  logic                         beat_last;
+  logic                         beat_error;
+  logic                         beat_match;
   /* verilator lint_off UNUSEDSIGNAL */
   // Reserved bits of the first entry word
-  logic [XLEN-1:0]             beat_word0;
+  logic [XLEN-1:0]              beat_word0;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [XLEN-1:0]             beat_word1;
-  logic                        generation_moved;
-  logic                        drop;
+  logic [XLEN-1:0]              beat_word1;
+  logic                         receive_found_q;
+  logic                         receive_error_q;
 
-  assign beat = state_q == REFILL_DATA && biu_fetch_r.valid && biu_fetch_r.id == AXI_ID_TLC;
+  assign beat = biu_fetch_r.valid && biu_fetch_r.id == AXI_ID_TLC;
+  assign beat_last = beat && biu_fetch_r.last;
   assign beat_error = biu_fetch_r.resp == AXI_RESP_SLVERR || biu_fetch_r.resp == AXI_RESP_DECERR;
   assign beat_word0 = biu_fetch_r.data[XLEN-1:0];
   assign beat_word1 = biu_fetch_r.data[2*XLEN-1:XLEN];
-  assign beat_match = beat_word0[0] && beat_word0[2:1] == priv_q
-                      && beat_word0[TLC_GUEST_W+2:3] == guest_q;
-  assign generation_moved = csr_cfg.generation != generation_q;
-  assign drop = stale_q || generation_moved || invalidate;
+  assign beat_match = beat_word0[0] && beat_word0[2:1] == slot_priv_q[receive_place]
+                      && beat_word0[TLC_GUEST_W+2:3] == slot_guest_q[receive_place];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bucket_valid_q <= 1'b0;
+      receive_found_q <= 1'b0;
+      receive_error_q <= 1'b0;
+      lookup_error <= 1'b0;
     end else begin
-      bucket_valid_q <= state_q == REFILL_ADDRESS;
+      lookup_error <= beat_last && (receive_error_q || beat_error);
+      if (beat_last) begin
+        receive_found_q <= 1'b0;
+        receive_error_q <= 1'b0;
+      end else if (beat) begin
+        receive_found_q <= receive_found_q || beat_match;
+        receive_error_q <= receive_error_q || beat_error;
+      end
     end
   end
 
+  // Head: a complete slot moves to the held register when that is free, or is
+  // dropped when it is stale or saw an error
+  logic                         head_complete;
+  logic                         head_usable;
+  logic                         held_free;
+  logic                         held_load;
+  logic                         queue_pop;
+
+  assign head_complete = head_q != receive_q;
+  assign head_usable = !slot_stale_q[head_place] && !slot_error_q[head_place] && !flush;
+  assign held_free = !held_valid_q || install_done;
+  assign held_load = head_complete && head_usable && held_free;
+  assign queue_pop = head_complete && (!head_usable || held_free);
+
+  // Pointers; a flush keeps a slot whose address is shown, because AR may not
+  // be withdrawn, and drops the slots behind it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= REFILL_IDLE;
-      stale_q <= 1'b0;
-      found_q <= 1'b0;
-      error_q <= 1'b0;
-      lookup_error <= 1'b0;
+      head_q <= '0;
+      receive_q <= '0;
+      send_q <= '0;
+      tail_q <= '0;
     end else begin
-      lookup_error <= 1'b0;
-      case (state_q)
-        REFILL_IDLE: begin
-          stale_q <= 1'b0;
-          found_q <= 1'b0;
-          error_q <= 1'b0;
-          if (start_valid) begin
-            state_q <= REFILL_ADDRESS;
-          end
-        end
-        REFILL_ADDRESS: begin
-          stale_q <= drop;
-          if (refill_ar_ready) begin
-            state_q <= REFILL_DATA;
-          end
-        end
-        REFILL_DATA: begin
-          stale_q <= drop;
-          if (beat) begin
-            error_q <= error_q || beat_error;
-            found_q <= found_q || beat_match;
-            if (biu_fetch_r.last) begin
-              lookup_error <= error_q || beat_error;
-              state_q <= (drop || error_q || beat_error) ? REFILL_IDLE : REFILL_HELD;
-            end
-          end
-        end
-        default: begin
-          stale_q <= drop;
-          if (drop || install_done) begin
-            state_q <= REFILL_IDLE;
-          end
-        end
-      endcase
+      if (queue_pop) begin
+        head_q <= head_q + 1'b1;
+      end
+      if (beat_last) begin
+        receive_q <= receive_q + 1'b1;
+      end
+      if (sent) begin
+        send_q <= send_q + 1'b1;
+      end
+      if (flush) begin
+        tail_q <= send_q + POINTER_W'(address_valid_q);
+      end else if (queue_push) begin
+        tail_q <= tail_q + 1'b1;
+      end
     end
   end
 
-  // Target and entry registers
+  // Slots not yet shown on AR, which a flush drops
+  logic [SLOTS-1:0] slot_waiting;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_waiting[slot] = POINTER_W'(PLACE_W'(slot - int'(send_place))) < tail_q - send_q
+                           && !(address_valid_q && PLACE_W'(slot) == send_place);
+    end
+  end
+
+  // Slot control
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q <= '0;
+      slot_stale_q <= '0;
+      slot_error_q <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (queue_pop && PLACE_W'(slot) == head_place) begin
+          slot_valid_q[slot] <= 1'b0;
+        end
+        if (flush && slot_valid_q[slot]) begin
+          slot_stale_q[slot] <= 1'b1;
+          if (slot_waiting[slot]) begin
+            slot_valid_q[slot] <= 1'b0;
+          end
+        end
+        if (beat_last && PLACE_W'(slot) == receive_place) begin
+          slot_error_q[slot] <= receive_error_q || beat_error;
+        end
+        if (queue_push && PLACE_W'(slot) == tail_place) begin
+          slot_valid_q[slot] <= 1'b1;
+          slot_stale_q[slot] <= 1'b0;
+          slot_error_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Slot data
   always_ff @(posedge clk) begin
-    if (state_q == REFILL_IDLE) begin
-      guest_q <= start_guest;
-      priv_q <= start_priv;
-      generation_q <= csr_cfg.generation;
-    end
-    if (state_q == REFILL_ADDRESS && !bucket_valid_q) begin
-      bucket_q <= bucket_address;
-    end
-    if (state_q == REFILL_IDLE) begin
-      entry_q.guest <= start_guest;
-      entry_q.priv <= start_priv;
-      entry_q.negative <= 1'b1;
-      entry_q.native <= '0;
-      entry_q.guest_ppn <= '0;
-    end else if (beat && beat_match && !found_q) begin
-      entry_q.negative <= 1'b0;
-      entry_q.native <= beat_word1[TLC_NATIVE_W-1:0];
-      entry_q.guest_ppn <= beat_word1[XLEN-1:TLC_NATIVE_W];
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (queue_push && PLACE_W'(slot) == tail_place) begin
+        slot_guest_q[slot] <= miss_guest_q;
+        slot_priv_q[slot] <= miss_priv_q;
+        slot_fold_q[slot] <= tlc_fold(miss_guest_q);
+        slot_negative_q[slot] <= 1'b1;
+        slot_native_q[slot] <= '0;
+        slot_ppn_q[slot] <= '0;
+      end else if (beat && beat_match && !receive_found_q && PLACE_W'(slot) == receive_place) begin
+        slot_negative_q[slot] <= 1'b0;
+        slot_native_q[slot] <= beat_word1[TLC_NATIVE_W-1:0];
+        slot_ppn_q[slot] <= beat_word1[XLEN-1:TLC_NATIVE_W];
+      end
     end
   end
 
-  assign idle = state_q == REFILL_IDLE;
-  assign install_request = state_q == REFILL_HELD && !drop;
-  assign install_guest = guest_q;
-  assign install_entry = entry_q;
-  assign stale = stale_q;
-  assign in_flight = state_q == REFILL_ADDRESS || state_q == REFILL_DATA;
+  // Held result
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid_q <= 1'b0;
+    end else if (flush) begin
+      held_valid_q <= 1'b0;
+    end else if (held_load) begin
+      held_valid_q <= 1'b1;
+    end else if (install_done) begin
+      held_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (held_load) begin
+      held_entry_q.guest <= slot_guest_q[head_place];
+      held_entry_q.priv <= slot_priv_q[head_place];
+      held_entry_q.negative <= slot_negative_q[head_place];
+      held_entry_q.native <= slot_native_q[head_place];
+      held_entry_q.guest_ppn <= slot_ppn_q[head_place];
+    end
+  end
+
+  assign install_request = held_valid_q && !flush;
+  assign install_guest = held_entry_q.guest;
+  assign install_entry = held_entry_q;
+
+  // Bucket read request
+  axi_ar_t refill_ar;
 
   always_comb begin
     refill_ar = '0;
-    refill_ar.valid = state_q == REFILL_ADDRESS && bucket_valid_q;
+    refill_ar.valid = address_valid_q;
     refill_ar.id = AXI_ID_TLC;
     refill_ar.addr = bucket_q;
     refill_ar.len = AXI_LEN_W'(3);
@@ -200,10 +349,10 @@ module lod_fetch_refill
   // Read port arbitration. A request shown to the bus interface and not taken
   // stays shown, so the port keeps its AXI hold rule; otherwise the bucket read
   // and the line fills alternate when both wait.
-  logic                        shown_waiting_q;
-  logic                        shown_refill_q;
-  logic                        refill_turn_q;
-  logic                        pick_refill;
+  logic                         shown_waiting_q;
+  logic                         shown_refill_q;
+  logic                         refill_turn_q;
+  logic                         pick_refill;
 
   always_comb begin
     if (shown_waiting_q) begin

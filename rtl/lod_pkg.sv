@@ -725,6 +725,7 @@ package lod_pkg;
   localparam int unsigned TLC_SET_W = 8;
   localparam int unsigned TLC_GUEST_W = 39;
   localparam int unsigned TLC_NATIVE_W = 36;
+  localparam int unsigned TLC_REFILL_SLOTS = 8;
 
   typedef struct packed {
     logic [TLC_GUEST_W-1:0]   guest;
