@@ -71,6 +71,7 @@ module lod_fetch
   logic                       wait_id_f1_q;
   logic                       wait_half_f1_q;
   logic                       fire_f1;
+  logic                       tlc_hold_f1;
   logic                       correct_valid_q;
   logic                       credit_f1;
   logic [QUEUE_COUNT_W-1:0]   queue_count;
@@ -97,9 +98,10 @@ module lod_fetch
   // F1 leaves the arrays alone in a redirect cycle, whose read would be thrown
   // away, and when the predictor needs its write port. It also waits while a
   // decode correction is on its way to the predictor, which then holds F1
-  // until the stale entry is gone.
+  // until the stale entry is gone, and for one cycle when a lookup refill
+  // result has waited too long for the TLC port.
   assign fire_f1 = state_f1_q == F1_RUN && credit_f1 && bpu_fetch_pred.valid && !redirect_valid
-                   && !correct_valid_q;
+                   && !correct_valid_q && !tlc_hold_f1;
 
   // Next block address with the upper half carry-selected, to keep the
   // increment off a 59-bit carry chain in front of pc_f1_q
@@ -257,6 +259,7 @@ module lod_fetch
     .redirect_valid     (redirect_valid),
     .redirect           (redirect),
     .read_valid_f1      (fire_f1),
+    .hold_f1            (tlc_hold_f1),
     .read_lookup_f1     (lookup_f1_q),
     .read_native_f1     (native_f1_q),
     .read_pc_f1         (pc_f1_q),

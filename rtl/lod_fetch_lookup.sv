@@ -28,6 +28,7 @@ module lod_fetch_lookup
 
   // TLC read in F1
   input  logic                            read_valid_f1,
+  output logic                            hold_f1,
   input  logic                            read_lookup_f1,
   input  logic                            read_native_f1,
   input  logic [XLEN-1:0]                 read_pc_f1,
@@ -165,6 +166,7 @@ module lod_fetch_lookup
     .install_guest      (install_guest),
     .install_entry      (install_entry),
     .install_done       (install_done),
+    .install_steal      (hold_f1),
     .invalidate         (invalidate),
     .line_ar            (line_ar),
     .line_ar_ready      (line_ar_ready),

@@ -30,6 +30,7 @@ module lod_fetch_refill
   output logic [TLC_GUEST_W-1:0]   install_guest,
   output tlc_entry_t               install_entry,
   input  logic                     install_done,
+  output logic                     install_steal,
   input  logic                     invalidate,
 
   // Bus: the fetch read port, shared with the I-cache line fills
@@ -330,6 +331,29 @@ module lod_fetch_refill
     end
   end
 
+  // A loop that reads the TLC every cycle would keep the held result, and the
+  // queue behind it, waiting for ever. After HELD_WAIT cycles we hold F1 for
+  // one cycle so that the write gets the port.
+  localparam int unsigned HELD_WAIT = 8;
+
+  logic [$clog2(HELD_WAIT)-1:0] held_wait_q;
+  logic                         steal_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_wait_q <= '0;
+      steal_q <= 1'b0;
+    end else begin
+      steal_q <= install_request && !install_done && &held_wait_q;
+      if (!install_request || install_done) begin
+        held_wait_q <= '0;
+      end else if (!(&held_wait_q)) begin
+        held_wait_q <= held_wait_q + 1'b1;
+      end
+    end
+  end
+
+  assign install_steal = steal_q;
   assign install_request = held_valid_q && !flush;
   assign install_guest = held_entry_q.guest;
   assign install_entry = held_entry_q;

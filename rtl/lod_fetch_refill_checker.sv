@@ -33,6 +33,7 @@ module lod_fetch_refill_checker
   input  tlc_entry_t                        held_entry_q,
   input  logic                              install_request,
   input  logic                              install_done,
+  input  logic                              install_steal,
 
   // Bus
   input  axi_ar_t                           fetch_biu_ar,
@@ -183,7 +184,14 @@ module lod_fetch_refill_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     install_request |-> held_epoch_q == epoch_now);
 
+  // A held F1 cycle always writes the held result, unless a flush drops it
+  steal_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    install_steal |-> install_done || !install_request);
+
   // Cover points
+  c_install_steal :
+  cover property (@(posedge clk) disable iff (!rst_n) install_steal && install_done);
   c_queue_full :
   cover property (@(posedge clk) disable iff (!rst_n) count == POINTER_W'(SLOTS));
   c_all_in_flight :
@@ -227,6 +235,7 @@ bind lod_fetch_refill lod_fetch_refill_checker #(
   .held_entry_q      (held_entry_q),
   .install_request   (install_request),
   .install_done      (install_done),
+  .install_steal     (install_steal),
   .fetch_biu_ar      (fetch_biu_ar),
   .biu_fetch_ar_ready(biu_fetch_ar_ready),
   .biu_fetch_r       (biu_fetch_r),
