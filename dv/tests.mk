@@ -1055,6 +1055,17 @@ NATIVE_ARGS_pf_drop_late = $(call pf_guards,pf_drop_late) +page_rule=1 \
 NATIVE_EXPECT_pf_drop_late := --expect "^console: pf_drop_late: done"
 $(NATIVE_PROG)/pf_drop_late.elf: $(PF_HEADERS)
 
+# Lookup refill queue: the visits a translated routine called late in a round
+# of untranslated calls runs in guest mode, and a full queue of bucket reads in
+# flight across a TLC invalidate and across an SFENCE.VMA. The bucket reads of
+# the flush tests take the data of their AR handshake and return long after
+# the flush, so a stale fill would bring back the old translation.
+LOOKUP_QUEUE_MEMORY := +ready_percent=100 +valid_percent=100
+NATIVE_SELF_TESTS += lookup_queue_visits
+NATIVE_XLATE_lookup_queue_visits := --native $(TOP_CASES)/lookup_queue_visits.nat
+NATIVE_ARGS_lookup_queue_visits := +l2_latency=150 +dram_latency=150 $(LOOKUP_QUEUE_MEMORY)
+$(NATIVE_PROG)/lookup_queue_visits.tc.hex: $(TOP_CASES)/lookup_queue_visits.nat
+
 native_program = $(or $(NATIVE_PROGRAM_$(1)),$(1))
 native_check = $(or $(NATIVE_CHECK_$(1)),$(if $(filter $(1),$(NATIVE_SELF_TESTS)),nself,nspike))
 native_sim_args = $(TOP_SIM_FILES) \
