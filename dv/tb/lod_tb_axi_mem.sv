@@ -77,6 +77,7 @@ module lod_tb_axi_mem
     longint       due;
     logic [1:0]   resp;
     logic [127:0] device_data;
+    logic [127:0] early_data [4];
   } burst_t;
 
   typedef struct {
@@ -105,6 +106,11 @@ module lod_tb_axi_mem
   int unsigned valid_percent = 80;
   bit          interleave = 0;
   bit          read_trace = 0;
+  // Read data taken at the AR handshake rather than when each beat leaves, so
+  // a read accepted before a write to its line returns the old data
+  bit          read_early = 0;
+  // Latency of every lookup refill read (ID 12) when not zero
+  int unsigned lookup_latency = 0;
   bit          slverr_once = 0;
   bit          slverr_seen [bit [33:0]];
   logic [39:0] slverr_low = '1;
@@ -148,6 +154,8 @@ module lod_tb_axi_mem
     void'($value$plusargs("valid_percent=%d", valid_percent));
     void'($value$plusargs("interleave=%d", interleave));
     read_trace = $test$plusargs("read_trace");
+    read_early = $test$plusargs("read_early");
+    void'($value$plusargs("lookup_latency=%d", lookup_latency));
     void'($value$plusargs("slverr_low=%h", slverr_low));
     void'($value$plusargs("slverr_high=%h", slverr_high));
     void'($value$plusargs("slverr_once=%d", slverr_once));
@@ -301,12 +309,18 @@ module lod_tb_axi_mem
           slverr_seen[axi_araddr[39:6]] = 1;
         end
         burst.due = cycle + latency_for(axi_araddr);
+        if (axi_arid == 4'd12 && lookup_latency != 0) begin
+          burst.due = cycle + longint'(lookup_latency);
+        end
         if (burst.resp != RESP_OKAY && is_memory(axi_araddr)) begin
           line_error(axi_araddr);
         end
         burst.device_data = '0;
         if (is_device(axi_araddr)) begin
           burst.device_data = {dev_read_data, dev_read_data};
+        end
+        for (int beat = 0; beat < 4; beat++) begin
+          burst.early_data[beat] = read_word(beat_address(burst, beat));
         end
         read_queue[axi_arid].push_back(burst);
         if (read_trace) begin
@@ -358,6 +372,8 @@ module lod_tb_axi_mem
             axi_rdata <= {4{32'hdead_beef}};
           end else if (is_device(burst.addr)) begin
             axi_rdata <= burst.device_data;
+          end else if (read_early && r_beat[r_id] < 4) begin
+            axi_rdata <= burst.early_data[r_beat[r_id]];
           end else begin
             axi_rdata <= read_word(address);
           end

@@ -91,6 +91,7 @@ module lod_tb_top;
   bit           finished = 0;
   logic         rst_n_previous = 1'b0;
   int unsigned  reset_pulse_refills = 0;
+  int unsigned  reset_pulse_lookups = 0;
   logic [39:0]  refill_address [16][$];
 
   // Core state that the bench follows, read at the commit unit's ports through
@@ -116,6 +117,7 @@ module lod_tb_top;
     void'($value$plusargs("reset_pulse_cycles=%d", reset_pulse_cycles));
     void'($value$plusargs("irq_after_reset=%d", irq_after_reset));
     void'($value$plusargs("reset_pulse_refills=%d", reset_pulse_refills));
+    void'($value$plusargs("reset_pulse_lookups=%d", reset_pulse_lookups));
     lod_tb_line_pkg::configure();
     void'($value$plusargs("hart_id=%h", hart_id));
     if (time_divider == 0) begin
@@ -131,15 +133,17 @@ module lod_tb_top;
   // Mid-traffic reset of the core and the memory model together. The reset is
   // asserted between clock edges, as an asynchronous reset may be. With
   // +reset_pulse_refills it waits from that cycle on until so many data
-  // refills are outstanding.
+  // refills are outstanding, and with +reset_pulse_lookups until so many
+  // lookup refill reads (ID 12) are.
   bit reset_pulse_done = 0;
   always @(posedge clk) begin
     if (reset_pulse_at != 0 && cycle >= reset_pulse_at && !reset_pulse_done
-        && data_reads_outstanding >= reset_pulse_refills) begin
+        && data_reads_outstanding >= reset_pulse_refills
+        && u_memory.read_queue[12].size() >= reset_pulse_lookups) begin
       reset_pulse_done = 1;
       #2 rst_n = 1'b0;
-      $display("tb: reset pulse at cycle %0d with %0d data refills outstanding", cycle,
-               data_reads_outstanding);
+      $display("tb: reset pulse at cycle %0d with %0d data refills and %0d lookup reads outstanding",
+               cycle, data_reads_outstanding, u_memory.read_queue[12].size());
       repeat (reset_pulse_cycles) @(posedge clk);
       rst_n <= 1'b1;
     end

@@ -11,4 +11,5 @@ dv/tb/lod_tb_drain_monitor.sv
 dv/tb/lod_tb_dcache_monitor.sv
 dv/tb/lod_tb_branch_monitor.sv
 dv/tb/lod_tb_decode_monitor.sv
+dv/tb/lod_tb_lookup_monitor.sv
 dv/tb/lod_tb_top.sv
