@@ -1059,12 +1059,30 @@ $(NATIVE_PROG)/pf_drop_late.elf: $(PF_HEADERS)
 # of untranslated calls runs in guest mode, and a full queue of bucket reads in
 # flight across a TLC invalidate and across an SFENCE.VMA. The bucket reads of
 # the flush tests take the data of their AR handshake and return long after
-# the flush, so a stale fill would bring back the old translation.
+# the flush (3,000 cycles, and 10,000 behind the FENCE.I that the SFENCE.VMA
+# test needs), so a stale fill would bring back the old translation.
 LOOKUP_QUEUE_MEMORY := +ready_percent=100 +valid_percent=100
 NATIVE_SELF_TESTS += lookup_queue_visits
 NATIVE_XLATE_lookup_queue_visits := --native $(TOP_CASES)/lookup_queue_visits.nat
 NATIVE_ARGS_lookup_queue_visits := +l2_latency=150 +dram_latency=150 $(LOOKUP_QUEUE_MEMORY)
 $(NATIVE_PROG)/lookup_queue_visits.tc.hex: $(TOP_CASES)/lookup_queue_visits.nat
+# The visits program again, with a reset of the core and the memory as soon as
+# eight bucket reads are out; the program then runs again from the start
+NATIVE_SELF_TESTS += lookup_queue_reset
+NATIVE_PROGRAM_lookup_queue_reset := lookup_queue_visits
+NATIVE_XLATE_lookup_queue_reset := $(NATIVE_XLATE_lookup_queue_visits)
+NATIVE_ARGS_lookup_queue_reset := $(NATIVE_ARGS_lookup_queue_visits) +reset_pulse_at=1 +reset_pulse_lookups=8
+NATIVE_EXPECT_lookup_queue_reset := --expect "reset pulse at cycle [0-9]+ with [0-9]+ data refills and 8 lookup reads"
+$(NATIVE_PROG)/lookup_queue_reset.tc.hex: $(TOP_CASES)/lookup_queue_visits.nat
+LOOKUP_FLUSH_TESTS := lookup_queue_invalidate lookup_queue_sfence
+NATIVE_SELF_TESTS += $(LOOKUP_FLUSH_TESTS)
+$(foreach t,$(LOOKUP_FLUSH_TESTS),$(eval NATIVE_XLATE_$(t) := --native $(TOP_CASES)/lookup_queue_flush.nat))
+NATIVE_ARGS_lookup_queue_invalidate := +lookup_latency=3000 +read_early
+NATIVE_ARGS_lookup_queue_sfence := +lookup_latency=10000 +read_early
+$(foreach t,$(LOOKUP_FLUSH_TESTS),$(eval $(NATIVE_PROG)/$(t).tc.hex: $(TOP_CASES)/lookup_queue_flush.nat))
+$(foreach t,$(LOOKUP_FLUSH_TESTS),$(eval $(NATIVE_PROG)/$(t).elf: $(TOP_CASES)/lookup_queue_flush.h))
+NATIVE_EXPECT_lookup_queue_invalidate := --expect "^lookup: [0-9]+ flushes, ([2-9]|[1-9][0-9]+) with the queue full, ([2-9]|[1-9][0-9]+) with reads in flight"
+NATIVE_EXPECT_lookup_queue_sfence := --expect "^lookup: [0-9]+ flushes, [1-9][0-9]* with the queue full, [1-9][0-9]* with reads in flight"
 
 native_program = $(or $(NATIVE_PROGRAM_$(1)),$(1))
 native_check = $(or $(NATIVE_CHECK_$(1)),$(if $(filter $(1),$(NATIVE_SELF_TESTS)),nself,nspike))
