@@ -102,7 +102,10 @@ unit-lsu-alias:
 
 # ITLB: misses, fills and the fault record
 FETCH_ITLB_RTL_FILES ?= rtl/lod_pkg.sv rtl/lod_fetch_itlb.sv
-UNIT_FETCH_RUNS := unit-fetch-itlb
+# Lookup refill engine with its bound checker: random misses, flushes, resets,
+# errors and bus timing against a bucket memory that changes at every flush
+FETCH_REFILL_RTL_FILES ?= rtl/lod_pkg.sv rtl/lod_fetch_refill.sv rtl/lod_fetch_refill_checker.sv
+UNIT_FETCH_RUNS := unit-fetch-itlb unit-fetch-refill
 .PHONY: test-unit-fetch $(UNIT_FETCH_RUNS)
 test-unit: test-unit-fetch
 test-unit-fetch: $(UNIT_FETCH_RUNS)
@@ -110,4 +113,9 @@ test-unit-fetch: $(UNIT_FETCH_RUNS)
 unit-fetch-itlb:
 	@mkdir -p $(UNIT_RESULTS)
 	@{ $(call sim_run,$(FETCH_ITLB_RTL_FILES) dv/unit/fetch/lod_fetch_itlb_tb.sv,lod_fetch_itlb_tb,1); \
+	} > $(UNIT_RESULTS)/$@.log 2>&1; $(call unit_verdict,$@)
+
+unit-fetch-refill:
+	@mkdir -p $(UNIT_RESULTS)
+	@{ $(call sim_run,$(FETCH_REFILL_RTL_FILES) dv/unit/fetch/lod_fetch_refill_tb.sv,lod_fetch_refill_tb,1); \
 	} > $(UNIT_RESULTS)/$@.log 2>&1; $(call unit_verdict,$@)
