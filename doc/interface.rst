@@ -127,7 +127,7 @@ owns fixed IDs, so responses are routed by ID and requesters never share one.
      - AR
      - 12
      - 64-byte hash bucket
-     - 1
+     - 8, in order
    * - device load
      - AR
      - 13
@@ -158,6 +158,9 @@ burst follows its write address in order, and writes are issued in the order
 the core produces them. ``rready`` and ``bready`` are held high while the core
 is out of reset, so responses are never back-pressured. Responses may return in
 any order across IDs; within one ID they return in order, as AXI requires.
+Every requester but the lookup refill keeps one burst in flight per ID. The
+lookup refill sends up to eight bucket reads on ID 12 and relies on their
+in-order return to match each burst with its target.
 
 Error responses
 ^^^^^^^^^^^^^^^
@@ -1168,8 +1171,12 @@ wherever two requests meet on one address or resource.
      - a walk reads through the D-cache and sees every store that has drained; SFENCE.VMA drains the store buffer first, so every walk after it sees every earlier store. A walk before the SFENCE.VMA may see the old or the new entry, as RISC-V permits
    * - walk in flight across SFENCE.VMA
      - its result is dropped and the walk restarts
-   * - lookup refill in flight across a TLC invalidate, L1 TLB flush, SFENCE.VMA or micro-interrupt entry
-     - the refill is dropped when it returns and installs nothing
+   * - lookup refill queued or in flight across a TLC invalidate, L1 TLB flush, SFENCE.VMA or micro-interrupt entry
+     - a refill whose bucket read has not been sent is dropped at once. A sent one keeps its queue slot until its last beat returns and then installs nothing, so misses right after the flush can find the queue full
+   * - lookup miss for a target and privilege that is already queued, in flight or waiting to be installed
+     - no second bucket read is sent
+   * - lookup miss while all eight queue slots are taken
+     - the miss is dropped and the target is looked up again at its next visit
    * - prefetch request or prefetch refill against a demand access, a store, an eviction, a clean, a flush or a reset
      - see the ordering table of "Stride prefetcher"
    * - device loads and stores

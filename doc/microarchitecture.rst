@@ -396,42 +396,81 @@ which is why a hit in the enter cycle still goes native. A target that matches
 an entry in the episode neither redirects nor refills, and a miss refills as
 usual.
 
-A lookup that misses starts a refill when the refill engine is idle. The
-engine takes the target, the privilege and the generation, reads the 64-byte
-hash bucket over read ID 12 and compares each 16-byte beat with the target as
-it arrives; the first match wins. The bucket address is added from the held
-target in the cycle after the miss, and the read is sent from the cycle after
-that, because the add did not fit behind the F2 choice between a new miss and
-the pending slot. After the last beat it holds a positive entry,
-or a negative one when nothing matched, in its result register until a cycle in
-which F1 does not read the TLC, and writes it then into the first invalid way
-of the set or, with none free, the way named by a two-bit round-robin counter.
-F2 compares the result register like a fifth way, so a steady loop that reads
-the TLC every cycle still sees the entry and never loses an F1 cycle to the
-write. The engine has one refill in flight. A miss while it is busy is kept in
-a one-entry pending slot (target, privilege and generation) and starts as soon
-as the engine is idle, unless a miss in F2 starts in that cycle. The slot keeps
-the first such miss and ignores the target of the refill in flight. It is
-emptied by a generation change, a TLC invalidate or the install of its own
-target, and further misses while it is full start nothing; such a target is
-looked up again at its next visit. A lookup of a block that faults or still
-needs its ITLB entry refills nothing. Fetch never waits for the engine.
+Lookup refill
+^^^^^^^^^^^^^
 
-We keep the pending slot because fetch runs ahead of execution along predicted
-calls and returns. Without it, the lookup of a return site that is not
-translated takes the engine, and the call to a translated routine right behind
-it misses every time, most visibly after a rollback replays a routine.
+A lookup that misses hands its target and ``csr_cfg.priv`` to the refill
+engine (``lod_fetch_refill``). The engine registers the miss, and in the next
+cycle it compares the target and privilege with every slot of its queue and
+with its held result. A miss that is already there is dropped, and otherwise
+it takes a free slot. The queue is a ring of eight flop slots, so eight
+distinct misses can wait at once. We compare registered values in a cycle of
+their own to keep the compare off the F2 hit path, which already ends at the
+TLC ways.
 
-A refill is marked stale when ``csr_cfg.generation`` changes (TLC invalidate,
-L1 TLB flush, SFENCE.VMA, micro-interrupt entry) or a TLC invalidate arrives
-while the refill is in flight or its result is held; a stale refill installs
-nothing. The burst always runs to its last beat, because AXI cannot abandon
-it. An error response on any beat installs nothing and pulses
+The slots send their bucket reads in queue order over read ID 12, one every
+second cycle at most, and up to eight reads are in flight. The bucket address
+is added from the oldest waiting slot into a register and sent from the next
+cycle. Because one AXI ID returns in order, each burst belongs to the oldest
+slot still waiting for data. The engine compares each 16-byte beat with that
+slot's target as it arrives and keeps the first match. After the last beat
+the slot holds a positive entry, or a negative one when nothing matched.
+
+The oldest complete slot then moves into the held result register, which
+the TLC writes in a cycle when F1 does not read it, into the first invalid
+way of the set or, with none free, the way named by a two-bit round-robin
+counter. F2 compares the held result like a fifth way, so a steady loop that
+reads the TLC every cycle still sees the entry. Such a loop would also keep
+every later result waiting behind the held one, so when the held result has
+waited eight cycles the engine holds F1 for one cycle, and the write takes
+the port then. Otherwise fetch never waits for the engine. A lookup of a
+block that faults or still needs its ITLB entry refills nothing.
+
+A miss that finds all eight slots taken is dropped and looked up again at the
+target's next visit. A visit is a lookup in F2, also one on a wrong path. So
+in a loop whose targets miss faster than one bucket read returns, each round
+refills the next eight distinct targets in the order F2 met them, provided the
+round lasts longer than a bucket read. A target
+that is the k-th distinct miss of the first round enters native code at its
+visit ceil(k / 8) + 1. For example, take a round that calls four untranslated
+routines and then a translated one. Each call target and return site misses,
+and the loop head may miss as well after a mispredicted loop entry, so the
+translated routine is the ninth or tenth distinct miss. It runs in guest mode
+at its first two visits and in native code from the third
+(``top.lookup_queue_visits``).
+
+We keep the queue because fetch runs ahead of execution along predicted calls
+and returns. With one refill at a time, the lookups of untranslated call and
+return sites take the engine, and a translated routine called late in the
+round misses every time, most visibly after a rollback replays a routine.
+
+Generation and invalidates
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The engine registers ``csr_cfg.generation`` every cycle. In a cycle where it
+changes (TLC invalidate, L1 TLB flush, SFENCE.VMA, micro-interrupt entry) or
+a TLC invalidate arrives, the engine drops its held result, the registered
+miss and every slot that has not shown its bucket read on AR. Slots whose
+read is in flight, or shown and not yet taken, are marked stale, because AXI
+can neither withdraw a shown request nor abandon a burst. A stale slot keeps
+its place until its last beat arrives and then leaves the queue without
+installing anything, so a fill never crosses the flush. A miss seen in F2 in
+the flush cycle is dropped as well, since it compared the TLC as it was
+before the flush. Stale slots still count against the eight, so misses right
+after a flush may be dropped until the old reads have returned.
+
+An error response on any beat installs nothing and pulses
 ``fetch_commit_lookup_error`` after the last beat, which sets
 ``dbtstatus.LOOKUPERR``. ``tlc_invalidate_all`` clears every valid bit.
 ``tlc_invalidate_line`` clears the four ways of the set that its guest address
 indexes, in every privilege, which may drop other entries of the set as well.
 Both answer ``fetch_commit_done`` one cycle later.
+
+Reset clears the ring pointers, the slot valid bits, the held result and the
+registered miss, so no miss is taken while reset is asserted and the first
+miss after reset finds an empty queue. No bucket read returns after a reset,
+because the interconnect must reset with the core (interface specification,
+section "Reset").
 
 Native fetch
 ^^^^^^^^^^^^

@@ -488,8 +488,8 @@ a negative entry hides the whole bucket for its address in the same way. When
 the firmware adds, changes or removes a bucket entry, it cleans the bucket's
 line from the D-cache and then invalidates the TLC entry of that guest address
 (``SYS_TLC_INVAL``), which also removes a negative entry. The invalidate may
-drop other entries as well. A refill that was in flight across the invalidate
-is dropped, so the next lookup reads the new bucket. A bus error on a bucket
+drop other entries as well. A refill that was queued or in flight across the
+invalidate is dropped, so the next lookup reads the new bucket. A bus error on a bucket
 read installs nothing and sets ``dbtstatus.LOOKUPERR``. A remap of the guest
 page needs no invalidate, because the physical page check turns the stale
 entry into a miss (which starts no refill).

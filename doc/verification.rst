@@ -295,6 +295,15 @@ Settings
    * - ``+reset_pulse_refills=N``
      - 0
      - the mid-run reset waits from ``+reset_pulse_at`` until N data refills are outstanding
+   * - ``+reset_pulse_lookups=N``
+     - 0
+     - the mid-run reset waits from ``+reset_pulse_at`` until N lookup refill reads (ID 12) are outstanding
+   * - ``+read_early``
+     - off
+     - read data is taken at the AR handshake, so a read accepted before a write to its line returns the old data
+   * - ``+lookup_latency=N``
+     - none
+     - cycles to the first beat of every lookup refill read (ID 12), in place of the L2 and DRAM latency
    * - ``+watch_low/high=HEX``
      - none
      - physical range whose data refills and demand loads are recorded line by line (below)
@@ -738,7 +747,7 @@ Tests
      - a page fault inside a translated region in S-mode, the handler maps the page, the region is re-entered
    * - ``native_store_load``
      - Spike
-     - row 4 in native mode. Each routine is first called 32 times on its own so that its lookup entry is installed before the six checked rounds, because a miss that finds the refill engine and its pending slot busy starts nothing and the routine runs in guest mode until a later visit. The checked rounds, between the symbols ``checked_begin`` and ``checked_end``, must hold at least 24 native commits and 24 rollbacks. Each of the four full-overlap routines ends in one commit point and each of the four partial ones rolls back once a round, so a round that ran any routine in guest mode falls short, although Spike would still agree
+     - row 4 in native mode. Each routine is first called 32 times on its own so that its lookup entry is installed before the six checked rounds, because a miss that finds the refill queue full starts nothing and the routine runs in guest mode until a later visit. The checked rounds, between the symbols ``checked_begin`` and ``checked_end``, must hold at least 24 native commits and 24 rollbacks. Each of the four full-overlap routines ends in one commit point and each of the four partial ones rolls back once a round, so a round that ran any routine in guest mode falls short, although Spike would still agree
    * - ``native_same_bundle``
      - Spike
      - case B6
@@ -793,6 +802,18 @@ Tests
    * - ``native_fetch_invalidate``
      - self
      - lookup hits, then a bucket entry changed by the firmware and a TLC invalidate of that address, then of everything. The probe returns 1 in guest mode and 2 or 3 from its first and second translation, so the value shows which code ran. The probe is called until the expected translation answers, because a lookup misses while its refill is in flight
+   * - ``lookup_queue_visits``
+     - self
+     - a round of four untranslated calls and then a translated probe, in which every call target and return site misses. The probe must run in guest mode at exactly its first two visits, the number of the microarchitecture description (section "Lookup refill"), and natively from the third (below)
+   * - ``lookup_queue_reset``
+     - self
+     - ``lookup_queue_visits`` with a reset of the core and the memory as soon as eight bucket reads are outstanding. The program then runs again from the start and must see the same visits
+   * - ``lookup_queue_invalidate``
+     - self
+     - eight translated probes called back to back fill the refill queue, and a software micro-interrupt right behind them enters the firmware, which points every probe entry at a second translation, cleans the bucket lines and invalidates the TLC. Bucket reads take their data at the AR handshake and return after 3,000 cycles, so a kept read would install the first translation. Every probe must answer 1 or 3, never 2, and at least two flushes must meet a full queue with reads in flight (below)
+   * - ``lookup_queue_sfence``
+     - self
+     - the same fill of the queue, then the program itself turns the range off, points the probe entries at the second translation, writes the lines back with FENCE.I, turns the range on and executes SFENCE.VMA. Nothing invalidates the TLC afterwards, so a kept read would install the first translation for good. Bucket reads return after 10,000 cycles, beyond the FENCE.I (below)
    * - ``exit_to_native_btb_empty``
      - figure
      - row D1 measured: the loop of ``exit_to_native_btb`` with a CSR write before each call, so the fetch queue is empty ahead of each exit; exactly 3 bubbles, the figure of the microarchitecture description (below)
@@ -830,11 +851,10 @@ Both exit figures come from ``exit_figure.c``. A guest loop calls
 which has a translation of its own that ends with ``EXIT x1`` back to the loop.
 One loop runs 96 rounds. The bench opens its window at the 65th visit of the
 loop head (``+window_skip=64``), so the first 64 rounds warm the lookup cache,
-the I-cache and the predictor, and the last 32 are measured. The warm-up is
-long because the entry of ``exit_second`` is installed only after some 25
-rounds, while the refill engine is busy with the return site and the loop
-head, and no new call or branch target may lie between warm-up and
-measurement. For every EXIT that passes W in that window, the monitor counts
+the I-cache and the predictor, and the last 32 are measured. The warm-up was
+sized for a refill engine that served one miss at a time, which installed the
+entry of ``exit_second`` only after some 25 rounds, and no new call or branch
+target may lie between warm-up and measurement. For every EXIT that passes W in that window, the monitor counts
 the cycles from its bundle at W to the next bundle at W, less one, and adds
 them up apart for a native next bundle (``exit_to_native``) and a guest one
 (``exit_to_guest``).
@@ -1284,6 +1304,54 @@ microarchitecture description, section "Return stack". ``return_cold_call``
 and ``return_firmware_abort`` check the repair after a decode redirect and the
 restart at a micro-interrupt return, from the same section.
 
+Lookup refill queue tests
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``lookup_queue_visits`` checks the number of guest visits that the
+microarchitecture description gives for a translated routine behind four
+untranslated call sites. One round of its loop calls four routines that have
+no translation, then the probe, and ends in a 400-iteration delay loop that
+outlasts the bucket reads (150-cycle memory, readies always high). A first
+pass with the lookup off fills the I-cache and trains the predictors, so the
+misses of a measured round come within a few cycles of each other. Because a
+visit is a lookup in F2, also on a wrong path, each delay loop is followed by
+96 no-ops, more than the fetch queue holds. Without them, fetch ran past an
+early loop-exit guess into the next calls while the loop was still executing,
+and those wrong-path lookups took the queue slots a round early. The probe is
+the ninth or tenth distinct miss of round 1, so it must answer 1 at its first
+two visits and 2 from the third.
+
+The flush tests fill the queue with bucket reads of eight translated probes
+and then flush it, by a micro-interrupt and a TLC invalidate in
+``lookup_queue_invalidate`` and by SFENCE.VMA in ``lookup_queue_sfence``. The
+memory takes read data at the AR handshake (``+read_early``) and returns the
+lookup reads after a latency of their own (``+lookup_latency``), so a read
+that the design kept would carry the old entry past the flush. The probes of
+each group of four sit 2 KB apart, so they share one bucket line and one TLC
+set. After the flush every probe is called until its second translation
+answers, and an answer from the first fails the test. The lookup monitor
+(``lod_tb_lookup_monitor``) prints how many flushes met a full queue and how
+many met reads in flight, and each test requires at least one of each (two in
+``lookup_queue_invalidate``, whose micro-interrupt entry and invalidate both
+meet a full queue). In the SFENCE.VMA test the bucket rewrite is followed by
+96 no-ops after FENCE.I, so that no probe lookup in the new generation reads a
+bucket before the write-back.
+
+The refill checker (``lod_fetch_refill_checker``), bound into
+``lod_fetch_refill``, asserts the ring order and valid bits, that no target
+and privilege is held twice outside stale slots, that a miss already held is
+never queued, at most eight bursts on ID 12 with four beats each, the error
+report, that a held F1 cycle writes the held result, and the generation rule.
+For the last it keeps an epoch of its own that advances with every generation
+change and every invalidate. Each miss takes the epoch of its F2 cycle, each
+slot and the held result keep it, and an install must carry the epoch of its
+own cycle. Its cover points are ``c_queue_full``, ``c_all_in_flight``,
+``c_duplicate_dropped``, ``c_full_dropped``, ``c_flush_full``,
+``c_flush_in_flight`` and ``c_install_steal``.
+
+With the stale check of the head slot removed from the RTL, both flush tests
+fail twice over, by the probe's answer and by ``generation_install``.
+
 Walk hand-over
 ^^^^^^^^^^^^^^
 
@@ -1685,6 +1753,30 @@ write in the very cycle whose events it loses (row 27), the dense stream of
 row 25 in a native runahead episode, and any test of the prefetcher in S-mode
 or U-mode under translation, where requests use the physical page of the
 training load. The netlist runs were not repeated.
+
+Lookup refill queue runs
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+On the RTL with the eight-slot refill queue we ran, in the simulator with the
+bound checkers, the four ``lookup_queue_`` tests and every test whose name
+contains ``lookup``, ``tlc``, ``native_fetch``, ``exit_`` or ``codemod``
+(``codemod_guest``, ``codemod_native``, ``exit_call_site``,
+``exit_handover``, ``exit_handover_irq``, ``exit_stale_jal``,
+``exit_to_guest``, ``exit_to_native``, ``exit_to_native_btb``,
+``exit_to_native_btb_empty``, ``native_fetch_invalidate``,
+``native_fetch_lookup_error``, ``native_fetch_refill``, ``native_lookup``,
+``pf_native_lookup``, ``runahead_lookup_guest``, ``uint_exit_commit``), and
+``test-unit-fetch``. All pass, ``make lookup-figure`` gives 2.00 bubbles with
+the prefetcher off and on, and ``make lint`` and ``make elab`` are clean.
+
+These were not run on it: the rest of ``make test``, ``make coverage``, so the
+refill checker's cover points have not been collected, ``make mutants``,
+``make formal`` (no proof covers the queue), and the synthesis, layout,
+equivalence and netlist runs. The 400 MHz clock of ``lod_fetch`` rests on the
+structure (a registered miss, an eight-entry compare of flops in a cycle of
+its own, and one more flop input on the F1 fire) and was not timed. The
+lookup tests and the refill bench were written by the designer of the queue,
+not independently of the RTL.
 
 Runs of release 1.0
 ^^^^^^^^^^^^^^^^^^^
@@ -2881,6 +2973,27 @@ At the top level the record cannot be seen before the first redirect, because
 the first translated fetch always follows a trap return, so the reset value of
 the record is checked here.
 
+Lookup refill bench
+^^^^^^^^^^^^^^^^^^^
+
+``lod_fetch_refill_tb`` (``dv/unit/fetch``) drives ``lod_fetch_refill`` with
+its bound checker in place of F2, the TLC and the bus for 60,000 cycles. Misses
+of twelve targets with buckets of their own come in 30 % of the cycles, so
+most are duplicates. Invalidates and generation steps come about once in 300
+cycles each, and three resets fall in mid-traffic with a miss shown in the
+first cycle after each. F1 reads the TLC in 92 % of the cycles unless the
+engine holds it, AR is ready in 60 % of them, line fills on ID 0 share the
+port and the R channel, and 4 % of the bucket reads carry an error on their
+second beat. The bucket memory changes at every flush and every reset (an
+epoch), and a bucket read returns the contents of the epoch in which its AR
+was taken. Each install must be of a target missed in the current epoch and
+carry that epoch's entry, so an install from a stale read fails. A held
+result may not wait more than ten cycles, every error burst must be reported
+once, and after 3,000 quiet cycles at the end nothing may be left in flight.
+With the stale check of the head slot removed, the bench fails on its own
+installs as well as through the checker, and with the F1 hold removed it
+fails on the waiting time.
+
 Running the tests
 ^^^^^^^^^^^^^^^^^
 
@@ -2914,7 +3027,7 @@ the log is ``TEST PASSED``.
      - ``unit-mmu``
      - 1
    * - ``test-unit-fetch``
-     - ``unit-fetch-itlb``
+     - ``unit-fetch-itlb``, ``unit-fetch-refill``
      - 1
 
 Each bench compiles ``lod_pkg.sv``, its unit's files and the unit's bound
