@@ -1,15 +1,13 @@
-// Lookup refill engine. A TLC miss from F2 is registered and, in the next
-// cycle, queued unless the queue or the held result already has its target
-// and privilege. The queue is a ring of SLOTS flop slots that send their
-// bucket reads in order on read ID 12, several in flight, and since one ID
-// returns in order each burst fills the oldest slot still waiting for data.
-// The head slot's result moves to a held register that the TLC installs and
-// compares like a fifth way. A generation change or a TLC invalidate drops
-// the slots not yet sent and marks the rest stale, so they install nothing.
+// Lookup refill engine. Each TLC miss is registered and queued in a ring of
+// flop slots unless its target is already there; the slots send their bucket
+// reads in order on read ID 12, and since one ID returns in order each burst
+// fills the oldest slot still waiting for data. The head slot's result moves
+// to a held register, which the TLC installs and compares like a fifth way,
+// and a flush drops the slots not yet sent and marks the rest stale.
 module lod_fetch_refill
   import lod_pkg::*;
 #(
-  parameter  int unsigned SLOTS     = 4,
+  parameter  int unsigned SLOTS     = TLC_REFILL_SLOTS,
   localparam int unsigned PLACE_W   = $clog2(SLOTS),
   localparam int unsigned POINTER_W = PLACE_W + 1
 ) (
@@ -113,11 +111,10 @@ module lod_fetch_refill
     end
   end
 
+  // Loaded every cycle, because the miss itself arrives late from the hit compare
   always_ff @(posedge clk) begin
-    if (miss_valid_f2) begin
-      miss_guest_q <= miss_guest_f2;
-      miss_priv_q <= miss_priv_f2;
-    end
+    miss_guest_q <= miss_guest_f2;
+    miss_priv_q <= miss_priv_f2;
   end
 
   always_comb begin

@@ -4,7 +4,7 @@
 module lod_fetch_refill_checker
   import lod_pkg::*;
 #(
-  parameter  int unsigned SLOTS     = 4,
+  parameter  int unsigned SLOTS     = TLC_REFILL_SLOTS,
   localparam int unsigned PLACE_W   = $clog2(SLOTS),
   localparam int unsigned POINTER_W = PLACE_W + 1
 ) (
