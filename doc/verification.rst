@@ -1766,8 +1766,14 @@ contains ``lookup``, ``tlc``, ``native_fetch``, ``exit_`` or ``codemod``
 ``exit_to_native_btb_empty``, ``native_fetch_invalidate``,
 ``native_fetch_lookup_error``, ``native_fetch_refill``, ``native_lookup``,
 ``pf_native_lookup``, ``runahead_lookup_guest``, ``uint_exit_commit``), and
-``test-unit-fetch``. All pass, ``make lookup-figure`` gives 2.00 bubbles with
-the prefetcher off and on, and ``make lint`` and ``make elab`` are clean.
+``test-unit-fetch``, and as a sample of the rest ``hello``, ``native_basic``,
+``native_random_1``, ``native_random_irq_1``, ``reset_traffic``,
+``axi_error``, ``native_loop_a0``, ``ipc``, ``runahead_native_64``,
+``tcprot_native``, ``native_firmware``, ``alias_throughput``,
+``return_native`` and ``native_image_selftest``. All pass, ``make
+lookup-figure`` gives 2.00 bubbles with the prefetcher off and on, and ``make
+lint`` and ``make elab`` are clean. The F1 hold for a waiting result was taken
+only in the refill bench (891 held cycles), never in a top-level test.
 
 These were not run on it: the rest of ``make test``, ``make coverage``, so the
 refill checker's cover points have not been collected, ``make mutants``,
