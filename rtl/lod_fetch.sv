@@ -74,6 +74,7 @@ module lod_fetch
   logic                       wait_id_f1_q;
   logic                       wait_half_f1_q;
   logic                       fire_f1;
+  logic                       tlc_hold_f1;
   logic                       correct_valid_q;
   logic                       credit_f1;
   logic [QUEUE_COUNT_W-1:0]   queue_count;
@@ -102,9 +103,10 @@ module lod_fetch
   // F1 leaves the arrays alone in a redirect cycle, whose read would be thrown
   // away, and when the predictor needs its write port. It also waits while a
   // decode correction is on its way to the predictor, which then holds F1
-  // until the stale entry is gone.
+  // until the stale entry is gone, and for one cycle when a lookup refill
+  // result has waited too long for the TLC port.
   assign fire_f1 = state_f1_q == F1_RUN && credit_f1 && bpu_fetch_pred.valid && !redirect_valid
-                   && !correct_valid_q;
+                   && !correct_valid_q && !tlc_hold_f1;
 
   // Next block address with the upper half carry-selected, to keep the
   // increment off a 59-bit carry chain in front of pc_f1_q
@@ -277,7 +279,7 @@ module lod_fetch
     .fault_cause_f2      (target_fault_cause_f2)
   );
 
-  // Lookup hit, refill and pending miss
+  // Lookup hit and refill
   logic [PADDR_W-1:0]         tlc_native_f2;
   logic                       tlc_hit_f2;
   logic                       probe_hit_f2;
@@ -289,10 +291,7 @@ module lod_fetch
   /* verilator lint_off UNUSEDSIGNAL */
   // Refill state, watched by the bound checker
   logic                       tlc_invalidate;
-  logic                       refill_start;
   logic                       install_done;
-  logic                       refill_stale;
-  logic                       refill_in_flight;
   /* verilator lint_on UNUSEDSIGNAL */
 
   lod_fetch_lookup #(
@@ -306,6 +305,7 @@ module lod_fetch
     .redirect_valid     (redirect_valid),
     .redirect           (redirect),
     .read_valid_f1      (fire_f1),
+    .hold_f1            (tlc_hold_f1),
     .read_lookup_f1     (lookup_f1_q),
     .read_native_f1     (native_f1_q),
     .read_pc_f1         (target_f1),
@@ -335,9 +335,6 @@ module lod_fetch
     .biu_fetch_ar_ready (biu_fetch_ar_ready),
     .biu_fetch_r        (biu_fetch_r),
     .lookup_error       (fetch_commit_lookup_error),
-    .refill_start       (refill_start),
-    .refill_stale       (refill_stale),
-    .refill_in_flight   (refill_in_flight),
     .install_done       (install_done)
   );
 

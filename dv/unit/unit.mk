@@ -102,7 +102,10 @@ unit-lsu-alias:
 
 # ITLB: misses, fills and the fault record
 FETCH_ITLB_RTL_FILES ?= rtl/lod_pkg.sv rtl/lod_fetch_itlb.sv
-UNIT_FETCH_RUNS := unit-fetch-itlb
+# Lookup refill engine with its bound checker: random misses, flushes, resets,
+# errors and bus timing against a bucket memory that changes at every flush
+FETCH_REFILL_RTL_FILES ?= rtl/lod_pkg.sv rtl/lod_fetch_refill.sv rtl/lod_fetch_refill_checker.sv
+UNIT_FETCH_RUNS := unit-fetch-itlb unit-fetch-refill
 .PHONY: test-unit-fetch $(UNIT_FETCH_RUNS)
 test-unit: test-unit-fetch
 test-unit-fetch: $(UNIT_FETCH_RUNS)
@@ -158,4 +161,9 @@ $(UNIT_VPU_INT_RUNS): unit-vpu-int-s%:
 	@{ { [ $(call vpu_int_vectors,$*) -nt $(VPU_INT_ORACLE) ] || \
 	    python3 $(VPU_INT_ORACLE) --seed $* --random $(UNIT_VPU_INT_RANDOM) --output $(call vpu_int_vectors,$*); } && \
 	  $(call sim_run,$(VPU_INT_RTL_FILES) dv/unit/vpu_int/lod_vpu_int_tb.sv +vectors=$(call vpu_int_vectors,$*),lod_vpu_int_tb,$*); \
+	} > $(UNIT_RESULTS)/$@.log 2>&1; $(call unit_verdict,$@)
+
+unit-fetch-refill:
+	@mkdir -p $(UNIT_RESULTS)
+	@{ $(call sim_run,$(FETCH_REFILL_RTL_FILES) dv/unit/fetch/lod_fetch_refill_tb.sv,lod_fetch_refill_tb,1); \
 	} > $(UNIT_RESULTS)/$@.log 2>&1; $(call unit_verdict,$@)
