@@ -1190,14 +1190,18 @@ While ``VS`` is Off, every vector instruction (``vsetvl``, ``vsetvli`` and
 ``vsetivli`` included) and every access to a vector CSR raises an
 illegal-instruction exception, and in native mode every vector micro-op makes
 its bundle illegal. Otherwise ``VS`` becomes Dirty when a vector instruction
-retires, when a vector load or store traps after it began, and when a CSR
-instruction writes a vector CSR. Vector stores count, because each vector
-instruction writes ``vstart``. A CSR read leaves ``VS`` alone. In native mode
-``VS`` becomes Dirty when a bundle with a vector micro-op or a set-length
-micro-op passes W, and a later rollback leaves it Dirty, as it does ``FS``.
+retires, when a vector load or store traps on any of its elements (element 0
+included, so also when nothing was written), and when a CSR instruction writes
+a vector CSR. Vector stores count, because each vector instruction writes
+``vstart``. A CSR read leaves ``VS`` alone. In native mode ``VS`` becomes Dirty
+when a bundle with a vector micro-op or a set-length micro-op passes W, and a
+later rollback leaves it Dirty, as it does ``FS``.
 
 A vector FP instruction needs ``FS`` not Off as well. It sets ``FS`` to Dirty
-only when it raises a flag, because that is when it writes ``fflags``.
+when it raises a flag, because that is when it writes ``fflags``, and
+``vfmv.f.s`` sets it whenever it retires, because it writes an ``f``
+register. Any other vector FP instruction that raises no flag leaves ``FS`` as
+it was.
 
 The vector CSRs are user-level CSRs, so any privilege mode can read them
 while ``VS`` is not Off. The file ``v0`` to ``v31`` is not reset, like the
@@ -1263,8 +1267,9 @@ exception, as for any read-only CSR number. A CSR write of ``vstart``,
 ``vxsat``, ``vxrm`` or ``vcsr`` flushes the pipeline like any CSR write, so
 the next instruction is decoded with the new value. ``vxsat`` and ``vxrm`` are
 the same bits in all views. After reset ``vtype`` holds ``vill`` alone and
-``vl`` is 0, so a vector instruction other than a set-length instruction is
-illegal until software runs ``vsetvli``, ``vsetivli`` or ``vsetvl``.
+``vl`` is 0, so a vector instruction other than a set-length instruction or a
+whole-register load or store is illegal until software runs ``vsetvli``,
+``vsetivli`` or ``vsetvl``.
 
 vtype and vl
 ^^^^^^^^^^^^
@@ -1318,12 +1323,14 @@ policies as undisturbed: a tail element, a masked-off element and a prestart
 element keep the old value of the destination, whatever ``vta`` and ``vma``
 say. A mask result also keeps its tail bits (bits ``vl`` and above) from the
 old destination. With ``vl = 0``, or with ``vstart ≥ vl`` for a load or store,
-an instruction writes no element, accesses no memory, raises no exception of
-an element and sets ``vstart`` to 0. Its scalar result still follows V 1.0,
-so at ``vl = 0`` ``vcpop.m`` writes 0, ``vfirst.m`` writes -1, a reduction
-writes nothing, and ``vmv.x.s`` and ``vfmv.f.s``, which do not depend on
-``vl``, write element 0. Whole-register loads, stores and moves do not depend
-on ``vl`` or the mask either.
+an instruction writes no element, accesses no memory, raises no exception of an
+element and sets ``vstart`` to 0. This includes a ``vstart`` past VLMAX (it can
+hold up to 127), and for a whole-register access, which ignores ``vl``, a
+``vstart`` at or past its element count (NF × 128 / EEW). Its scalar result
+still follows V 1.0, so at ``vl = 0`` ``vcpop.m`` writes 0, ``vfirst.m`` writes
+-1, a reduction writes nothing, and ``vmv.x.s`` and ``vfmv.f.s``, which do not
+depend on ``vl``, write element 0. Whole-register loads, stores and moves do
+not depend on ``vl`` or the mask either.
 
 Vector FP instructions round with ``frm`` and accumulate ``fflags`` at W, and
 fixed-point instructions round with ``vxrm`` and set ``vxsat`` at W. An FP
@@ -1351,7 +1358,9 @@ the first part issues, so no part of an illegal instruction executes.
      - every vector FP instruction (``.vf`` forms, ``vfmv.f.s`` and
        ``vfmv.s.f`` included)
    * - ``vtype.vill`` set
-     - every vector instruction except the set-length instructions
+     - every vector instruction except the set-length instructions and the
+       whole-register loads and stores (``vl<n>re<eew>.v``, ``vs<n>r.v``),
+       which do not depend on ``vtype``
    * - ``vstart`` not zero
      - every vector instruction except loads, stores and the set-length
        instructions: arithmetic, reductions, mask operations, permutations,
@@ -1440,9 +1449,10 @@ writes them again. When the handler returns to the instruction, it resumes at
 it completes.
 
 Segment accesses are executed one range of segments at a time. For a load a
-range is the segments whose fields lie in one register of each field's group,
-and for a store it is at most 16 / NF segments (the native code contract gives
-the exact rule). Within a
+range is 128 / W segments, W being the wider of the data EEW and, for an
+indexed access, the index EEW, so that the range's fields and indices each lie
+in one register of their group. A store range is smaller still, at most 16 /
+NF segments (the native code contract gives the exact rule). Within a
 range every field of a load runs up to its own first faulting segment, and the
 trap is taken after the range's last field with ``vstart`` at the lowest
 faulting segment over all fields. For example, ``vlseg4e8.v v4,(a0)`` with ``vl
@@ -1469,18 +1479,24 @@ once, when its last element has completed, and not for a trap inside it.
 Interrupts are taken between guest instructions only, never between two
 elements of one instruction. An interrupt that becomes pending while a vector
 instruction executes, in runahead included, is taken after that instruction has
-completed or trapped (row V6). A micro-interrupt is taken at the same
-boundaries. A code modification by a vector store is taken at the bundle that
-holds the store, before any of that bundle's elements is stored, with
-``fwresumepc`` at the instruction and ``vstart`` at the first element of the
-bundle (for a segment store, the first segment of its range, whose earlier
-field parts are not stored either).
+completed or trapped (row V6). The same holds when the core goes back into the
+middle of an instruction, after a runahead exit, a rollback or the return of a
+micro-interrupt: a pending interrupt waits for the instruction's last part. A
+return from a trap handler to a load or store with ``vstart`` not zero is an
+instruction boundary, so an interrupt can be taken there before the restart, as
+in the reference. A micro-interrupt is taken at the same boundaries. A code
+modification by a vector store is taken at the bundle that holds the store,
+before any of that bundle's elements is stored, with ``fwresumepc`` at the
+instruction and ``vstart`` at the first element of the bundle (for a segment
+store, the first segment of its range, whose earlier field parts are not stored
+either).
 
-In native mode the translation lookup is not used while ``vstart`` is not zero,
-so a restarted load or store always runs in guest mode. A region runs with the
-``vtype`` in force when it was entered, and a region that depends on it checks
-it with a ``vtype`` guard, which rolls the region back when it differs. The
-native code contract gives the micro-ops.
+The translation lookup is not used at the target of a return into a load or
+store with ``vstart`` not zero (a trap return, a rollback, a runahead exit or a
+micro-interrupt return), so a restarted load or store always runs in guest
+mode. A region runs with the ``vtype`` in force when it was entered, and a
+region that depends on it checks it with a ``vtype`` guard, which rolls the
+region back when it differs. The native code contract gives the micro-ops.
 
 Choices checked against the reference
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1518,12 +1534,39 @@ its commit log, and it behaves as stated in each case below.
   ``vsetvli`` and ``vse32.v`` set ``VS`` to Dirty. A ``vfadd.vv`` that raises
   no flag leaves ``FS`` at Initial, and with ``FS`` Off or ``frm = 5`` it is
   illegal.
+* ``vfmv.f.s`` sets ``FS`` from Initial to Dirty without raising a flag. A
+  ``vle32.v`` that traps at element 0, misaligned or past the end of memory,
+  sets ``VS`` from Initial to Dirty.
+* With ``vtype`` holding ``vill`` after reset, ``vs1r.v`` and ``vl1re8.v``
+  execute, and ``vmv1r.v``, ``vlm.v`` and ``vmv.x.s`` are illegal.
+* With ``vl = 4`` at ``e32,m1`` and ``vstart = 5``, ``vle32.v`` and
+  ``vse32.v`` access nothing and clear ``vstart``.
+* ``vse8.v`` of 16 bytes whose last 8 lie past the end of memory stores the
+  first 8 and traps with ``vstart = 8``. ``vsse32.v`` with ``vl = 4`` whose
+  element 2 lies past the end stores elements 0 and 1 and traps with ``vstart
+  = 2``.
+* ``vredsum.vs v1,v2,v4`` at ``e32,m2`` with ``vl = 3``, ``v2`` counting up
+  from 0 and ``v4[0] = 1``, writes 4 to element 0 of ``v1``, although the
+  second register of ``vs2`` holds no body element.
+* At ``e8,m2`` with ``vl = 32``, ``vslidedown.vi`` by 31 writes zero to
+  elements 1 to 31, and ``vrgather.vv`` with every index 32 writes zero to
+  every element.
 
 The reference stores the fields of a faulting segment that precede the faulting
 field, where we store none of that segment. The two differ in memory only in
 the bytes of that segment, until the restart stores it. The reference also
-treats device memory as memory, so a vector access to a device is checked by
-self-checking tests rather than against the reference.
+stores a segment store segment by segment, where we store it field by field
+within a range, so when fields of two segments overlap a different field's data
+is left in memory. For example, ``vssseg2e8.v v4,(a0),a1`` with ``vl = 2``,
+``a1 = 1``, ``v4 = {10, 11}`` and ``v5 = {0, 1}`` leaves 11 at ``a0 + 1`` in
+the reference and 0 here. V 1.0 does not order the elements of a strided or
+unordered indexed access. It does order the segments of an ordered indexed
+segment store, and there we depart from it knowingly: the difference shows only
+in the data left where fields of two segments overlap, because a vector access
+never reaches a device. Overlapping segment stores are checked by self-checking
+tests rather than against the reference. The reference also treats device
+memory as memory, so a vector access to a device is checked by self-checking
+tests rather than against the reference.
 
 Memory ordering
 ---------------
@@ -1595,21 +1638,31 @@ wherever two requests meet on one address or resource.
        overlapping
      - illegal bundle, as for scalar accesses
    * - elements of one vector store to the same bytes (an indexed store with a
-       repeated index, a stride of 0)
+       repeated index, a stride of 0), not a segment store
      - performed in element order, so the highest active element's data is
        left in memory, for ordered and unordered indexed stores alike
+   * - fields of a segment store to the same bytes (a stride or index step
+       smaller than the segment)
+     - performed range by range, within a range field by field, and within a
+       field in segment order, so the field performed last is left in memory.
+       This differs from the reference where fields of two segments overlap
+       (see "Choices checked against the reference")
    * - parts of one vector instruction in ``LS0`` and ``LS1`` of one bundle
      - ``LS0`` holds the lower elements and is older in memory order
    * - vector store whose part meets a full store buffer
      - guest mode: the part waits in E3 for entries to drain; native mode: a
        part whose gated entries do not fit rolls the region back
    * - protected vector load, then a checking store that names its entry
-     - the part holds its entry and the next one, one per pass, and the store
-       is checked against both (design review, row V3), with the alias fault
-       outcome of a scalar protected load
-   * - segment store whose range faults
-     - only the segments below the lowest faulting one are stored; none at or
-       past ``vstart`` reaches the cache or the bus
+     - the part holds its entry and the next one, one per pass, and a store
+       that names the first is checked against both (design review, rows V3
+       and V24), with the alias fault outcome of a scalar protected load; a
+       store that names a scalar protected load's entry checks that entry
+       alone
+   * - vector store that faults, in either part of a bundle or in a segment
+       store range
+     - only the elements (for a segment store, the segments) below the lowest
+       faulting one are stored, those of the other part of the bundle
+       included; none at or past ``vstart`` reaches the cache or the bus
    * - fault-only-first load that shortens ``vl``, and younger instructions
      - every younger bundle is discarded and fetch restarts after the load, so
        no younger instruction runs with the old ``vl``; in native mode the

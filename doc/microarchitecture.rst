@@ -1515,9 +1515,14 @@ and the element range of a part). The guest decoder cracks each instruction
 into its parts, and a native translation holds the parts itself. Every part
 writes its destination register whole, taking the elements it does not compute
 from the old destination, which it reads as an operand. A part with no element
-below ``vl`` writes the old value back. This keeps the register write a plain
-128-bit write, and it is why a part that writes a register another part of the
-same instruction also writes must wait for it.
+below ``vl`` writes the old value back, with one exception: the last part of a
+reduction writes the running value (with nothing of its own added) to element 0
+of ``vd`` whenever ``vl`` is above 0, and the parts between pass the carry on
+unchanged. For example, ``vredsum.vs v1, v2, v4`` at ``e32,m2`` with ``vl = 3``
+writes the sum that part 0 passed on from its last part, which covers elements
+4 to 7 only. This keeps the register write a plain 128-bit write, and it is why
+a part that writes a register another part of the same instruction also writes
+must wait for it.
 
 The decoders give each part the registers it touches, so the scoreboard and the
 file add no offsets. In D2 the base registers of the instruction, ``PART``,
@@ -1623,14 +1628,17 @@ reads ``vl`` and, when it is masked or uses ``v0`` as an operand, ``v0``.
      - ``vs2`` register ``s``, the offset, old ``vd`` register ``d``; by ``d``,
        then by ``s``
    * - ``vslideup``, ``vslidedown`` ``.vi``
-     - the pairs the immediate reaches, at most 2 per ``d``
+     - the pairs the immediate reaches, at most 2 per ``d``; for a ``d`` of a
+       slide down that the immediate reaches from no register, ``(d, L -
+       1)``
      - V0, alone
      - as above
    * - ``vslide1up``, ``vslide1down``, ``vfslide1up``, ``vfslide1down``
      - 2L - 1: ``(d, d)`` and ``(d, d ∓ 1)``
      - V0, alone
-     - as above; the part ``(d, d)`` holding element 0 (up) or element
-       ``vl - 1`` (down) also inserts the scalar
+     - as above; element 0 (up) or element ``vl - 1`` (down) takes the scalar
+       in the last part of its destination register (``(d, d)`` up, ``(d, d +
+       1)`` down when it exists), and no part takes it from ``vs2``
    * - ``vrgather.vv``, ``vrgatherei16.vv``, ``vrgather.vx``
      - one per destination part and source register: L × LMUL
      - V0, alone
@@ -1639,7 +1647,8 @@ reads ``vl`` and, when it is masked or uses ``v0`` as an operand, ``v0``.
    * - ``vrgather.vi``
      - L
      - V0, alone
-     - the one source register that holds the immediate's element
+     - the one source register that holds the immediate's element, register
+       0 when the immediate is VLMAX or more
    * - ``vcompress.vm``
      - pairs ``s ≥ d``: L(L+1)/2
      - V0, alone
@@ -1666,12 +1675,13 @@ reads ``vl`` and, when it is masked or uses ``v0`` as an operand, ``v0``.
      - as unit-stride, and the stride
    * - indexed, ordered and unordered
      - max(data EMUL, index EMUL)
-     - LS0, LS1, paired
+     - LS0, LS1, paired, except loads whose index EEW is above SEW, alone
      - as unit-stride, and the index register of the part
    * - segment (unit-stride, strided, indexed)
-     - NF × the number of ranges (L for loads; stores use ranges of at most
-       16 / NF segments), range by range, field by field
-     - LS0, LS1, fields paired
+     - NF × the number of ranges (max(data EMUL, index EMUL, 1) for loads;
+       stores use ranges of at most 16 / NF segments), range by range, field by
+       field
+     - LS0, LS1, fields of one range paired
      - as the mode, for field ``SRC`` of range ``p``
    * - ``vsetvli``, ``vsetivli``, ``vsetvl``
      - 1 SETVL
@@ -1686,6 +1696,25 @@ kept in element 0 of ``vd`` would overwrite a source element that a later part
 still reads (design review, row V10). The parts of one reduction therefore
 follow each other with no other reduction part between them, which the guest
 decoder always does, and which native code must do as well.
+
+A slide down or a gather can have body elements whose source index is VLMAX or
+more, and V 1.0 writes zero to them. The first part of each destination
+register writes these zeros, along with the elements whose source lies in its
+own register, and the later parts of that register keep them as old
+destination. This is why every destination register of a slide down gets at
+least one part, even when the immediate reaches no source register. For
+example, ``vslidedown.vi v8, v16, 31`` at ``e8,m2`` with ``vl = 32`` has the
+parts ``(0, 1)``, which writes element 31 of ``vs2`` to element 0 and zeros
+above it, and ``(1, 1)``, which writes zeros to all of ``v9``.
+
+Two paired parts never write the same register, because each would take the
+other's elements from the value before the bundle and one write would be lost.
+The pairing above keeps to this, with one exception that the decoder checks:
+an indexed load whose index EEW is above SEW has several parts per data
+register (``vluxei64.v v1, (a0), v8`` at ``e8,m1`` has eight parts, all
+writing ``v1``), so its parts are cracked alone, one bundle each, and each
+reads the old ``vd`` that the part before wrote. A load part's result is
+ready at E4, so the chain adds no stall to the element sequencer's cycles.
 
 For example, ``vsetvli t0, a0, e32, m2`` followed by ``vwadd.vv v8, v2, v4``
 gives four parts in two bundles: parts 0 and 1 (``v8`` and ``v9`` from ``v2``
@@ -1706,7 +1735,8 @@ Each bundle carries ``bundle.vec`` with these fields:
 * ``vstart_next``: the ``vstart`` that commit writes when the bundle retires.
   For a load or store it is the first element (or segment) of the next part,
   and it is 0 after the last part and for arithmetic.
-* ``later_part``: the bundle is a part after the first of its instruction.
+* ``mid_instruction``: the instruction continues in a later bundle, which is
+  true of every part but the last.
 * ``range_last`` and ``defer_commit``: the last field part of a segment range,
   and a field part of a segment store range that is not a commit point.
 
@@ -1729,16 +1759,31 @@ undisturbed. The guest decoder's D2 sees the target's first instruction one
 cycle after the EXIT's D2 at the earliest (section "Decoders"), so the loaded
 value is always in time.
 
-The decoder's ``vstart`` is cleared when it has cracked a vector instruction.
-Fetch takes no lookup hit while ``csr_vec_cfg.vstart`` is not zero, so a
-translation never starts where a load or store has to resume. So a return to a
-load or store with ``vstart`` not zero cracks from the part that holds
-``vstart``, and every later instruction sees 0. The decoder raises the
-illegal-instruction cases of the interface specification from its own copies,
-``csr_vec_cfg.vs_off`` and ``csr_cfg`` (``fs_off``, ``frm``): ``vill``, VS Off,
-FS Off, an arithmetic instruction while its ``vstart`` is not zero (row V8),
-reserved encodings, EMUL, alignment and overlaps. The longest instruction is
-``vrgather.vv`` at LMUL 8, with 64 parts.
+The decoder's ``vstart`` is cleared when it has cracked a vector instruction. A
+return to a load or store with ``vstart`` not zero cracks from the part that
+holds ``vstart``, and every later instruction sees 0. No part holds a
+``vstart`` at or past the instruction's element count (its segment count for a
+segment access), for example ``vstart = 5`` for ``vle32.v`` at ``e32,m1``, and
+then the decoder cracks the last part alone. It holds only prestart elements,
+so it accesses nothing, clears ``vstart`` and counts the instruction (design
+review, row V21). A whole-register load or store takes its element width and
+part count from the instruction alone, so the decoder cracks it while ``vill``
+is set, with ``SEW`` equal to its EEW and ``LMUL`` 1 in the part fields.
+
+A translation must never start where a load or store has to resume. Every
+redirect from ``lod_commit`` whose restored ``vstart`` is not zero (trap
+return, rollback, runahead exit, micro-interrupt return) therefore carries
+``no_lookup``, and fetch makes no lookup for that block. The committed
+``vstart`` between the parts of a load or store is not used for this, because
+fetch runs ahead of commit and would drop the lookups of later instructions,
+which see ``vstart = 0`` when they run (design review, row V27).
+
+The decoder raises the illegal-instruction cases of the interface
+specification from its own copies, ``csr_vec_cfg.vs_off`` and ``csr_cfg``
+(``fs_off``, ``frm``): ``vill`` (whole-register loads and stores excepted), VS
+Off, FS Off, an arithmetic instruction while its ``vstart`` is not zero (row
+V8), reserved encodings, EMUL, alignment and overlaps. The longest instruction
+is ``vrgather.vv`` at LMUL 8, with 64 parts.
 
 When cracking starts at a part other than 0, pairs are counted from that part.
 For example, ``vle32.v v8, (a0)`` at ``e32,m4`` with ``vl = 10`` has four parts
@@ -1754,11 +1799,11 @@ B1       LS0: part 3    12 to 15 tail (writes ``v11``  0                1
                         back unchanged)
 =======  =============  =============================  ===============  =======
 
-An interrupt pending when B0 reaches W is taken there, before the load
-resumes, with ``vstart`` still 6. B1 has ``later_part`` set, so an interrupt
-that becomes pending after B0 has retired waits until B1 has retired. If element 9 faults instead, B0 traps
-with ``vstart = 9``: part 1 writes elements 6 and 7, part 2 writes element 8,
-and B1 is flushed.
+An interrupt pending when B0 reaches W is taken there, before the load resumes,
+with ``vstart`` still 6. B0 has ``mid_instruction`` set, so an interrupt that
+becomes pending after B0 has retired waits until B1 has retired. If element 9
+faults instead, B0 traps with ``vstart = 9``: part 1 writes elements 6 and 7,
+part 2 writes element 8, and B1 is flushed.
 
 Issue, vl and the reduction carry
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1883,11 +1928,11 @@ copy of the scalar registers, so the copy holds the commit point's own vector
 writes. It restores the file from the copy on ``commit_issue_ctrl.restore``, on
 the same cycle and with the same empty write mask as the scalar files, and a
 restore in the copy cycle reads the merged view instead. ``vl``, ``vtype``,
-``vstart``, ``vxsat``, ``vxrm`` and the reduction carry's scoreboard entry are
-reset or restored by ``lod_commit`` and ``lod_issue`` on the same signals. The
-carry itself needs no copy, because a restore never returns into the middle of
-a reduction: runahead starts only at a load, and native commit points lie
-between guest instructions.
+``vstart``, ``vxsat``, ``vxrm``, the mid-instruction bit (below) and the
+reduction carry's scoreboard entry are reset or restored by ``lod_commit`` and
+``lod_issue`` on the same signals. The carry itself needs no copy, because a
+restore never returns into the middle of a reduction: runahead starts only at a
+load, and native commit points lie between guest instructions.
 
 In guest mode every part is a commit point (except the field parts of a segment
 store range, see below), so the copy follows each part and a runahead episode
@@ -1899,19 +1944,47 @@ register, its scalar, ``vl`` or the mask) gives an invalid result.
 Commit
 ^^^^^^
 
-``lod_commit`` keeps ``vl``, ``vtype``, ``vstart``, ``vxsat`` and ``vxrm`` in
-its CSR block and in its checkpoint. At W a guest part bundle writes
-``vstart_next`` into ``vstart`` and counts ``guest_count`` into ``minstret``,
-so only the last part counts. SETVL writes ``vl`` and ``vtype``. Any vector
-micro-op at W sets ``mstatus.VS`` to Dirty. An interrupt is not taken at a W
-bundle whose ``vec.later_part`` is set. It waits, and is taken at the first
-bundle of the next instruction (design review, row V6). Micro-interrupts wait
-in the same way.
+``lod_commit`` keeps ``vl``, ``vtype``, ``vstart``, ``vxsat``, ``vxrm`` and a
+mid-instruction bit in its CSR block and in its checkpoint. At W a guest part
+bundle writes ``vstart_next`` into ``vstart``, writes its
+``vec.mid_instruction`` into the mid-instruction bit and counts ``guest_count``
+into ``minstret``, so only the last part counts. SETVL writes ``vl`` and
+``vtype``. Any vector micro-op at W sets ``mstatus.VS`` to Dirty, a load or
+store part that traps included, even at element 0. A vector micro-op that
+writes an FP register (``vfmv.f.s``) sets ``mstatus.FS`` to Dirty like any FP
+register write, and the others set it only with a flag.
+
+An interrupt or micro-interrupt is taken at a W bundle only while the
+mid-instruction bit is clear. While it is set the interrupt waits, and it is
+taken at the first bundle of the next instruction (design review, rows V6 and
+V15). Because the bit is committed state, this also holds after a restore into
+the middle of an instruction. For example, a runahead episode entered on parts
+2 and 3 of ``vle32.v v8, (a0)`` at ``e32,m4`` restores a checkpoint taken after
+parts 0 and 1, with the bit set, and an interrupt that ends the episode waits
+for the replayed last part. The code-modification micro-interrupt is the
+exception to the rule, because it is taken at the store's own bundle, and its
+entry and return leave the bit alone, so a guest interrupt held in firmware
+context still waits for the store's last part. A trap entry clears the bit, and
+so does a fault-only-first shortening, which completes the instruction. So a
+handler that returns to a load or store with ``vstart`` not zero can take an
+interrupt before the restart, which the reference does too, because that is an
+instruction boundary there.
 
 A trap in a load or store part sets ``vstart`` to the faulting element (for a
 segment part, its segment), which the load/store unit returns with the fault
 (``ls_vresp_t.element``), and the part's slot keeps its write. The other part
-of the bundle writes only when it is older (``LS0``).
+of the bundle writes only when it is older (``LS0``). A store part writes its
+entries with the element number of each, and the sequencer writes none at or
+past its first faulting element. On the trap ``commit_lsu_ctrl`` commits the
+bundle's gated stores with an element limit equal to the new ``vstart``
+(``commit_lsu_vec_t``), and the store buffer drops each gated entry of the
+bundle at or past the limit before it commits the rest. One limit covers both
+slots, because the ``LS1`` part's elements all lie above the ``LS0`` part's.
+For example, ``vsse32.v`` at ``e32,m1`` with ``vl = 4`` whose element 2 faults
+stores elements 0 and 1, ``vse8.v`` whose second pass faults stores the bytes
+of its first pass, and ``vse32.v`` at ``e32,m2`` whose ``LS0`` part faults at
+element 2 stores elements 0 and 1 and none of the ``LS1`` part's elements 4 to
+7 (design review, row V14).
 
 In guest mode a segment part that faults does not trap. It retires like a part
 that completed, and ``lod_commit`` keeps the lowest faulting segment of the
@@ -1921,12 +1994,12 @@ with ``vstart_next`` at the first segment of the range. For a store, only the
 range's last field part is a commit point (the others have
 ``vec.defer_commit``), so the stores of its field parts stay gated in one
 region. When the range has no fault they commit together. When it has one,
-``commit_lsu_ctrl`` commits them with a segment limit (``commit_lsu_vec_t``),
-and the store buffer drops each gated entry of the region whose segment is at
-or past the limit before it commits the rest (design review, row V9). Each
-store buffer entry of a segment store keeps its segment number for this. A
-store range takes at most 16 entries, so its gated entries always fit beside
-the committed ones, which drain (row V13). In a native region any fault of a
+``commit_lsu_ctrl`` commits them with the limit at that segment, and the store
+buffer drops each gated entry of the region whose segment is at or past the
+limit before it commits the rest (design review, row V9). A segment store's
+entries carry their segment number in place of the element number. A store
+range takes at most 16 entries, so its gated entries always fit beside the
+committed ones, which drain (row V13). In a native region any fault of a
 segment part rolls the region back, as for any access, and the instruction
 traps in guest mode.
 
@@ -1973,11 +2046,14 @@ keeps one pending record for vector and scalar loads alike.
 
 A vector store takes one store buffer entry for each doubleword that holds
 active bytes of its window, up to three for an unaligned window, and writes
-their addresses and byte masks in E3 of each pass. Its data is read in E5 and
-captured into all entries of the part. The entries are gated, commit and drain
-like scalar stores. In guest mode a part waits in E3 while the buffer has too
-few free entries for it. In a native region a part whose gated entries do not
-fit raises ``EVT_SB_FULL_GATED``. A vector load pass forwards under the scalar
+their addresses and byte masks in E3 of each pass, each with the number of its
+lowest active element for the element limit of a trap (section "Commit"). An
+element never spans two doublewords, so every element of an entry lies at or
+above that number and in the same pass. Its data is read in E5 and captured
+into all entries of the part. The entries are gated, commit and drain like
+scalar stores. In guest mode a part waits in E3 while the buffer has too few
+free entries for it. In a native region a part whose gated entries do not fit
+raises ``EVT_SB_FULL_GATED``. A vector load pass forwards under the scalar
 rule, from one older entry that covers every active byte of the pass, and
 otherwise waits for the overlapping stores to drain, or rolls the region back
 while one of them is gated (``EVT_NO_FORWARD``).
@@ -1986,14 +2062,23 @@ A protected part holds the alias entry its micro-op names and the next one.
 Each pass writes the physical row and byte mask of its bytes into its own
 entry, and an aligned part leaves the second entry empty. The alias entries
 hold a 16-byte row with a 16-bit byte mask for this (a scalar protected load
-uses the same form), and a checking store that names the first entry selects
-both (design review, rows V3 and V11).
+uses the same form). The first entry also records a pair bit, which a scalar
+protected load writes clear. A checking store, scalar or vector, that names an
+entry whose pair bit is set also checks the next one (entry 15 pairs with entry
+0), so the store's mask is widened by a one-place rotate of its named entries
+that have the pair bit (design review, rows V3, V11 and V24). A store that
+names a scalar protected load's entry checks that entry alone.
 
 Strided, indexed and segment parts go through an element sequencer in their
 pipe, one element a cycle while the bundle holds in E1, and each element is
 translated and checked as a scalar access of its width and takes its own store
-buffer entry. The entries of the ``LS0`` part precede those of the ``LS1``
-part, so memory sees the elements of one instruction in element order. In
+buffer entry, with its element number (its segment number for a segment
+access). The sequencer stops at the part's first faulting element. The entries
+of the ``LS0`` part precede those of the ``LS1`` part, so memory sees the
+elements of one instruction in element order. A segment store is the exception:
+its range is cracked field by field, so memory sees the fields of a range one
+after another, each in segment order, and where fields of two segments overlap
+the data left differs from the reference's (design review, row V22). In
 runahead a vector load part that misses starts its refills while MSHRs are free
 and returns invalid, a part with an invalid base or index is dropped, and
 vector stores write the runahead store cache element by element. Vector
@@ -2088,8 +2173,9 @@ its stage registers with ``issue_pipe``.
 
 The load/store unit returns the vector side of each access part's outcome
 beside ``ls_resp_t`` as ``ls_vresp_t`` (the fault element, a deferred segment
-fault, a fault-only-first shortening), and commit sends the segment limit of a
-faulting segment store range as ``commit_lsu_vec_t``.
+fault, a fault-only-first shortening), and commit sends the element limit of a
+store bundle that traps, or the segment limit of a faulting segment store
+range, as ``commit_lsu_vec_t``.
 
 The testbench reads the file merged with the write register
 (``vpu_commit_regs``, ``v0`` to ``v31``) at each commit point to compare it

@@ -323,8 +323,9 @@ Vector micro-ops never read ``vtype``. Their SEW, LMUL and part are static, so
 a translation is correct only for the ``vtype`` that its firmware assumed, and
 the ``vtype`` guard below checks it. They read ``vl`` as a source operand (see
 "Same-bundle rules") and neither read nor write ``vstart``. A native region
-always runs with ``vstart = 0``, because the lookup is not used while it is not
-zero.
+always runs with ``vstart = 0``, because the lookup is not used at a return
+into a load or store with ``vstart`` not zero, and any other native bundle
+reaches W only after the guest load or store before it has completed.
 
 Because a vector micro-op takes two words, a bundle holds at most three of
 them, and then one more micro-op without an extension word. For example, ``LS0:
@@ -382,10 +383,13 @@ whole-register moves and the moves between a scalar and element 0. One of these
 in ``FP1`` makes the bundle illegal.
 
 The parts of one reduction run in order, from part 0, which takes the start
-value from element 0 of ``vs1``, to the last part, which writes ``vd``. They
-pass the running value through the vector unit's reduction carry, so no part of
-another reduction may come between them (design review, row V10). The hardware
-does not check this.
+value from element 0 of ``vs1``, to the last part, which writes ``vd``. A part
+with no element below ``vl`` passes the running value on unchanged, and the
+last part writes it to element 0 of ``vd`` whenever ``vl`` is above 0, also
+when none of its own elements lies below ``vl``. The parts pass the running
+value through the vector unit's reduction carry, so no part of another
+reduction may come between them (design review, row V10). The hardware does not
+check this.
 
 Vector loads and stores
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -416,9 +420,13 @@ their V meaning: unit-stride, indexed unordered, strided, indexed ordered, and
 NF - 1 fields (or registers for a whole-register access). A native-class vector
 access is allowed under the same rules as a scalar one and uses physical
 addresses. With ``P = 1`` a load holds alias entries ``ext[19:16]`` and the
-next one (entry 15 pairs with entry 0), and a store checks the entries set in
-``ext[31:16]``. A protected load that is not unit-stride, or whose mode is
-whole-register, mask or fault-only-first, is an unknown opcode.
+next one (entry 15 pairs with entry 0), and marks the first as a pair. A store
+checks the entries set in ``ext[31:16]`` and, for each of them that is marked
+as a pair, the next one as well. So a translation names only the first entry of
+a protected vector part in its checking stores, and a store that names a scalar
+protected load's entry is not widened. The same holds for the entry mask of a
+scalar checking store. A protected load that is not unit-stride, or whose mode
+is whole-register, mask or fault-only-first, is an unknown opcode.
 
 Vector part fields
 ^^^^^^^^^^^^^^^^^^
@@ -457,9 +465,11 @@ many. A segment access has one part for each range and field (``SRC`` the
 field), and a pairwise operation one part for each destination range and source
 register (``SRC`` the source register).
 
-A segment store has smaller ranges, so that the stores of one range fit in
-half the store buffer: ``N`` is the largest power of two that is at most
-``16 / NF`` and at most ``128 / EEW``. ``vsseg8e8.v`` therefore has eight
+A segment store has smaller ranges, so that the stores of one range fit in half
+the store buffer: ``N`` is the largest power of two that is at most ``16 / NF``
+and at most ``128 / W``, ``W`` being, as above, the wider of the data EEW and
+the index EEW. So ``vsuxseg2ei8.v`` at ``e64,m4`` has ranges of two segments,
+whose fields each lie in one data register. ``vsseg8e8.v`` therefore has eight
 ranges of two segments, and ``vsseg2e8.v`` at ``m4`` has two ranges of eight in
 each of its four registers. Because NF × EMUL is at most 8, no field has more
 than eight ranges (design review, row V13).
@@ -468,15 +478,29 @@ For example, ``vwadd.vv v8, v2, v4`` at ``e16,m1`` has two parts. Part 0 adds
 elements 0 to 3 of ``v2`` and ``v4`` (the low half) into ``v8``, and part 1
 adds elements 4 to 7 into ``v9``. ``vluxei64.v v1, (a0), v8`` at ``e8,m1`` has
 eight parts of two elements, part ``p`` reading index register ``v(8 + p)`` and
-writing bytes ``2p`` and ``2p + 1`` of ``v1``. A ``PART`` or ``SRC`` past the
-instruction's own count is an unknown opcode.
+writing bytes ``2p`` and ``2p + 1`` of ``v1``. Because they all write ``v1``,
+no two of them may share a bundle, which the register rule of "Illegal bundles"
+enforces. A ``PART`` or ``SRC`` past the instruction's own count is an unknown
+opcode. A whole-register access does not depend on ``vtype``, and its part
+fields hold ``SEW`` equal to its EEW and ``LMUL`` 1.
 
 A part writes its destination register whole. Elements of that register that
 the part does not compute (other parts' elements, prestart, tail and masked-off
 elements) are taken from the old destination, which the part reads as an
 operand, so ``TA`` and ``MA`` change nothing in this design. A part whose
-elements all lie at or past ``vl`` writes the old value back. A mask result is
-written the same way, one part's bits at a time.
+elements all lie at or past ``vl`` writes the old value back, except the last
+part of a reduction (see "Vector arithmetic"). A mask result is written the
+same way, one part's bits at a time.
+
+A slide down or gather writes zero to a body element whose source index is
+VLMAX or more, and the first part of each destination register writes these
+zeros. Every destination register of a slide down therefore has at least one
+part: where a ``.vi`` immediate reaches no source register for register ``d``,
+the part is ``(d, L - 1)``, ``L`` being the group's register count. A
+``vrgather.vi`` whose immediate is VLMAX or more has ``SRC = 0`` in every
+part. In ``vslide1down`` and ``vfslide1down`` element ``vl - 1`` takes the
+scalar in the last part of its register, ``(d, d + 1)`` when it exists and
+otherwise ``(d, d)``, and no part takes it from ``vs2``.
 
 Set length and vtype guard
 ^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -400,13 +400,13 @@ package lod_pkg;
     vavl_e                avl;
   } vec_attr_t;
 
-  // Vector state carried by a bundle. later_part: a part after the first of
-  // its guest instruction; defer_commit: a field part of a segment store
-  // range, which is not a commit point.
+  // Vector state carried by a bundle. mid_instruction: every part but the
+  // last, so commit holds interrupts after it; defer_commit: a field part of
+  // a segment store range, which is not a commit point.
   typedef struct packed {
     vtype_t               vtype_after;
     logic [VSTART_W-1:0]  vstart_next;
-    logic                 later_part;
+    logic                 mid_instruction;
     logic                 range_last;
     logic                 defer_commit;
   } vec_bundle_t;
@@ -1069,10 +1069,11 @@ package lod_pkg;
   // copy: take the shadow copy (one cycle after a commit point's W)
   typedef struct packed {logic copy;} commit_vpu_t;
 
-  // A segment store range that faulted commits only its entries below the limit
+  // A store bundle that traps, or a segment store range that faulted, commits
+  // only its entries below the limit (an element, or a segment number)
   typedef struct packed {
     logic                 limit_valid;
-    logic [VSTART_W-1:0]  segment_limit;
+    logic [VSTART_W-1:0]  limit;
   } commit_lsu_vec_t;
 
   // Vector CSR state broadcast from commit

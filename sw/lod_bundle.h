@@ -70,7 +70,7 @@
 #define LOD_VPART_MA              (1u << 14)
 #define LOD_VPART_ALIAS_SHIFT     16  /* protected vector load: first of two entries */
 #define LOD_VPART_ALIAS_MASK      0xFu
-#define LOD_VPART_CHECK_SHIFT     16  /* checking vector store: entry mask */
+#define LOD_VPART_CHECK_SHIFT     16  /* checking vector store: entry mask; a pair entry also checks the next */
 #define LOD_VPART_CHECK_MASK      0xFFFFu
 
 #define LOD_VPART(part, src, vsew, vlmul, eew, ta, ma)                          \
