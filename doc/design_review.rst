@@ -485,9 +485,11 @@ Rows V1 to V8 come from a review of the vector extension plan by one reviewer
 who had no part in it. The strip-mined SAXPY loop, a masked add, a widening FMA
 and a unit-stride page fault held when worked through the plan, and the eight
 cases below did not. Rows V9 to V13 were found while the specification was
-written, by working cases through the plan in the same way. The vector unit is
-not built yet, so every test in the last column is planned and none is in the
-suite.
+written, by working cases through the plan in the same way. Rows V14 to V27
+come from a review of the written specification by a reviewer who had no part
+in it, who worked each case through the text and ran it on the reference
+simulator where the reference decides. The vector unit is not built yet, so
+every test in the last column is planned and none is in the suite.
 
 .. list-table::
    :header-rows: 1
@@ -643,3 +645,176 @@ suite.
      - planned: ``top.vector_segment_store_fill``, segment stores of every NF
        at EEW 8 with the buffer filled by earlier committed stores, in guest
        and native mode
+
+   * - V14
+     - ``vsse32.v v2,(a1),a2`` at ``e32,m1`` with element 2 on an unmapped
+       page, or ``vse8.v`` whose second pass faults, or ``vse32.v`` at
+       ``m2`` whose ``LS0`` part faults. Plain vector store entries carry no
+       element number, so the trapping bundle either discards its gated
+       entries, and elements 0 and 1 are never stored although the restart
+       treats them as prestart, or commits them all, and the ``LS1`` part's
+       elements past ``vstart`` reach memory.
+     - data corruption
+     - Every vector store entry records its element (a segment store's, its
+       segment). A trap in a store part commits the bundle's gated entries
+       below an element limit equal to the new ``vstart`` and drops the rest,
+       which covers both slots, and the sequencer writes no entry past its
+       first fault. ``commit_lsu_vec_t`` carries the limit for both cases.
+     - planned: ``top.vector_store_fault``, unit-stride, strided and indexed
+       stores faulting in each part and pass, paired and alone, with memory
+       checked against Spike at the trap and after the restart
+   * - V15
+     - ``vle32.v v8,(a0)`` at ``e32,m4``: runahead starts on parts 2 and 3,
+       after parts 0 and 1 committed, and an interrupt ends the episode. The
+       replay's first bundle is not a later part by the decoder's count, so
+       the interrupt is taken inside the instruction with ``vstart = 8``, the
+       state of row V6. A data-return exit followed by an interrupt, and a
+       guest interrupt held in firmware context across a code-modification
+       micro-interrupt at a later store part, do the same.
+     - unmatchable state
+     - Commit keeps a mid-instruction bit in its checkpoint, written at W from
+       each guest part bundle (set on every part but the last) and cleared by a
+       trap entry and a fault-only-first shortening. Interrupts and
+       micro-interrupts are taken only while it is clear, so a restore into the
+       middle of an instruction holds them until its last part. A handler
+       returning to a load with ``vstart`` not zero can still be interrupted
+       before the restart, as in the reference.
+     - planned: ``top.vector_runahead_interrupt`` (row V6) extended with
+       data-return exits and interrupts raised during the replay, and
+       ``top.vector_codemod_interrupt``, against Spike
+   * - V16
+     - ``vredsum.vs v1,v2,v4`` at ``e32,m2`` with ``vl = 3``. Part 1 (elements
+       4 to 7) holds no body element and writes the old value back, and as
+       the last part it is the only one that writes ``vd``, so the carry from
+       part 0 is lost. The reference writes 4 to ``v1[0]``.
+     - data corruption
+     - The last part of a reduction writes the carry (with its own elements,
+       if any) to element 0 of ``vd`` whenever ``vl`` is above 0, and parts
+       between pass the carry on. Only ``vl = 0`` leaves ``vd`` unchanged.
+     - planned: ``top.vector_reduction_tail``, integer and FP reductions of
+       every LMUL with ``vl`` ending in each part and ``vl = 0``, against Spike
+   * - V17
+     - ``vslidedown.vi v8,v16,31`` at ``e8,m2`` with ``vl = 32`` reaches no
+       source for ``v9``, so no part writes it, and elements 1 to 15 of ``v8``
+       keep their old value. ``vrgather.vv`` with every index 32 at ``e8,m2``
+       has no part that computes any element. The reference writes zero to
+       all of them.
+     - data corruption
+     - The first part of each destination register writes zero to the body
+       elements whose source index is VLMAX or more. Every destination
+       register of a slide down gets a part, ``(d, L - 1)`` where the
+       immediate reaches no source, and ``vrgather.vi`` past VLMAX uses source
+       register 0.
+     - planned: ``top.vector_slide_gather_range``, slides by amounts across
+       VLMAX and gathers with indices at and past VLMAX, every SEW and LMUL,
+       against Spike
+   * - V18
+     - ``vluxei64.v v1,(a0),v8`` at ``e8,m1`` has eight parts that all write
+       ``v1``. Paired in ``LS0`` and ``LS1``, each takes the other's bytes
+       from the value before the bundle, and only one write survives, so two
+       bytes of each pair are lost.
+     - data corruption
+     - Indexed load parts are paired only when they write different
+       registers. With the index EEW above SEW they are cracked alone as a
+       chain through the old ``vd``. Native code already may not put them in
+       one bundle.
+     - planned: ``top.vector_indexed_wide_index``, ``vluxei16`` to
+       ``vluxei64`` and the ordered forms at each smaller SEW, against Spike
+   * - V19
+     - After reset, with ``vtype`` holding ``vill``, a trap handler saves the
+       vector file with ``vs1r.v`` and reloads it with ``vl1re8.v``. The
+       specification makes both illegal, and the reference runs both.
+     - mismatch with the reference
+     - Whole-register loads and stores are legal while ``vill`` is set. The
+       decoder cracks them from the instruction alone, with SEW equal to their
+       EEW, and the interface lists the run.
+     - planned: ``top.vector_vill``, every whole-register load and store, and
+       ``vmv1r.v``, ``vlm.v`` and ``vmv.x.s``, under ``vill``, against Spike
+   * - V20
+     - ``vfmv.f.s f1,v1`` with ``FS`` Initial and no flag. The specification
+       leaves ``FS`` clean, and the reference sets it Dirty, so ``mstatus``
+       and ``SD`` differ.
+     - mismatch with the reference
+     - A vector instruction sets ``FS`` Dirty when it raises a flag or writes
+       an ``f`` register, as any FP register write at W does.
+     - planned: ``top.vector_fs_state``, ``vfmv.f.s``, ``vfmv.s.f`` and vector
+       FP arithmetic with and without flags from ``FS`` Initial and Clean,
+       against Spike
+   * - V21
+     - ``vsetivli x0,4,e32,m1``, ``csrwi vstart,5`` (or 100), then ``vle32.v``
+       or ``vse32.v``. No part holds element 5, so a decoder that cracks from
+       the part holding ``vstart`` emits an unknown part or nothing. The
+       reference accesses nothing and clears ``vstart``.
+     - mismatch with the reference
+     - With ``vstart`` at or past the element count (segment count) the
+       decoder cracks the last part alone, which accesses nothing, clears
+       ``vstart`` and counts the instruction.
+     - planned: ``top.vector_vstart_past``, loads and stores of every mode,
+       whole-register ones included, with ``vstart`` between ``vl`` and 127,
+       against Spike
+   * - V22
+     - ``vssseg2e8.v v4,(a0),a1`` with ``vl = 2`` and ``a1 = 1``, so field 1
+       of segment 0 and field 0 of segment 1 share ``a0 + 1``. We store field
+       by field and leave 0 there, the reference stores segment by segment and
+       leaves 11, and the interface claimed element order for every store.
+     - mismatch with the reference
+     - Kept: reordering fields across parts would need a part per segment.
+       V 1.0 does not order strided or unordered indexed elements. For an
+       ordered indexed segment store, whose segments it does order, we
+       depart knowingly, visible only in the data of overlapping fields. The
+       interface states the real order and lists the difference.
+     - planned: ``top.vector_segment_store_overlap``, self-checking, and
+       overlapping segment strides kept out of the Spike-compared random tests
+   * - V23
+     - ``vsuxseg2ei8.v v4,(a0),v2`` at ``e64,m4``: the store range rule used
+       the index EEW, giving eight segments a range, whose fields span four
+       data registers while a part reads one. ``vluxseg2ei64.v`` at ``e8,m1``
+       had a load range of 16 segments in the interface and of two in the
+       cracking.
+     - ambiguous specification
+     - Both ranges use ``W``, the wider of the data and index EEW: 128 / W
+       segments for a load, and for a store the largest power of two not
+       above 16 / NF nor 128 / W. The interface wording matches.
+     - planned: ``top.vector_segment_indexed``, indexed segment loads and
+       stores with the index EEW above and below SEW, against Spike
+   * - V24
+     - A protected vector part on entries 3 and 4 and a store with only bit 3
+       of its check mask. The native code contract checked entry 3 alone, the
+       microarchitecture added entry 4 for any store, which would also widen
+       a store that names a scalar protected load's entry into an unrelated
+       next entry.
+     - data corruption
+     - A protected vector part marks its first entry as a pair, and a store
+       that names a pair entry also checks the next one. Scalar entries are
+       never widened, and firmware names only the part's first entry.
+     - planned: ``top.vector_protected_cross`` (row V3) extended with stores
+       naming the first, the second and a neighbouring scalar entry, in the
+       reference model
+   * - V25
+     - ``vle32.v`` with ``VS`` Initial whose element 0 is misaligned or past
+       the end of memory. "Traps after it began" could exclude element 0,
+       while the reference sets ``VS`` Dirty.
+     - mismatch with the reference
+     - A load or store that traps on any element, element 0 included, sets
+       ``VS`` Dirty, as every vector micro-op at W does.
+     - planned: ``top.vector_vs_state``, faults at element 0 and later from
+       ``VS`` Initial and Clean, against Spike
+   * - V26
+     - ``vslide1down.vx v8,v16,a0`` at ``e32,m2`` with ``vl = 4``. Part
+       ``(0, 0)`` inserts the scalar at element 3, and part ``(0, 1)`` then
+       computes element 3 from ``v16[4]`` and overwrites it.
+     - ambiguous specification
+     - Element ``vl - 1`` takes the scalar in the last part of its register,
+       ``(d, d + 1)`` when it exists, and no part takes it from ``vs2``.
+     - planned: ``top.vector_slide1``, ``vslide1down`` and ``vfslide1down``
+       with ``vl`` ending in each register, against Spike
+   * - V27
+     - A two-bundle ``vle32.v v8,(a0)`` at ``m4`` followed by a jump to a
+       translated entry. Between its bundles the committed ``vstart`` is 8,
+       and fetch, which runs ahead, drops the lookup hit of the later entry.
+     - lost lookup hits
+     - Only a redirect from commit whose restored ``vstart`` is not zero
+       carries ``no_lookup``, and the transient committed value is not used.
+     - planned: ``top.vector_lookup_vstart``, a translated loop entered right
+       after a multi-part load, and a trap return into a load with ``vstart``
+       not zero
