@@ -854,8 +854,9 @@ A runahead episode runs in the mode of the bundle that waits on the miss, and
 its exit returns to the checkpoint of that mode: the held instruction's guest
 PC in guest mode, or the native address after the last commit point in native
 mode. An exit caused by an interrupt returns to the checkpoint's guest PC
-instead, where the interrupt is taken. Nothing that passes W during the
-episode retires.
+instead, where the interrupt is taken, or, when the checkpoint lies between two
+parts of a vector instruction, after that instruction's last part (section
+"Vector extension"). Nothing that passes W during the episode retires.
 
 An episode that starts in guest mode does not enter translated code through
 the lookup, because its checkpoint is a guest PC and a native commit point

@@ -2315,7 +2315,9 @@ guest mode and without a lookup.
 ``commit_retire`` reports it with ``rollback`` set and the internal cause or
 the exception or interrupt cause. The guest replay then reaches the fault
 precisely, or takes the interrupt at its first bundle, so ``mepc`` or ``sepc``
-holds the checkpoint PC.
+holds the checkpoint PC. A checkpoint between two parts of a vector instruction
+has the mid-instruction bit set, and the interrupt then waits for that
+instruction's last part (section "Vector unit").
 
 Micro-interrupts and firmware context
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
