@@ -1398,10 +1398,13 @@ the first part issues, so no part of an illegal instruction executes.
        unless the destination is a mask or the scalar of a reduction (so
        ``vadc``, ``vsbc``, ``vmerge`` and ``vfmerge`` with ``vd = v0`` too)
    * - destination overlapping a source of another EEW
-     - any overlap, except a narrower destination in the lowest-numbered
-       register of the source group, or a wider destination in the
-       highest-numbered register of its group when the source EMUL is at least
-       1 (a mask destination counts as the narrower one)
+     - any overlap, except a narrower destination that lies in the
+       lowest-numbered part of the source group, or a narrower source that
+       lies in the highest-numbered part of the wider destination group when
+       the source EMUL is at least 1. A part is as many registers as the
+       narrower group holds, so ``vwadd.vv v4,v6,v10`` at ``e16,m2`` is legal
+       (``v6`` and ``v7`` are the upper half of ``v4`` to ``v7``). A mask
+       destination counts as the narrower one
    * - other reserved overlaps
      - ``vrgather``, ``vrgatherei16``, ``vslideup``, ``vslide1up``,
        ``vfslide1up``, ``vcompress``, ``viota``, ``vmsbf``, ``vmsif`` and
