@@ -9,11 +9,12 @@ JOBS ?= $(shell nproc)
 
 include tools/tools.mk
 
+.PHONY: lint-gdec-vector
 .PHONY: all lint lint-verilator lint-verilator-core lint-verilator-checkers lint-slang lint-format format test elab model clean coverage
 
 all: lint test elab
 
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-format lint-gdec-vector
 
 # The design alone and with its checkers, as separate targets so that make -j
 # runs them side by side
@@ -28,6 +29,16 @@ lint-verilator-checkers:
 lint-slang:
 	slang --quiet -f $(CORE_FILES) --top lod_core
 	slang --quiet -f $(CORE_FILES) -f $(CHECKER_FILES) -f $(FORMAL_CHECKER_FILES) --top lod_core
+
+# The guest decoder's vector front on its own, until lod_gdec instantiates it
+GDEC_VECTOR_FILES := rtl/lod_pkg.sv rtl/lod_gdec_vector_pkg.sv rtl/lod_gdec_vector_decode.sv rtl/lod_gdec_vector.sv
+
+lint-gdec-vector:
+	verilator --lint-only -Wall rtl/lint_waivers.vlt $(GDEC_VECTOR_FILES) --top-module lod_gdec_vector
+	verilator --lint-only -Wall rtl/lint_waivers.vlt $(GDEC_VECTOR_FILES) rtl/lod_gdec_vector_checker.sv \
+	  --top-module lod_gdec_vector
+	slang --quiet $(GDEC_VECTOR_FILES) --top lod_gdec_vector
+	slang --quiet $(GDEC_VECTOR_FILES) rtl/lod_gdec_vector_checker.sv --top lod_gdec_vector
 
 # Verible layout of every RTL file, with the options in rtl/verible.flags
 RTL_SOURCES := $(wildcard rtl/*.sv)

@@ -4,6 +4,8 @@
 lint_off -rule UNUSEDPARAM -file "*/lod_pkg.sv"
 // The bound checkers sample the reset on the clock to disable their properties.
 lint_off -rule SYNCASYNCNET -file "*/lod_core.sv" -match "*rst_n*"
+// The same holds for the vector front, linted as its own top with its checker.
+lint_off -rule SYNCASYNCNET -file "*/lod_gdec_vector.sv" -match "*rst_n*"
 // issue_pipe is one packed struct: the load/store unit's E3 stall reads its
 // kill field, which comes from registered sources only, while issue builds
 // the hold field from that stall. The loop exists only at struct granularity;

@@ -14,3 +14,4 @@ rtl/lod_int_checker.sv
 rtl/lod_lsu_checker.sv
 rtl/lod_core_checker.sv
 rtl/lod_lsu_prefetch_checker.sv
+rtl/lod_gdec_vector_checker.sv

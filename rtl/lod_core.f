@@ -18,6 +18,9 @@ rtl/lod_bpu_arrays.sv
 rtl/lod_bpu_update.sv
 rtl/lod_bpu_profile.sv
 rtl/lod_bpu.sv
+rtl/lod_gdec_vector_pkg.sv
+rtl/lod_gdec_vector_decode.sv
+rtl/lod_gdec_vector.sv
 rtl/lod_gdec_expand.sv
 rtl/lod_gdec_decode.sv
 rtl/lod_gdec_align.sv

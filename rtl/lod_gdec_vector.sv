@@ -1,0 +1,148 @@
+// Vector front of the guest decoder. An instruction is taken in one cycle:
+// lod_gdec_vector_decode checks it and lays out its parts, and we register
+// that as the crack state, together with the new vtype of vsetvli and
+// vsetivli. From the next cycle a part counter gives one bundle a cycle, two
+// parts when they may pair, and the next instruction is taken with the last
+// bundle of this one.
+module lod_gdec_vector
+  import lod_pkg::*;
+  import lod_gdec_vector_pkg::*;
+(
+  input  logic                 clk,
+  input  logic                 rst_n,
+  input  logic                 flush,
+  input  logic                 instr_valid,
+  input  logic [31:0]          instr,
+  input  vtype_t               vtype,
+  input  logic [VSTART_W-1:0]  vstart,
+  input  logic                 vs_off,
+  input  logic                 fs_off,
+  input  logic [2:0]           frm,
+  output logic                 instr_vector,
+  output logic                 instr_ready,
+  output logic                 vtype_write,
+  output vtype_t               vtype_new,
+  output logic                 vstart_clear,
+  output logic                 decode_stop,
+  output logic                 bundle_valid,
+  input  logic                 bundle_ready,
+  output vec_front_bundle_t    bundle
+);
+
+  vec_crack_t         decoded;
+  logic               take;
+  logic               busy;
+  vec_crack_t         state;
+  logic [VPART_W-1:0] part;
+  logic               first_bundle;
+  logic               second_slot;
+  logic               last_bundle;
+  logic               step;
+  logic [VPART_W:0]   next_part;
+
+  lod_gdec_vector_decode u_decode (
+    .instr(instr),
+    .vtype(vtype),
+    .vstart(vstart),
+    .vs_off(vs_off),
+    .fs_off(fs_off),
+    .frm(frm),
+    .is_vector(instr_vector),
+    .crack(decoded)
+  );
+
+  // Take an instruction when idle or with the last bundle
+  assign step = busy && bundle_ready;
+  assign instr_ready = !busy || (step && last_bundle);
+  assign take = instr_valid && instr_vector && instr_ready && !flush;
+
+  // Decoder vtype and vstart updates at capture
+  assign vtype_write = take && decoded.setvl.valid && !decoded.setvl.from_register;
+  assign vtype_new = decoded.setvl.vtype;
+  assign vstart_clear = take && !decoded.illegal;
+  assign decode_stop = take && decoded.setvl.valid && decoded.setvl.from_register;
+
+  // Crack state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy <= 1'b0;
+      part <= '0;
+      first_bundle <= 1'b0;
+      state <= '0;
+    end else if (flush) begin
+      busy <= 1'b0;
+      part <= '0;
+      first_bundle <= 1'b0;
+    end else if (take) begin
+      busy <= 1'b1;
+      state <= decoded;
+      part <= decoded.start_part;
+      first_bundle <= 1'b1;
+    end else if (step) begin
+      busy <= !last_bundle;
+      part <= next_part[VPART_W-1:0];
+      first_bundle <= 1'b0;
+    end
+  end
+
+  // Parts of this bundle
+  assign second_slot = state.paired && !state.illegal && (part != state.last_part);
+  assign next_part = {1'b0, part} + (second_slot ? (VPART_W + 1)'(2) : (VPART_W + 1)'(1));
+  assign last_bundle = state.illegal || state.unsupported || state.setvl.valid ||
+                       (next_part > {1'b0, state.last_part});
+
+  // Helpers read only the fields of a part
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [4:0] part_register(input vec_operand_t operand,
+                                               input logic [VPART_W-1:0] number);
+    if (operand.shift == 2'd3) return operand.base;
+    return operand.base + 5'(number >> operand.shift);
+  endfunction
+
+  function automatic vec_part_t make_part(input vec_crack_t crack, input logic [VPART_W-1:0] number,
+                                          input logic enable);
+    vec_part_t result;
+    result.valid = enable;
+    result.attr = crack.attr;
+    result.attr.part = number;
+    result.attr.source = '0;
+    result.rd = part_register(crack.rd, number);
+    result.rd_type = crack.rd.kind;
+    result.rs1 = part_register(crack.rs1, number);
+    result.rs1_type = crack.rs1.kind;
+    result.rs2 = part_register(crack.rs2, number);
+    result.rs2_type = crack.rs2.kind;
+    result.rs3 = part_register(crack.rs3, number);
+    result.rs3_type = crack.rs3.kind;
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic parts_valid;
+
+  assign parts_valid = busy && !state.illegal && !state.unsupported && !state.setvl.valid;
+  assign bundle_valid = busy;
+
+  always_comb begin
+    bundle = '0;
+    bundle.illegal = state.illegal;
+    bundle.unsupported = state.unsupported;
+    bundle.memory = state.memory;
+    bundle.last = last_bundle;
+    bundle.setvl = state.setvl;
+    bundle.setvl.valid = busy && state.setvl.valid;
+    bundle.slot[0] = make_part(state, part, parts_valid);
+    bundle.slot[1] = make_part(state, part + VPART_W'(1), parts_valid && second_slot);
+
+    // vstart after the bundle: the next part's first element for an access
+    bundle.vec.vtype_after = state.setvl.valid && !state.setvl.from_register ?
+                             state.setvl.vtype : state.attr.vtype;
+    bundle.vec.vstart_next = '0;
+    if (state.memory && !last_bundle)
+      bundle.vec.vstart_next = VSTART_W'(next_part) << state.element_shift;
+    bundle.vec.later_part = !first_bundle;
+    bundle.vec.range_last = 1'b0;
+    bundle.vec.defer_commit = 1'b0;
+  end
+
+endmodule

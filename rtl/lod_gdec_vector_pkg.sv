@@ -1,0 +1,69 @@
+// Types of the guest decoder's vector front
+package lod_gdec_vector_pkg;
+  import lod_pkg::*;
+
+  localparam int unsigned VEC_SLOTS = 2;
+
+  // One part as it leaves the vector front. Register numbers are the part's
+  // own registers, rs3 being the old destination or the store data.
+  typedef struct packed {
+    logic                 valid;
+    vec_attr_t            attr;
+    logic [4:0]           rd;
+    reg_type_e            rd_type;
+    logic [4:0]           rs1;
+    reg_type_e            rs1_type;
+    logic [4:0]           rs2;
+    reg_type_e            rs2_type;
+    logic [4:0]           rs3;
+    reg_type_e            rs3_type;
+  } vec_part_t;
+
+  // Set-length micro-op of vsetvli, vsetivli (vtype from the instruction) and
+  // vsetvl (vtype from rs2)
+  typedef struct packed {
+    logic                 valid;
+    logic                 from_register;
+    vtype_t               vtype;
+    vavl_e                avl;
+  } vec_setvl_t;
+
+  // One bundle of the vector front. memory selects LS0/LS1 for the slots, and
+  // V0/V1 otherwise. last marks the bundle that takes the instruction out of
+  // the buffer (guest_count = 1). unsupported is a legal instruction whose
+  // parts this front does not crack (pairwise permutations and segments).
+  typedef struct packed {
+    logic                       illegal;
+    logic                       unsupported;
+    logic                       memory;
+    logic                       last;
+    vec_setvl_t                 setvl;
+    vec_part_t [VEC_SLOTS-1:0]  slot;
+    vec_bundle_t                vec;
+  } vec_front_bundle_t;
+
+  // Operand of the crack state: the part's register is base + (part >> shift)
+  typedef struct packed {
+    logic [4:0]  base;
+    logic [1:0]  shift;
+    reg_type_e   kind;
+  } vec_operand_t;
+
+  // Crack state of one instruction, registered at capture
+  typedef struct packed {
+    logic                 illegal;
+    logic                 unsupported;
+    logic                 memory;
+    logic                 paired;
+    vec_setvl_t           setvl;
+    vec_attr_t            attr;
+    logic [VPART_W-1:0]   last_part;
+    logic [VPART_W-1:0]   start_part;
+    logic [2:0]           element_shift;
+    vec_operand_t         rd;
+    vec_operand_t         rs1;
+    vec_operand_t         rs2;
+    vec_operand_t         rs3;
+  } vec_crack_t;
+
+endpackage
