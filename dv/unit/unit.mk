@@ -111,3 +111,22 @@ unit-fetch-itlb:
 	@mkdir -p $(UNIT_RESULTS)
 	@{ $(call sim_run,$(FETCH_ITLB_RTL_FILES) dv/unit/fetch/lod_fetch_itlb_tb.sv,lod_fetch_itlb_tb,1); \
 	} > $(UNIT_RESULTS)/$@.log 2>&1; $(call unit_verdict,$@)
+
+# Guest decoder's vector front: legality from the reference simulator, parts
+# from the cracking model
+VCRACK_RTL_FILES ?= rtl/lod_pkg.sv rtl/lod_gdec_vector_pkg.sv rtl/lod_gdec_vector_decode.sv \
+  rtl/lod_gdec_vector.sv rtl/lod_gdec_vector_checker.sv
+UNIT_VCRACK_SEEDS ?= 1 2 3
+UNIT_VCRACK_CASES ?= 4000
+UNIT_VCRACK_RUNS := $(addprefix unit-vcrack-s,$(UNIT_VCRACK_SEEDS))
+.PHONY: test-unit-vcrack $(UNIT_VCRACK_RUNS)
+test-unit: test-unit-vcrack
+test-unit-vcrack: $(UNIT_VCRACK_RUNS)
+
+$(UNIT_VCRACK_RUNS): unit-vcrack-s%:
+	@mkdir -p $(UNIT_RESULTS) $(UNIT_BUILD)/vcrack
+	@{ python3 dv/unit/vcrack/vcrack_vectors.py --seed $* --count $(UNIT_VCRACK_CASES) \
+	    --folder $(UNIT_BUILD)/vcrack --output $(UNIT_BUILD)/vcrack/seed$*.vec && \
+	  $(call sim_run,$(VCRACK_RTL_FILES) dv/unit/vcrack/lod_gdec_vector_tb.sv \
+	    +vectors=$(UNIT_BUILD)/vcrack/seed$*.vec +seed=$*,lod_gdec_vector_tb,$*); \
+	} > $(UNIT_RESULTS)/$@.log 2>&1; $(call unit_verdict,$@)
