@@ -1760,6 +1760,91 @@ that becomes pending after B0 has retired waits until B1 has retired. If element
 with ``vstart = 9``: part 1 writes elements 6 and 7, part 2 writes element 8,
 and B1 is flushed.
 
+Vector front of the guest decoder
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``lod_gdec_vector`` is the part of D2 that handles V instructions, and
+``lod_gdec`` will instantiate it at integration. It takes one instruction (OP-V,
+or a vector load or store under LOAD-FP or STORE-FP) with the decoder's
+``vtype`` and ``vstart``, ``mstatus.VS`` and the FP state, and gives the
+instruction's bundles one a cycle. It is built in two steps:
+
+* ``lod_gdec_vector_decode`` classifies the instruction, gives each register
+  operand its EEW and EMUL, and checks every illegal case of the interface
+  specification in one combinational pass. It also lays out the parts: their
+  number, the first part (for a restarted access), whether they pair, and for
+  each operand a base register and a shift.
+* ``lod_gdec_vector`` registers that result as the crack state when it takes
+  the instruction, and a part counter then steps through the parts. The
+  register of an operand in part ``p`` is ``base + (p >> shift)``, where the
+  shift is log2 of the widest EEW over the operand's own EEW (3 for a register
+  that every part reads whole, such as a mask or the scalar of a reduction).
+
+So the cycle that takes an instruction holds the decode and the checks, and
+the cycles that give its parts hold only the counter, a 5-bit add per operand
+and the ``vstart_next`` shift. The next instruction is taken in the cycle that
+gives the last bundle, so a one-part instruction takes one cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 72
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``instr``, ``instr_valid``
+     - in
+     - the instruction at the head of the buffer
+   * - ``vtype``, ``vstart``
+     - in
+     - the decoder's copies, as the instruction sees them
+   * - ``vs_off``, ``fs_off``, ``frm``
+     - in
+     - ``csr_vec_cfg.vs_off`` and the FP fields of ``csr_cfg``
+   * - ``instr_vector``
+     - out
+     - the instruction is a vector instruction
+   * - ``instr_ready``
+     - out
+     - the instruction is taken this cycle when it is valid and vector
+   * - ``vtype_write``, ``vtype_new``
+     - out
+     - a ``vsetvli`` or ``vsetivli`` was taken, with its new ``vtype`` (``vill`` alone when unsupported)
+   * - ``vstart_clear``
+     - out
+     - a legal vector instruction was taken, so the decoder's ``vstart`` becomes 0
+   * - ``decode_stop``
+     - out
+     - a ``vsetvl`` was taken, and decoding waits for its retirement
+   * - ``bundle``, ``bundle_valid``, ``bundle_ready``
+     - out, out, in
+     - one bundle (``vec_front_bundle_t``), held until taken
+   * - ``flush``
+     - in
+     - drops the instruction being cracked
+
+A bundle holds up to two parts (``vec_part_t``), each with its ``vec_attr_t``,
+its own ``rd``, ``rs1``, ``rs2`` and ``rs3`` and their register types, and
+``memory`` selects ``LS0`` and ``LS1`` for the two slots instead of ``FP0`` and
+``FP1``. Its ``vec`` field is the ``vec_bundle_t`` of section "Guest
+decoder", and ``last`` marks the bundle with ``guest_count = 1``. An illegal
+instruction gives one bundle with ``illegal`` set and no part. A set-length
+instruction gives one bundle whose ``setvl`` field names the AVL source and the
+``vtype`` (from the instruction, or from ``rs2`` for ``vsetvl``).
+
+For example, ``vwadd.vv v8, v2, v4`` at ``e32,m2`` is taken in one cycle with
+four parts, shifts 0 for ``v8`` and 1 for ``v2`` and ``v4``. The next two
+cycles give parts 0 and 1 (``v8`` and ``v9`` from ``v2`` and ``v4``) and then
+parts 2 and 3 (``v10`` and ``v11`` from ``v3`` and ``v5``). ``vle32.v v8,
+(a0)`` at ``e32,m4`` with ``vstart = 6`` starts at part 1, because a part holds
+four elements.
+
+The front does not yet crack the pairwise permutations (``vrgather``,
+``vrgatherei16``, the slides and ``vcompress``) or segment accesses. It checks
+their legality like any other instruction and gives one bundle with
+``unsupported`` set, and no parts. So ``range_last`` and ``defer_commit`` are
+always 0.
+
 Issue, vl and the reduction carry
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 

@@ -3082,6 +3082,76 @@ At the top level the record cannot be seen before the first redirect, because
 the first translated fetch always follows a trap return, so the reset value of
 the record is checked here.
 
+Vector front bench
+^^^^^^^^^^^^^^^^^^
+
+``lod_gdec_vector_tb`` (``dv/unit/vcrack``) checks ``lod_gdec_vector`` with its
+bound checker. A Python script writes the cases of each seed: V instructions
+drawn mostly from the assigned encodings (arithmetic, loads and stores of every
+addressing mode, and set-length instructions), each with a random ``vtype``
+(every SEW and LMUL, fractional ones included, with random ``vta`` and ``vma``,
+and unsupported values that set ``vill``), a ``vstart`` of 0 or 1 to 127,
+``VS`` Off in one case of 16, ``FS`` Off in one of 25 and a reserved ``frm`` in
+one of 33. The first seed adds a directed list of 52 instructions, each at
+every supported ``vtype`` and at ``vill``, with ``vstart`` 0 and 6, and once
+each with ``VS`` Off, ``FS`` Off and ``frm = 5``.
+
+Legality comes from the reference simulator. The script builds one bare-metal
+program per seed that, for each case, sets ``mstatus``, runs ``vsetvl`` with
+the case's ``vtype``, writes ``vstart`` and ``frm``, turns ``VS`` or ``FS`` off
+when the case asks, and executes the instruction, with a trap handler that
+steps over it. The program runs with ``--isa=rv64gcv_zvl128b``, and a case is
+illegal when the log shows an illegal-instruction exception at its address.
+The outcome is cached in ``build/unit/vcrack`` under a hash of the case list.
+
+The parts of a legal instruction come from a small reference model
+(``vcrack_model.py``) written from the cracking table of the microarchitecture
+description and the part rules of the native code contract. The designer of
+the RTL wrote this model, so it is not an independent check of the cracking,
+only of the RTL against the tables. The model also decides legality, and the
+script reports every case where it differs from the reference simulator.
+
+The bench offers the cases back to back and takes bundles with random
+backpressure (one cycle in four not ready). It compares the illegal flag of
+every case with the reference, the set-length bundle, the ``vtype_write``,
+``decode_stop`` and ``vstart_clear`` outputs, and for a cracked instruction
+every bundle: the number of bundles, the slots used, each part's number,
+registers and register types, the ``vm``, ``funct6``, ``funct3`` and ``vstart``
+fields, ``vstart_next``, ``later_part`` and ``vtype_after``. An instruction the
+front does not crack must give one bundle with ``unsupported`` set. Halfway
+through, ``rst_n`` is asserted for one cycle in mid-traffic, the case in
+flight is dropped, and the next case is offered in the first cycle after reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cases
+     - Illegal
+     - Cracked (bundles)
+     - Not cracked
+   * - ``unit-vcrack-s1``
+     - 6,548
+     - 3,984
+     - 2,064 (3,708)
+     - 231
+   * - ``unit-vcrack-s2``
+     - 4,000
+     - 2,620
+     - 1,031 (1,590)
+     - 94
+   * - ``unit-vcrack-s3``
+     - 4,000
+     - 2,643
+     - 1,008 (1,533)
+     - 99
+
+The model agrees with the reference simulator on all 14,548 cases. Two changes
+to the model were needed for that, and both are now in the interface
+specification: a masked ``vmsbf``, ``vmsif`` or ``vmsof`` into ``v0`` is
+reserved, and whole-register loads and stores are legal while ``vill`` is set.
+The pairwise permutations and segment accesses are checked for legality only.
+
 Running the tests
 ^^^^^^^^^^^^^^^^^
 
@@ -3117,6 +3187,9 @@ the log is ``TEST PASSED``.
    * - ``test-unit-fetch``
      - ``unit-fetch-itlb``
      - 1
+   * - ``test-unit-vcrack``
+     - ``unit-vcrack-s1`` to ``unit-vcrack-s3``
+     - 1 (with the directed cases), 2, 3, 4,000 random cases each
 
 Each bench compiles ``lod_pkg.sv``, its unit's files and the unit's bound
 checker, taken in order from ``rtl/lod_core.f`` and ``rtl/lod_checkers.f``, so
@@ -3160,6 +3233,10 @@ The benches leave some behaviour to the top-level tests or to later work.
 * The reference model has no address translation, no FP flags and no FP
   operations beyond those listed above, and it does not run firmware
   operations or runahead.
+* The vector front bench does not check the cracking of the pairwise
+  permutations and segment accesses, which the front does not do yet, nor
+  ``flush``, and it feeds no ``vtype_write`` back into the next case's
+  ``vtype``.
 * All three benches also build and run in Verilator 5.052, which was tried by
   hand. The make targets run them in the simulator only. The decoder bench's
   seeding was changed after the last Verilator run and has been run in the

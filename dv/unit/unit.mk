@@ -114,8 +114,7 @@ unit-fetch-itlb:
 
 # Guest decoder's vector front: legality from the reference simulator, parts
 # from the cracking model
-VCRACK_RTL_FILES ?= rtl/lod_pkg.sv rtl/lod_gdec_vector_pkg.sv rtl/lod_gdec_vector_decode.sv \
-  rtl/lod_gdec_vector.sv rtl/lod_gdec_vector_checker.sv
+VCRACK_RTL_FILES ?= $(filter rtl/lod_pkg.sv rtl/lod_gdec_vector%,$(UNIT_DESIGN_FILES))
 UNIT_VCRACK_SEEDS ?= 1 2 3
 UNIT_VCRACK_CASES ?= 4000
 UNIT_VCRACK_RUNS := $(addprefix unit-vcrack-s,$(UNIT_VCRACK_SEEDS))
