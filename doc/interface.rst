@@ -1351,7 +1351,9 @@ the first part issues, so no part of an illegal instruction executes.
      - every vector FP instruction (``.vf`` forms, ``vfmv.f.s`` and
        ``vfmv.s.f`` included)
    * - ``vtype.vill`` set
-     - every vector instruction except the set-length instructions
+     - every vector instruction except the set-length instructions and the
+       whole-register loads and stores, which do not depend on ``vtype``
+       (the whole-register moves are illegal)
    * - ``vstart`` not zero
      - every vector instruction except loads, stores and the set-length
        instructions: arithmetic, reductions, mask operations, permutations,
@@ -1385,8 +1387,10 @@ the first part issues, so no part of an illegal instruction executes.
        would pass ``v31``
    * - destination overlapping ``v0``
      - a masked instruction (``vm = 0``) whose destination group holds ``v0``,
-       unless the destination is a mask or the scalar of a reduction (so
-       ``vadc``, ``vsbc``, ``vmerge`` and ``vfmerge`` with ``vd = v0`` too)
+       unless the destination is the scalar of a reduction or a mask other
+       than that of ``vmsbf``, ``vmsif`` and ``vmsof`` (so ``vadc``, ``vsbc``,
+       ``vmerge`` and ``vfmerge`` with ``vd = v0`` too, and a masked
+       ``vmsbf.m v0, v8, v0.t``)
    * - destination overlapping a source of another EEW
      - any overlap, except a narrower destination in the lowest-numbered
        register of the source group, or a wider destination in the

@@ -1553,6 +1553,10 @@ reads ``vl`` and, when it is masked or uses ``v0`` as an operand, ``v0``.
      - L
      - V0, alone
      - as above, old ``vd`` as the addend of the multiply-adds
+   * - integer divide and remainder, FP divide, ``vfrdiv``, ``vfsqrt``
+     - L
+     - V0, alone, iterative
+     - as single-width
    * - FP fused multiply-add
      - L
      - V0, V1, paired
@@ -1733,7 +1737,10 @@ The decoder's ``vstart`` is cleared when it has cracked a vector instruction.
 Fetch takes no lookup hit while ``csr_vec_cfg.vstart`` is not zero, so a
 translation never starts where a load or store has to resume. So a return to a
 load or store with ``vstart`` not zero cracks from the part that holds
-``vstart``, and every later instruction sees 0. The decoder raises the
+``vstart``, and every later instruction sees 0. When ``vstart`` lies past the
+last part's elements (a CSR write can leave it there), cracking starts at the
+last part, which writes no element and ends the instruction with ``vstart``
+cleared. The decoder raises the
 illegal-instruction cases of the interface specification from its own copies,
 ``csr_vec_cfg.vs_off`` and ``csr_cfg`` (``fs_off``, ``frm``): ``vill``, VS Off,
 FS Off, an arithmetic instruction while its ``vstart`` is not zero (row V8),
