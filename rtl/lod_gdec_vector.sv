@@ -3,7 +3,8 @@
 // that as the crack state, together with the new vtype of vsetvli and
 // vsetivli. From the next cycle a part counter gives one bundle a cycle, two
 // parts when they may pair, and the next instruction is taken with the last
-// bundle of this one.
+// bundle of this one. A segment access steps through its fields within each
+// range, so a second counter holds the field.
 module lod_gdec_vector
   import lod_pkg::*;
   import lod_gdec_vector_pkg::*;
@@ -34,6 +35,9 @@ module lod_gdec_vector
   logic               busy;
   vec_crack_t         state;
   logic [VPART_W-1:0] part;
+  logic [2:0]         field;
+  logic [3:0]         next_field;
+  logic               range_done;
   logic               first_bundle;
   logic               second_slot;
   logic               last_bundle;
@@ -67,27 +71,44 @@ module lod_gdec_vector
     if (!rst_n) begin
       busy <= 1'b0;
       part <= '0;
+      field <= '0;
       first_bundle <= 1'b0;
       state <= '0;
     end else if (flush) begin
       busy <= 1'b0;
       part <= '0;
+      field <= '0;
       first_bundle <= 1'b0;
     end else if (take) begin
       busy <= 1'b1;
       state <= decoded;
       part <= decoded.start_part;
+      field <= '0;
       first_bundle <= 1'b1;
     end else if (step) begin
       busy <= !last_bundle;
       part <= next_part[VPART_W-1:0];
+      field <= range_done ? 3'd0 : next_field[2:0];
       first_bundle <= 1'b0;
     end
   end
 
   // Parts of this bundle
-  assign second_slot = state.paired && !state.illegal && (part != state.last_part);
-  assign next_part = {1'b0, part} + (second_slot ? (VPART_W + 1)'(2) : (VPART_W + 1)'(1));
+  // Fields pair within a range, parts of other accesses pair across parts
+  always_comb begin
+    if (state.segment) begin
+      second_slot = state.paired && (field != state.last_field);
+      next_field = {1'b0, field} + (second_slot ? 4'd2 : 4'd1);
+      range_done = next_field > {1'b0, state.last_field};
+      next_part = {1'b0, part} + (range_done ? (VPART_W + 1)'(1) : (VPART_W + 1)'(0));
+    end else begin
+      second_slot = state.paired && !state.illegal && (part != state.last_part);
+      next_field = 4'd0;
+      range_done = 1'b1;
+      next_part = {1'b0, part} + (second_slot ? (VPART_W + 1)'(2) : (VPART_W + 1)'(1));
+    end
+  end
+
   assign last_bundle = state.illegal || state.unsupported || state.setvl.valid ||
                        (next_part > {1'b0, state.last_part});
 
@@ -99,20 +120,24 @@ module lod_gdec_vector
     return operand.base + 5'(number >> operand.shift);
   endfunction
 
+  function automatic logic [4:0] field_offset(input logic [2:0] number, input logic [1:0] shift);
+    return 5'(number) << shift;
+  endfunction
+
   function automatic vec_part_t make_part(input vec_crack_t crack, input logic [VPART_W-1:0] number,
-                                          input logic enable);
+                                          input logic [2:0] source, input logic enable);
     vec_part_t result;
     result.valid = enable;
     result.attr = crack.attr;
     result.attr.part = number;
-    result.attr.source = '0;
-    result.rd = part_register(crack.rd, number);
+    result.attr.source = source;
+    result.rd = part_register(crack.rd, number) + field_offset(source, crack.field_shift);
     result.rd_type = crack.rd.kind;
     result.rs1 = part_register(crack.rs1, number);
     result.rs1_type = crack.rs1.kind;
     result.rs2 = part_register(crack.rs2, number);
     result.rs2_type = crack.rs2.kind;
-    result.rs3 = part_register(crack.rs3, number);
+    result.rs3 = part_register(crack.rs3, number) + field_offset(source, crack.field_shift);
     result.rs3_type = crack.rs3.kind;
     return result;
   endfunction
@@ -131,18 +156,21 @@ module lod_gdec_vector
     bundle.last = last_bundle;
     bundle.setvl = state.setvl;
     bundle.setvl.valid = busy && state.setvl.valid;
-    bundle.slot[0] = make_part(state, part, parts_valid);
-    bundle.slot[1] = make_part(state, part + VPART_W'(1), parts_valid && second_slot);
+    bundle.slot[0] = make_part(state, part, field, parts_valid);
+    if (state.segment)
+      bundle.slot[1] = make_part(state, part, field + 3'd1, parts_valid && second_slot);
+    else bundle.slot[1] = make_part(state, part + VPART_W'(1), 3'd0, parts_valid && second_slot);
 
     // vstart after the bundle: the next part's first element for an access
     bundle.vec.vtype_after = state.setvl.valid && !state.setvl.from_register ?
                              state.setvl.vtype : state.attr.vtype;
+    // A field part before the range's last restarts at the range's first segment
     bundle.vec.vstart_next = '0;
     if (state.memory && !last_bundle)
       bundle.vec.vstart_next = VSTART_W'(next_part) << state.element_shift;
     bundle.vec.later_part = !first_bundle;
-    bundle.vec.range_last = 1'b0;
-    bundle.vec.defer_commit = 1'b0;
+    bundle.vec.range_last = parts_valid && state.segment && range_done;
+    bundle.vec.defer_commit = parts_valid && state.segment && state.store && !range_done;
   end
 
 endmodule

@@ -13,6 +13,10 @@ module lod_gdec_vector_checker (
   input  logic [1:0]  slot_valid,
   input  logic [2:0]  slot0_part,
   input  logic [2:0]  slot1_part,
+  input  logic [2:0]  slot0_source,
+  input  logic [2:0]  slot1_source,
+  input  logic        range_last,
+  input  logic        defer_commit,
   input  logic [6:0]  vstart_next,
   input  logic        later_part
 );
@@ -46,9 +50,16 @@ module lod_gdec_vector_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
     bundle_valid && bundle_alone |-> bundle_last && (slot_valid == 2'b00));
 
-  // A second part only beside a first, with the next part number
+  // A second part only beside a first: the next part, or the next field of
+  // the same segment range
   assert property (@(posedge clk) disable iff (!rst_n)
-    bundle_valid && slot_valid[1] |-> slot_valid[0] && (slot1_part == slot0_part + 3'd1));
+    bundle_valid && slot_valid[1] |->
+      slot_valid[0] && (((slot1_part == slot0_part + 3'd1) && (slot1_source == 3'd0)) ||
+                        ((slot1_part == slot0_part) && (slot1_source == slot0_source + 3'd1))));
+
+  // Only a segment range's earlier field parts defer their commit
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bundle_valid && defer_commit |-> !range_last && !bundle_last);
 
   // The last bundle clears vstart, and a later part follows an earlier one
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -75,6 +86,10 @@ bind lod_gdec_vector lod_gdec_vector_checker u_gdec_vector_checker (
   .slot_valid({bundle.slot[1].valid, bundle.slot[0].valid}),
   .slot0_part(bundle.slot[0].attr.part),
   .slot1_part(bundle.slot[1].attr.part),
+  .slot0_source(bundle.slot[0].attr.source),
+  .slot1_source(bundle.slot[1].attr.source),
+  .range_last(bundle.vec.range_last),
+  .defer_commit(bundle.vec.defer_commit),
   .vstart_next(bundle.vec.vstart_next),
   .later_part(bundle.vec.later_part)
 );

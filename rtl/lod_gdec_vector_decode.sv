@@ -664,6 +664,10 @@ module lod_gdec_vector_decode
   logic                config_supported;
   logic [VPART_W-1:0]  start_part;
   logic [2:0]          element_shift;
+  logic [2:0]          span_log;
+  logic [2:0]          store_range_log;
+  logic signed [4:0]   range_count_log;
+  logic [3:0]          range_count;
   logic [VSTART_W-1:0] start_element_part;
   logic                memory_reserved;
 
@@ -671,14 +675,33 @@ module lod_gdec_vector_decode
   assign config_supported = (config_vtype[10:8] == 3'd0) &&
                             vtype_supported(config_vtype[5:3], config_vtype[2:0]);
   assign config_reserved = instr[31] && !instr[30] && (instr[30:25] != 6'd0);
-  assign element_shift = 3'd7 - width_log;
+
+  // A segment store range holds at most 16 / NF segments, so that its store
+  // buffer entries fit in half the buffer
+  always_comb begin
+    if (nf_count == 4'd2) store_range_log = 3'd3;
+    else if (nf_count <= 4'd4) store_range_log = 3'd2;
+    else store_range_log = 3'd1;
+    element_shift = 3'd7 - width_log;
+    range_count = part_count;
+    if (segment && is_store && (store_range_log < element_shift)) begin
+      element_shift = store_range_log;
+      range_count_log = 5'(lmul_log) + 5'sd7 - 5'(signed'({2'b00, sew_log})) -
+                        5'(signed'({2'b00, store_range_log}));
+      range_count = group_regs(range_count_log);
+    end else begin
+      range_count_log = 5'sd0;
+    end
+    span_log = 3'd7 - element_shift;
+  end
+
   assign start_element_part = vstart >> element_shift;
 
   always_comb begin
     start_part = '0;
     if (is_memory) begin
-      if (start_element_part > VSTART_W'(part_count - 4'd1))
-        start_part = VPART_W'(part_count - 4'd1);
+      if (start_element_part > VSTART_W'(range_count - 4'd1))
+        start_part = VPART_W'(range_count - 4'd1);
       else start_part = start_element_part[VPART_W-1:0];
     end
   end
@@ -716,9 +739,11 @@ module lod_gdec_vector_decode
     crack.illegal = illegal;
     crack.memory = is_memory;
     crack.paired = pair_parts;
-    crack.unsupported = !illegal && (segment || (is_arith && (kind == VK_GATHER ||
-                                     kind == VK_GATHER16 || kind == VK_SLIDE_UP ||
-                                     kind == VK_SLIDE_DOWN || kind == VK_COMPRESS)));
+    crack.store = is_store;
+    crack.segment = segment;
+    crack.unsupported = !illegal && is_arith && (kind == VK_GATHER || kind == VK_GATHER16 ||
+                                                 kind == VK_SLIDE_UP || kind == VK_SLIDE_DOWN ||
+                                                 kind == VK_COMPRESS);
     crack.setvl.valid = is_config && !illegal;
     crack.setvl.from_register = instr[31] && !instr[30];
     crack.setvl.vtype = config_supported ? vtype_t'({1'b0, config_vtype[7:0]}) :
@@ -750,22 +775,24 @@ module lod_gdec_vector_decode
     crack.attr.vtype = vtype;
     crack.attr.avl = crack.setvl.avl;
 
-    crack.last_part = VPART_W'(part_count - 4'd1);
+    crack.last_part = VPART_W'(range_count - 4'd1);
     crack.start_part = start_part;
     crack.element_shift = element_shift;
+    crack.last_field = segment ? instr[31:29] : 3'd0;
+    crack.field_shift = (dest_log > 5'sd0) ? dest_log[1:0] : 2'd0;
 
-    crack.rd = '{base: vd, shift: operand_shift(dest, width_log), kind: rd_kind};
-    crack.rs3 = '{base: vd, shift: operand_shift(dest, width_log), kind: rd_kind};
+    crack.rd = '{base: vd, shift: operand_shift(dest, span_log), kind: rd_kind};
+    crack.rs3 = '{base: vd, shift: operand_shift(dest, span_log), kind: rd_kind};
     if (is_store) crack.rs3.kind = RT_VEC;
     if (is_arith && (kind == VK_POP_FIRST || kind == VK_TO_SCALAR)) begin
       crack.rd.shift = SHIFT_FIXED;
       crack.rs3 = '{base: 5'd0, shift: SHIFT_FIXED, kind: RT_NONE};
     end
-    crack.rs1 = '{base: vs1, shift: operand_shift(source_b, width_log), kind: rs1_kind};
+    crack.rs1 = '{base: vs1, shift: operand_shift(source_b, span_log), kind: rs1_kind};
     if (rs1_kind != RT_VEC || is_memory) crack.rs1.shift = SHIFT_FIXED;
-    crack.rs2 = '{base: vs2, shift: operand_shift(source_a, width_log), kind: rs2_kind};
+    crack.rs2 = '{base: vs2, shift: operand_shift(source_a, span_log), kind: rs2_kind};
     if (is_memory)
-      crack.rs2.shift = (rs2_kind == RT_VEC) ? operand_shift(source_b, width_log) : SHIFT_FIXED;
+      crack.rs2.shift = (rs2_kind == RT_VEC) ? operand_shift(source_b, span_log) : SHIFT_FIXED;
     if (rs2_kind != RT_VEC) crack.rs2.shift = SHIFT_FIXED;
   end
 

@@ -31,7 +31,7 @@ package lod_gdec_vector_pkg;
   // One bundle of the vector front. memory selects LS0/LS1 for the slots, and
   // V0/V1 otherwise. last marks the bundle that takes the instruction out of
   // the buffer (guest_count = 1). unsupported is a legal instruction whose
-  // parts this front does not crack (pairwise permutations and segments).
+  // parts this front does not crack (the pairwise permutations).
   typedef struct packed {
     logic                       illegal;
     logic                       unsupported;
@@ -42,7 +42,8 @@ package lod_gdec_vector_pkg;
     vec_bundle_t                vec;
   } vec_front_bundle_t;
 
-  // Operand of the crack state: the part's register is base + (part >> shift)
+  // Operand of the crack state: the part's register is base + (part >> shift),
+  // plus the field's offset for the data of a segment access
   typedef struct packed {
     logic [4:0]  base;
     logic [1:0]  shift;
@@ -54,12 +55,16 @@ package lod_gdec_vector_pkg;
     logic                 illegal;
     logic                 unsupported;
     logic                 memory;
+    logic                 store;
     logic                 paired;
+    logic                 segment;
     vec_setvl_t           setvl;
     vec_attr_t            attr;
     logic [VPART_W-1:0]   last_part;
     logic [VPART_W-1:0]   start_part;
     logic [2:0]           element_shift;
+    logic [2:0]           last_field;
+    logic [1:0]           field_shift;
     vec_operand_t         rd;
     vec_operand_t         rs1;
     vec_operand_t         rs2;

@@ -32,8 +32,11 @@ module lod_gdec_vector_tb;
   typedef struct {
     int  vstart_next;
     int  later_part;
+    int  range_last;
+    int  defer_commit;
     int  slots;
     int  part[2];
+    int  source[2];
     int  rd[2];
     int  rd_type[2];
     int  rs1[2];
@@ -139,13 +142,15 @@ module lod_gdec_vector_tb;
         item.first_bundle = bundles.size();
         cases.push_back(item);
       end else if (tag == "B") begin
-        status = $fscanf(file, " %d %d %d", expected.vstart_next, expected.later_part, expected.slots);
+        status = $fscanf(file, " %d %d %d %d %d", expected.vstart_next, expected.later_part,
+                         expected.range_last, expected.defer_commit, expected.slots);
         for (int slot = 0; slot < expected.slots; slot++) begin
-          status = $fscanf(file, " S %d %d %d %d %d %d %d %d %d", expected.part[slot], expected.rd[slot],
+          status = $fscanf(file, " S %d %d %d %d %d %d %d %d %d %d", expected.part[slot],
+                           expected.source[slot], expected.rd[slot],
                            expected.rd_type[slot], expected.rs1[slot], expected.rs1_type[slot],
                            expected.rs2[slot], expected.rs2_type[slot], expected.rs3[slot],
                            expected.rs3_type[slot]);
-          if (status != 9) $fatal(1, "bad slot line in %s", path);
+          if (status != 10) $fatal(1, "bad slot line in %s", path);
         end
         bundles.push_back(expected);
       end else begin
@@ -265,6 +270,10 @@ module lod_gdec_vector_tb;
       fail($sformatf("%s: vstart_next %0d, model %0d", name, bundle.vec.vstart_next, expected.vstart_next));
     if (int'(bundle.vec.later_part) != expected.later_part)
       fail($sformatf("%s: later_part %b", name, bundle.vec.later_part));
+    if (int'(bundle.vec.range_last) != expected.range_last ||
+        int'(bundle.vec.defer_commit) != expected.defer_commit)
+      fail($sformatf("%s: range_last %b defer_commit %b, model %0d %0d", name, bundle.vec.range_last,
+                     bundle.vec.defer_commit, expected.range_last, expected.defer_commit));
     if (bundle.vec.vtype_after !== to_vtype(item.vtype))
       fail($sformatf("%s: vtype_after %h", name, bundle.vec.vtype_after));
     for (int slot = 0; slot < 2; slot++) begin
@@ -273,15 +282,16 @@ module lod_gdec_vector_tb;
       if (got.valid !== (slot < expected.slots)) begin
         fail($sformatf("%s: slot %0d valid %b, model %0d slots", name, slot, got.valid, expected.slots));
       end else if (got.valid) begin
-        if (int'(got.attr.part) != expected.part[slot] || int'(got.rd) != expected.rd[slot] ||
+        if (int'(got.attr.part) != expected.part[slot] ||
+            int'(got.attr.source) != expected.source[slot] || int'(got.rd) != expected.rd[slot] ||
             int'(got.rd_type) != expected.rd_type[slot] || int'(got.rs1) != expected.rs1[slot] ||
             int'(got.rs1_type) != expected.rs1_type[slot] || int'(got.rs2) != expected.rs2[slot] ||
             int'(got.rs2_type) != expected.rs2_type[slot] || int'(got.rs3) != expected.rs3[slot] ||
             int'(got.rs3_type) != expected.rs3_type[slot])
-          fail($sformatf({"%s slot %0d: part %0d rd %0d/%0d rs1 %0d/%0d rs2 %0d/%0d rs3 %0d/%0d, ",
-                          "model part %0d rd %0d/%0d rs1 %0d/%0d rs2 %0d/%0d rs3 %0d/%0d"}, name, slot,
-                         got.attr.part, got.rd, got.rd_type, got.rs1, got.rs1_type, got.rs2, got.rs2_type,
-                         got.rs3, got.rs3_type, expected.part[slot], expected.rd[slot],
+          fail($sformatf({"%s slot %0d: part %0d.%0d rd %0d/%0d rs1 %0d/%0d rs2 %0d/%0d rs3 %0d/%0d, ",
+                          "model part %0d.%0d rd %0d/%0d rs1 %0d/%0d rs2 %0d/%0d rs3 %0d/%0d"}, name, slot,
+                         got.attr.part, got.attr.source, got.rd, got.rd_type, got.rs1, got.rs1_type, got.rs2, got.rs2_type,
+                         got.rs3, got.rs3_type, expected.part[slot], expected.source[slot], expected.rd[slot],
                          expected.rd_type[slot], expected.rs1[slot], expected.rs1_type[slot],
                          expected.rs2[slot], expected.rs2_type[slot], expected.rs3[slot],
                          expected.rs3_type[slot]));

@@ -529,7 +529,7 @@ def mem_info(result, instr, opcode, funct3, vm, vd, vs2, sew, lmul8):
     if data_emul8 > 64 or (index and index.emul8 > 64):
         result.reject('emul')
     if nf > 1:
-        result.crack = False
+        info['segment'] = True
         if nf * max(8, data_emul8) > 64:
             result.reject('segment emul')
         if vd + nf * max(1, data_emul8 // 8) > 32:
@@ -606,6 +606,9 @@ def crack(result, info, instr, vtype, vstart, sew, lmul8):
     """Parts in issue order, grouped into bundles."""
     if not result.crack:
         return
+    if info.get('segment'):
+        crack_segment(result, info, instr, vstart, sew, lmul8)
+        return
     parts = info['parts']
     width = info['width']
     elements = 128 // width if width > 1 else 128
@@ -625,7 +628,55 @@ def crack(result, info, instr, vtype, vstart, sew, lmul8):
         next_part = slots[-1]['part'] + 1
         vstart_next = 0 if last or result.kind != 'mem' else next_part * elements
         result.bundles.append({'slots': slots, 'vstart_next': vstart_next, 'later_part': number > 0,
-                               'last': last})
+                               'last': last, 'range_last': False, 'defer_commit': False})
+
+
+def crack_segment(result, info, instr, vstart, sew, lmul8):
+    """Segment parts: range by range, the fields of a range paired."""
+    nf = info['nf']
+    width = info['width']
+    vlmax = lmul8 * 16 // sew
+    segments = 128 // width
+    if info['store']:
+        limit = 1
+        while limit * 2 <= 16 // nf:
+            limit *= 2
+        segments = min(segments, limit)
+    ranges = max(1, vlmax // segments)
+    data = info['data']
+    field_regs = max(1, data.emul8 // 8)
+    index = info.get('index')
+    start = min(vstart // segments, ranges - 1)
+    bundles = []
+    for number in range(start, ranges):
+        field = 0
+        while field < nf:
+            count = 2 if field + 1 < nf else 1
+            slots = []
+            for source in range(field, field + count):
+                register = data.base + source * field_regs + number * segments * data.eew // 128
+                rs2 = (instr >> 20) & 0x1F
+                rs2_type = info['rs2_type']
+                if index is not None:
+                    rs2 = index.base + number * segments * index.eew // 128
+                slots.append({'part': number, 'src': source, 'rd': register,
+                              'rd_type': RT_NONE if info['store'] else RT_VEC, 'rs1': (instr >> 15) & 0x1F,
+                              'rs1_type': RT_INT, 'rs2': rs2, 'rs2_type': rs2_type, 'rs3': register,
+                              'rs3_type': RT_VEC})
+            field += count
+            range_last = field >= nf
+            bundles.append((number, slots, range_last))
+    for position, (number, slots, range_last) in enumerate(bundles):
+        last = position == len(bundles) - 1
+        if last:
+            vstart_next = 0
+        elif range_last:
+            vstart_next = (number + 1) * segments
+        else:
+            vstart_next = number * segments
+        result.bundles.append({'slots': slots, 'vstart_next': vstart_next, 'later_part': position > 0,
+                               'last': last, 'range_last': range_last,
+                               'defer_commit': info['store'] and not range_last})
 
 
 def group_register(group, part, width):
@@ -646,7 +697,7 @@ def part_registers(info, instr, part):
         rs2 = field(instr, 24, 20)
         if info.get('index') is not None:
             rs2 = group_register(info['index'], part, width)
-        return {'part': part, 'rd': data, 'rd_type': RT_NONE if info['store'] else RT_VEC,
+        return {'part': part, 'src': 0, 'rd': data, 'rd_type': RT_NONE if info['store'] else RT_VEC,
                 'rs1': vs1, 'rs1_type': RT_INT, 'rs2': rs2, 'rs2_type': info['rs2_type'],
                 'rs3': data, 'rs3_type': RT_VEC}
     dest = info['dest']
@@ -659,12 +710,12 @@ def part_registers(info, instr, part):
     if info['rs1_type'] == RT_VEC and 'vs1_group' in info:
         rs1 = group_register(info['vs1_group'], part, width)
     if info.get('scalar_dest') is not None:
-        return {'part': part, 'rd': vd, 'rd_type': info['scalar_dest'], 'rs1': rs1,
+        return {'part': part, 'src': 0, 'rd': vd, 'rd_type': info['scalar_dest'], 'rs1': rs1,
                 'rs1_type': info['rs1_type'], 'rs2': rs2, 'rs2_type': info['rs2_type'], 'rs3': 0,
                 'rs3_type': RT_NONE}
     del vs2_group
     rd = group_register(dest, part, width)
     if info['reduction']:
         rd = vd
-    return {'part': part, 'rd': rd, 'rd_type': RT_VEC, 'rs1': rs1, 'rs1_type': info['rs1_type'],
+    return {'part': part, 'src': 0, 'rd': rd, 'rd_type': RT_VEC, 'rs1': rs1, 'rs1_type': info['rs1_type'],
             'rs2': rs2, 'rs2_type': info['rs2_type'], 'rs3': rd, 'rs3_type': RT_VEC}

@@ -156,7 +156,39 @@ DIRECTED = [
     mem(False, 0, 0, 0, 1, 0x0B, 10, 0, 8),   # vlm.v
     mem(False, 0, 0, 0, 1, 0x10, 10, 6, 8),   # vle32ff.v
     mem(False, 3, 0, 0, 1, 0, 10, 0, 4),      # vlseg4e8.v
+    mem(True, 7, 0, 0, 1, 0, 10, 0, 0),       # vsseg8e8.v
+    mem(True, 1, 0, 0, 1, 0, 10, 0, 8),       # vsseg2e8.v
+    mem(True, 2, 0, 2, 1, 11, 10, 6, 4),      # vssseg3e32.v
+    mem(True, 3, 0, 1, 1, 16, 10, 7, 0),      # vsuxseg4ei64.v
+    mem(False, 1, 0, 3, 1, 16, 10, 5, 2),     # vloxseg2ei16.v
 ]
+
+E32M4, E32M2, E8M1, E8M4, E16M1 = (2 << 3) | 2, (2 << 3) | 1, 0, 2, 1 << 3
+
+
+def bundle_parts(result):
+    return [[(slot['part'], slot['src'], slot['rd']) for slot in bundle['slots']] for bundle in result.bundles]
+
+
+def check_examples():
+    """The worked examples of the microarchitecture description and the native code contract."""
+    restart = model.decode(mem(False, 0, 0, 0, 1, 0, 10, 6, 8), E32M4, 6, 0, 0, 0)
+    assert bundle_parts(restart) == [[(1, 0, 9), (2, 0, 10)], [(3, 0, 11)]], bundle_parts(restart)
+    assert [bundle['vstart_next'] for bundle in restart.bundles] == [12, 0]
+    widen = model.decode(op_v(0x31, 1, 2, 4, 2, 8), E32M2, 0, 0, 0, 0)
+    assert [[(slot['rd'], slot['rs2'], slot['rs1']) for slot in bundle['slots']] for bundle in widen.bundles] \
+        == [[(8, 2, 4), (9, 2, 4)], [(10, 3, 5), (11, 3, 5)]]
+    compare = model.decode(op_v(0x1B, 1, 8, 16, 0, 0), E32M4, 0, 0, 0, 0)
+    assert len(compare.bundles) == 4 and all(len(bundle['slots']) == 1 for bundle in compare.bundles)
+    indexed = model.decode(mem(False, 0, 0, 1, 1, 8, 10, 7, 1), E8M1, 0, 0, 0, 0)
+    assert [slot['rs2'] for bundle in indexed.bundles for slot in bundle['slots']] == list(range(8, 16))
+    eight = model.decode(mem(True, 7, 0, 0, 1, 0, 10, 0, 0), E8M1, 0, 0, 0, 0)
+    assert len(eight.bundles) == 32 and sum(bundle['range_last'] for bundle in eight.bundles) == 8
+    two = model.decode(mem(True, 1, 0, 0, 1, 0, 10, 0, 8), E8M4, 0, 0, 0, 0)
+    assert [b['slots'][0]['rd'] for b in two.bundles] == [8, 8, 9, 9, 10, 10, 11, 11]
+    assert [b['slots'][1]['rd'] for b in two.bundles] == [12, 12, 13, 13, 14, 14, 15, 15]
+    assert not any(bundle['defer_commit'] for bundle in two.bundles)
+
 
 
 def make_cases(seed, count):
@@ -295,9 +327,10 @@ def write_vectors(cases, causes, path):
                          f'{len(bundles):d}\n')
             for bundle in bundles:
                 handle.write(f'B {bundle["vstart_next"]:d} {int(bundle["later_part"]):d} '
+                             f'{int(bundle["range_last"]):d} {int(bundle["defer_commit"]):d} '
                              f'{len(bundle["slots"]):d}\n')
                 for slot in bundle['slots']:
-                    handle.write(f'S {slot["part"]:d} {slot["rd"]:d} {slot["rd_type"]:d} {slot["rs1"]:d} '
+                    handle.write(f'S {slot["part"]:d} {slot["src"]:d} {slot["rd"]:d} {slot["rd_type"]:d} {slot["rs1"]:d} '
                                  f'{slot["rs1_type"]:d} {slot["rs2"]:d} {slot["rs2_type"]:d} {slot["rs3"]:d} '
                                  f'{slot["rs3_type"]:d}\n')
         handle.write('E\n')
@@ -312,6 +345,7 @@ def main():
     parser.add_argument('--output', required=True)
     args = parser.parse_args()
     os.makedirs(args.folder, exist_ok=True)
+    check_examples()
     cases = make_cases(args.seed, args.count)
     causes = spike_oracle(cases, args.folder)
     disagreements = write_vectors(cases, causes, args.output)
