@@ -1846,11 +1846,21 @@ parts 2 and 3 (``v10`` and ``v11`` from ``v3`` and ``v5``). ``vle32.v v8,
 (a0)`` at ``e32,m4`` with ``vstart = 6`` starts at part 1, because a part holds
 four elements.
 
+A segment access has a second counter for the field. The counter steps through
+the fields of one range two at a time, in ``LS0`` and ``LS1``, and then moves
+to the next range, so a bundle never holds fields of two ranges. The data
+register of a part adds ``field << f`` to the operand's register, where ``f``
+is log2 of the registers of one field's group. The bundle with the range's
+last field has ``range_last`` set. For a store, the earlier bundles of the
+range have ``defer_commit`` set, and their ``vstart_next`` is the first segment
+of the range. ``vsseg2e8.v v8, (a0)`` at ``e8,m4``, for example, has eight
+ranges of eight segments, and its bundles pair ``v8`` with ``v12`` twice, then
+``v9`` with ``v13`` twice, and so on.
+
 The front does not yet crack the pairwise permutations (``vrgather``,
-``vrgatherei16``, the slides and ``vcompress``) or segment accesses. It checks
-their legality like any other instruction and gives one bundle with
-``unsupported`` set, and no parts. So ``range_last`` and ``defer_commit`` are
-always 0.
+``vrgatherei16``, the slides and ``vcompress``). It checks their legality like
+any other instruction and gives one bundle with ``unsupported`` set, and no
+parts.
 
 Issue, vl and the reduction carry
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

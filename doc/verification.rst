@@ -3092,7 +3092,7 @@ addressing mode, and set-length instructions), each with a random ``vtype``
 (every SEW and LMUL, fractional ones included, with random ``vta`` and ``vma``,
 and unsupported values that set ``vill``), a ``vstart`` of 0 or 1 to 127,
 ``VS`` Off in one case of 16, ``FS`` Off in one of 25 and a reserved ``frm`` in
-one of 33. The first seed adds a directed list of 52 instructions, each at
+one of 33. The first seed adds a directed list of 57 instructions, each at
 every supported ``vtype`` and at ``vill``, with ``vstart`` 0 and 6, and once
 each with ``VS`` Off, ``FS`` Off and ``frm = 5``.
 
@@ -3103,6 +3103,11 @@ when the case asks, and executes the instruction, with a trap handler that
 steps over it. The program runs with ``--isa=rv64gcv_zvl128b``, and a case is
 illegal when the log shows an illegal-instruction exception at its address.
 The outcome is cached in ``build/unit/vcrack`` under a hash of the case list.
+
+Before it writes the cases, the script checks the model against the worked
+examples of the microarchitecture description and the native code contract
+(the restarted ``vle32.v``, ``vwadd.vv`` at ``e32,m2``, ``vmslt.vv`` at ``m4``,
+``vluxei64.v`` at ``e8,m1``, ``vsseg8e8.v`` and ``vsseg2e8.v`` at ``m4``).
 
 The parts of a legal instruction come from a small reference model
 (``vcrack_model.py``) written from the cracking table of the microarchitecture
@@ -3115,9 +3120,10 @@ The bench offers the cases back to back and takes bundles with random
 backpressure (one cycle in four not ready). It compares the illegal flag of
 every case with the reference, the set-length bundle, the ``vtype_write``,
 ``decode_stop`` and ``vstart_clear`` outputs, and for a cracked instruction
-every bundle: the number of bundles, the slots used, each part's number,
-registers and register types, the ``vm``, ``funct6``, ``funct3`` and ``vstart``
-fields, ``vstart_next``, ``later_part`` and ``vtype_after``. An instruction the
+every bundle: the number of bundles, the slots used, each part's number and
+field, registers and register types, the ``vm``, ``funct6``, ``funct3`` and ``vstart``
+fields, ``vstart_next``, ``later_part``, ``range_last``, ``defer_commit`` and
+``vtype_after``. An instruction the
 front does not crack must give one bundle with ``unsupported`` set. Halfway
 through, ``rst_n`` is asserted for one cycle in mid-traffic, the case in
 flight is dropped, and the next case is offered in the first cycle after reset.
@@ -3131,26 +3137,29 @@ flight is dropped, and the next case is offered in the first cycle after reset.
      - Cracked (bundles)
      - Not cracked
    * - ``unit-vcrack-s1``
-     - 6,548
-     - 3,984
-     - 2,064 (3,708)
-     - 231
+     - 6,793
+     - 4,064
+     - 2,336 (4,876)
+     - 124
    * - ``unit-vcrack-s2``
      - 4,000
-     - 2,620
-     - 1,031 (1,590)
-     - 94
+     - 2,621
+     - 1,082 (1,813)
+     - 43
    * - ``unit-vcrack-s3``
      - 4,000
-     - 2,643
-     - 1,008 (1,533)
-     - 99
+     - 2,644
+     - 1,071 (1,746)
+     - 36
 
-The model agrees with the reference simulator on all 14,548 cases. Two changes
+One case of each run is dropped by the reset, so the illegal count the bench
+reports can be one lower. The cracked cases include 381 segment accesses, 204
+of them stores. The model agrees with the reference simulator on all 14,793
+cases. Two changes
 to the model were needed for that, and both are now in the interface
 specification: a masked ``vmsbf``, ``vmsif`` or ``vmsof`` into ``v0`` is
 reserved, and whole-register loads and stores are legal while ``vill`` is set.
-The pairwise permutations and segment accesses are checked for legality only.
+The pairwise permutations are checked for legality only.
 
 Running the tests
 ^^^^^^^^^^^^^^^^^
@@ -3234,7 +3243,7 @@ The benches leave some behaviour to the top-level tests or to later work.
   operations beyond those listed above, and it does not run firmware
   operations or runahead.
 * The vector front bench does not check the cracking of the pairwise
-  permutations and segment accesses, which the front does not do yet, nor
+  permutations, which the front does not do yet, nor
   ``flush``, and it feeds no ``vtype_write`` back into the next case's
   ``vtype``.
 * All three benches also build and run in Verilator 5.052, which was tried by
