@@ -4,7 +4,8 @@
 // vsetivli. From the next cycle a part counter gives one bundle a cycle, two
 // parts when they may pair, and the next instruction is taken with the last
 // bundle of this one. A segment access steps through its fields within each
-// range, so a second counter holds the field.
+// range, so a second counter holds the field. A pairwise permutation
+// (slides, gathers, vcompress) uses the same counter for its source register.
 module lod_gdec_vector
   import lod_pkg::*;
   import lod_gdec_vector_pkg::*;
@@ -83,20 +84,75 @@ module lod_gdec_vector
       busy <= 1'b1;
       state <= decoded;
       part <= decoded.start_part;
-      field <= '0;
+      field <= pair_first(decoded, decoded.start_part);
       first_bundle <= 1'b1;
     end else if (step) begin
       busy <= !last_bundle;
       part <= next_part[VPART_W-1:0];
-      field <= range_done ? 3'd0 : next_field[2:0];
+      field <= (range_done && state.pairs == PAIR_NONE) ? 3'd0 : next_field[2:0];
       first_bundle <= 1'b0;
     end
   end
 
   // Parts of this bundle
+  // First and last source register of a pairwise part for destination d. A
+  // destination that no source reaches still gets the part (d, d), so that
+  // every destination register is written by some part.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [2:0] pair_first(input vec_crack_t crack,
+                                            input logic [VPART_W-1:0] dest);
+    logic signed [5:0] low;
+    unique case (crack.pairs)
+      PAIR_DOWN, PAIR_DOWN_ONE: return dest;
+      PAIR_UP_ONE: return (dest == '0) ? 3'd0 : dest - 3'd1;
+      PAIR_ALL: begin
+        if (!crack.pairs_single) return 3'd0;
+        return ({1'b0, crack.offset_registers} > {2'b00, crack.last_source}) ? crack.last_source :
+                                                                             crack.offset_registers[2:0];
+      end
+      PAIR_UP_IMMEDIATE: begin
+        low = 6'(dest) - 6'(crack.offset_registers) - 6'(crack.offset_partial);
+        if (6'(dest) < 6'(crack.offset_registers)) return dest;
+        return (low < 0) ? 3'd0 : low[2:0];
+      end
+      PAIR_DOWN_IMMEDIATE: begin
+        low = 6'(dest) + 6'(crack.offset_registers);
+        return (low > 6'(crack.last_part)) ? dest : low[2:0];
+      end
+      default: return 3'd0;
+    endcase
+  endfunction
+
+  function automatic logic [2:0] pair_last(input vec_crack_t crack, input logic [VPART_W-1:0] dest);
+    logic signed [5:0] high;
+    unique case (crack.pairs)
+      PAIR_UP, PAIR_UP_ONE: return dest;
+      PAIR_DOWN: return crack.last_part;
+      PAIR_DOWN_ONE: return (dest == crack.last_part) ? dest : dest + 3'd1;
+      PAIR_ALL: return crack.pairs_single ? pair_first(crack, dest) : crack.last_source;
+      PAIR_UP_IMMEDIATE: begin
+        high = 6'(dest) - 6'(crack.offset_registers);
+        return (high < 0) ? dest : high[2:0];
+      end
+      PAIR_DOWN_IMMEDIATE: begin
+        high = 6'(dest) + 6'(crack.offset_registers);
+        if (high > 6'(crack.last_part)) return dest;
+        high = high + 6'(crack.offset_partial);
+        return (high > 6'(crack.last_part)) ? crack.last_part : high[2:0];
+      end
+      default: return 3'd0;
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Fields pair within a range, parts of other accesses pair across parts
   always_comb begin
-    if (state.segment) begin
+    if (state.pairs != PAIR_NONE) begin
+      second_slot = 1'b0;
+      range_done = (field == pair_last(state, part));
+      next_field = range_done ? {1'b0, pair_first(state, part + VPART_W'(1))} : {1'b0, field} + 4'd1;
+      next_part = {1'b0, part} + (range_done ? (VPART_W + 1)'(1) : (VPART_W + 1)'(0));
+    end else if (state.segment) begin
       second_slot = state.paired && (field != state.last_field);
       next_field = {1'b0, field} + (second_slot ? 4'd2 : 4'd1);
       range_done = next_field > {1'b0, state.last_field};
@@ -109,8 +165,7 @@ module lod_gdec_vector
     end
   end
 
-  assign last_bundle = state.illegal || state.unsupported || state.setvl.valid ||
-                       (next_part > {1'b0, state.last_part});
+  assign last_bundle = state.illegal || state.setvl.valid || (next_part > {1'b0, state.last_part});
 
   // Helpers read only the fields of a part
   /* verilator lint_off UNUSEDSIGNAL */
@@ -131,13 +186,19 @@ module lod_gdec_vector
     result.attr = crack.attr;
     result.attr.part = number;
     result.attr.source = source;
+    // A segment part's data adds its field, a pairwise part reads source register SRC
     result.rd = part_register(crack.rd, number) + field_offset(source, crack.field_shift);
+    result.rs3 = part_register(crack.rs3, number) + field_offset(source, crack.field_shift);
+    result.rs2 = part_register(crack.rs2, number);
+    if (crack.pairs != PAIR_NONE) begin
+      result.rd = part_register(crack.rd, number);
+      result.rs3 = part_register(crack.rs3, number);
+      result.rs2 = crack.rs2.base + 5'(source);
+    end
     result.rd_type = crack.rd.kind;
     result.rs1 = part_register(crack.rs1, number);
     result.rs1_type = crack.rs1.kind;
-    result.rs2 = part_register(crack.rs2, number);
     result.rs2_type = crack.rs2.kind;
-    result.rs3 = part_register(crack.rs3, number) + field_offset(source, crack.field_shift);
     result.rs3_type = crack.rs3.kind;
     return result;
   endfunction
@@ -145,13 +206,12 @@ module lod_gdec_vector
 
   logic parts_valid;
 
-  assign parts_valid = busy && !state.illegal && !state.unsupported && !state.setvl.valid;
+  assign parts_valid = busy && !state.illegal && !state.setvl.valid;
   assign bundle_valid = busy;
 
   always_comb begin
     bundle = '0;
     bundle.illegal = state.illegal;
-    bundle.unsupported = state.unsupported;
     bundle.memory = state.memory;
     bundle.last = last_bundle;
     bundle.setvl = state.setvl;

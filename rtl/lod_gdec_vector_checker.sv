@@ -46,7 +46,7 @@ module lod_gdec_vector_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
     bundle_valid && !bundle_last |-> !instr_ready);
 
-  // An illegal, set-length or uncracked bundle is alone and has no parts
+  // An illegal or set-length bundle is alone and has no parts
   assert property (@(posedge clk) disable iff (!rst_n)
     bundle_valid && bundle_alone |-> bundle_last && (slot_valid == 2'b00));
 
@@ -82,7 +82,7 @@ bind lod_gdec_vector lod_gdec_vector_checker u_gdec_vector_checker (
   .bundle_valid(bundle_valid),
   .bundle_ready(bundle_ready),
   .bundle_last(bundle.last),
-  .bundle_alone(bundle.illegal || bundle.unsupported || bundle.setvl.valid),
+  .bundle_alone(bundle.illegal || bundle.setvl.valid),
   .slot_valid({bundle.slot[1].valid, bundle.slot[0].valid}),
   .slot0_part(bundle.slot[0].attr.part),
   .slot1_part(bundle.slot[1].attr.part),

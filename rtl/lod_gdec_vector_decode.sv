@@ -741,9 +741,26 @@ module lod_gdec_vector_decode
     crack.paired = pair_parts;
     crack.store = is_store;
     crack.segment = segment;
-    crack.unsupported = !illegal && is_arith && (kind == VK_GATHER || kind == VK_GATHER16 ||
-                                                 kind == VK_SLIDE_UP || kind == VK_SLIDE_DOWN ||
-                                                 kind == VK_COMPRESS);
+
+    // Pairwise permutations
+    crack.pairs = PAIR_NONE;
+    if (is_arith) begin
+      unique case (kind)
+        VK_SLIDE_UP:
+          crack.pairs = (funct3 == OPIVI) ? PAIR_UP_IMMEDIATE :
+                        (funct3 == OPIVX) ? PAIR_UP : PAIR_UP_ONE;
+        VK_SLIDE_DOWN:
+          crack.pairs = (funct3 == OPIVI) ? PAIR_DOWN_IMMEDIATE :
+                        (funct3 == OPIVX) ? PAIR_DOWN : PAIR_DOWN_ONE;
+        VK_GATHER, VK_GATHER16: crack.pairs = PAIR_ALL;
+        VK_COMPRESS: crack.pairs = PAIR_DOWN;
+        default: crack.pairs = PAIR_NONE;
+      endcase
+    end
+    crack.pairs_single = (funct3 == OPIVI);
+    crack.last_source = VPART_W'(source_a_regs - 4'd1);
+    crack.offset_registers = 4'(vs1 >> element_shift);
+    crack.offset_partial = |(vs1 & ((5'd1 << element_shift) - 5'd1));
     crack.setvl.valid = is_config && !illegal;
     crack.setvl.from_register = instr[31] && !instr[30];
     crack.setvl.vtype = config_supported ? vtype_t'({1'b0, config_vtype[7:0]}) :

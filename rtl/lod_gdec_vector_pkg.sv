@@ -30,17 +30,30 @@ package lod_gdec_vector_pkg;
 
   // One bundle of the vector front. memory selects LS0/LS1 for the slots, and
   // V0/V1 otherwise. last marks the bundle that takes the instruction out of
-  // the buffer (guest_count = 1). unsupported is a legal instruction whose
-  // parts this front does not crack (the pairwise permutations).
+  // the buffer (guest_count = 1).
   typedef struct packed {
     logic                       illegal;
-    logic                       unsupported;
     logic                       memory;
     logic                       last;
     vec_setvl_t                 setvl;
     vec_part_t [VEC_SLOTS-1:0]  slot;
     vec_bundle_t                vec;
   } vec_front_bundle_t;
+
+  // Source registers of a pairwise part for destination d: from 0 or d, to d
+  // or the last, one below or above d (vslide1up, vslide1down), every source
+  // (vrgather), those an immediate offset reaches, or the one register that
+  // holds the immediate's element (vrgather.vi)
+  typedef enum logic [2:0] {
+    PAIR_NONE,
+    PAIR_UP,
+    PAIR_DOWN,
+    PAIR_UP_ONE,
+    PAIR_DOWN_ONE,
+    PAIR_ALL,
+    PAIR_UP_IMMEDIATE,
+    PAIR_DOWN_IMMEDIATE
+  } vpair_e;
 
   // Operand of the crack state: the part's register is base + (part >> shift),
   // plus the field's offset for the data of a segment access
@@ -53,7 +66,6 @@ package lod_gdec_vector_pkg;
   // Crack state of one instruction, registered at capture
   typedef struct packed {
     logic                 illegal;
-    logic                 unsupported;
     logic                 memory;
     logic                 store;
     logic                 paired;
@@ -65,6 +77,11 @@ package lod_gdec_vector_pkg;
     logic [2:0]           element_shift;
     logic [2:0]           last_field;
     logic [1:0]           field_shift;
+    vpair_e               pairs;
+    logic                 pairs_single;
+    logic [VPART_W-1:0]   last_source;
+    logic [3:0]           offset_registers;
+    logic                 offset_partial;
     vec_operand_t         rd;
     vec_operand_t         rs1;
     vec_operand_t         rs2;

@@ -75,7 +75,6 @@ module lod_gdec_vector_tb;
   int                   checked_cases;
   int                   illegal_cases;
   int                   cracked_cases;
-  int                   unsupported_cases;
   int                   next_case;
   int                   reset_case;
 
@@ -249,13 +248,7 @@ module lod_gdec_vector_tb;
       return;
     end
     if (!item.crack) begin
-      if (!bundle.unsupported || !bundle.last)
-        fail($sformatf("%s: expected the unsupported flag", name));
-      if (bundle_index == 0) unsupported_cases++;
-      return;
-    end
-    if (bundle.unsupported) begin
-      fail($sformatf("%s: unsupported flag on a cracked instruction", name));
+      fail($sformatf("%s: the model gives no parts", name));
       return;
     end
     if (bundle_index >= item.bundle_count) begin
@@ -320,7 +313,6 @@ module lod_gdec_vector_tb;
     checked_cases = 0;
     illegal_cases = 0;
     cracked_cases = 0;
-    unsupported_cases = 0;
     bundle_index = 0;
     flush = 1'b0;
     instr_valid = 1'b0;
@@ -342,8 +334,8 @@ module lod_gdec_vector_tb;
 
     wait (next_case >= cases.size() && taken.size() == 0);
     repeat (4) @(posedge clk);
-    $display("%0d cases offered, %0d completed: %0d illegal, %0d cracked in %0d bundles, %0d uncracked",
-             cases.size(), checked_cases, illegal_cases, cracked_cases, checked_bundles, unsupported_cases);
+    $display("%0d cases offered, %0d completed: %0d illegal, %0d cracked in %0d bundles", cases.size(),
+             checked_cases, illegal_cases, cracked_cases, checked_bundles);
     if (checked_cases < cases.size() - 2) fail("cases lost");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);

@@ -83,7 +83,6 @@ class Decoded:
         self.kind = None  # 'setvl', 'arith', 'mem'
         self.illegal = False
         self.reason = ''
-        self.crack = True  # parts are cracked (not pairwise or segment)
         self.stop = False
         self.vtype_new = None
         self.avl = 0
@@ -449,7 +448,7 @@ def arith_info(result, instr, funct3, funct6, vm, vd, vs1, vs2, sew, lmul8, fs_o
             info['pipe'] = 'alone'
         if kind in ('gather', 'gather16', 'slideup', 'slidedown', 'slide1up', 'slide1down', 'compress'):
             info['pipe'] = 'alone0'
-            result.crack = False
+            info['pairwise'] = True
         if kind in ('gather', 'gather16', 'slideup', 'slide1up', 'compress'):
             info['no_overlap'] = groups
         if kind == 'compress' and not vm:
@@ -604,10 +603,11 @@ def check_groups(result, info, vm):
 
 def crack(result, info, instr, vtype, vstart, sew, lmul8):
     """Parts in issue order, grouped into bundles."""
-    if not result.crack:
-        return
     if info.get('segment'):
         crack_segment(result, info, instr, vstart, sew, lmul8)
+        return
+    if info.get('pairwise'):
+        crack_pairwise(result, info, instr, sew, lmul8)
         return
     parts = info['parts']
     width = info['width']
@@ -629,6 +629,52 @@ def crack(result, info, instr, vtype, vstart, sew, lmul8):
         vstart_next = 0 if last or result.kind != 'mem' else next_part * elements
         result.bundles.append({'slots': slots, 'vstart_next': vstart_next, 'later_part': number > 0,
                                'last': last, 'range_last': False, 'defer_commit': False})
+
+
+def pair_sources(kind, funct3, d, last, sources, offset, per_register):
+    """Source registers of destination part d, from the cracking table."""
+    quotient, remainder = divmod(offset, per_register)
+    if kind == 'slideup' and funct3 == OPIVX:
+        return list(range(0, d + 1))
+    if kind in ('slidedown', 'compress') and funct3 != OPIVI:
+        return list(range(d, last + 1))
+    if kind == 'slide1up':
+        return [s for s in (d - 1, d) if s >= 0]
+    if kind == 'slide1down':
+        return [s for s in (d, d + 1) if s <= last]
+    if kind == 'slideup':
+        reached = [s for s in (d - quotient - 1 if remainder else -1, d - quotient) if s >= 0]
+        return reached or [d]
+    if kind == 'slidedown':
+        reached = [s for s in (d + quotient, d + quotient + 1 if remainder else last + 1) if s <= last]
+        return reached or [d]
+    if funct3 == OPIVI:
+        return [min(quotient, sources - 1)]
+    return list(range(sources))
+
+
+def crack_pairwise(result, info, instr, sew, lmul8):
+    """One part alone per destination part and source register, by destination, then source."""
+    funct3 = field(instr, 14, 12)
+    parts = info['parts']
+    width = info['width']
+    sources = max(1, lmul8 // 8)
+    offset = field(instr, 19, 15)
+    vs1, vs2 = field(instr, 19, 15), field(instr, 24, 20)
+    dest = info['dest']
+    index = info.get('vs1_group')
+    for d in range(parts):
+        for source in pair_sources(info['kind'], funct3, d, parts - 1, sources, offset, 128 // sew):
+            rd = group_register(dest, d, width)
+            rs1 = vs1
+            if info['rs1_type'] == RT_VEC and index is not None:
+                rs1 = group_register(index, d, width)
+            slot = {'part': d, 'src': source, 'rd': rd, 'rd_type': RT_VEC, 'rs1': rs1,
+                    'rs1_type': info['rs1_type'], 'rs2': vs2 + source, 'rs2_type': RT_VEC, 'rs3': rd,
+                    'rs3_type': RT_VEC}
+            result.bundles.append({'slots': [slot], 'vstart_next': 0, 'later_part': bool(result.bundles),
+                                   'last': False, 'range_last': False, 'defer_commit': False})
+    result.bundles[-1]['last'] = True
 
 
 def crack_segment(result, info, instr, vstart, sew, lmul8):

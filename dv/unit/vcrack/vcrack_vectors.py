@@ -145,6 +145,15 @@ DIRECTED = [
     op_v(0x0C, 1, 8, 16, 0, 24),      # vrgather.vv
     op_v(0x0E, 1, 8, 11, 4, 24),      # vslideup.vx
     op_v(0x17, 1, 8, 16, 2, 24),      # vcompress.vm
+    op_v(0x0F, 1, 8, 5, 3, 24),       # vslidedown.vi by 5
+    op_v(0x0F, 1, 8, 20, 3, 24),      # vslidedown.vi by 20
+    op_v(0x0E, 1, 8, 19, 3, 24),      # vslideup.vi by 19
+    op_v(0x0F, 1, 8, 11, 4, 24),      # vslidedown.vx
+    op_v(0x0E, 1, 8, 11, 6, 24),      # vslide1up.vx
+    op_v(0x0F, 1, 8, 1, 5, 24),       # vfslide1down.vf
+    op_v(0x0C, 1, 8, 9, 3, 24),       # vrgather.vi by 9
+    op_v(0x0E, 1, 8, 16, 0, 24),      # vrgatherei16.vv
+    op_v(0x0C, 1, 8, 11, 4, 24),      # vrgather.vx
     mem(False, 0, 0, 0, 1, 0, 10, 6, 8),      # vle32.v
     mem(False, 0, 0, 0, 0, 0, 10, 7, 8),      # vle64.v masked
     mem(True, 0, 0, 0, 1, 0, 10, 0, 8),       # vse8.v
@@ -184,6 +193,13 @@ def check_examples():
     assert [slot['rs2'] for bundle in indexed.bundles for slot in bundle['slots']] == list(range(8, 16))
     eight = model.decode(mem(True, 7, 0, 0, 1, 0, 10, 0, 0), E8M1, 0, 0, 0, 0)
     assert len(eight.bundles) == 32 and sum(bundle['range_last'] for bundle in eight.bundles) == 8
+    gather = model.decode(op_v(0x0C, 1, 8, 16, 0, 24), (2 << 3) | 3, 0, 0, 0, 0)
+    assert len(gather.bundles) == 64
+    slide = model.decode(op_v(0x0E, 1, 8, 11, 4, 24), E32M4, 0, 0, 0, 0)
+    assert [(b['slots'][0]['part'], b['slots'][0]['src']) for b in slide.bundles] == \
+        [(0, 0), (1, 0), (1, 1), (2, 0), (2, 1), (2, 2), (3, 0), (3, 1), (3, 2), (3, 3)]
+    slide1 = model.decode(op_v(0x0F, 1, 8, 11, 6, 24), E32M4, 0, 0, 0, 0)
+    assert len(slide1.bundles) == 7
     two = model.decode(mem(True, 1, 0, 0, 1, 0, 10, 0, 8), E8M4, 0, 0, 0, 0)
     assert [b['slots'][0]['rd'] for b in two.bundles] == [8, 8, 9, 9, 10, 10, 11, 11]
     assert [b['slots'][1]['rd'] for b in two.bundles] == [12, 12, 13, 13, 14, 14, 15, 15]
@@ -317,7 +333,7 @@ def write_vectors(cases, causes, path):
                       f'vs_off {vs_off} fs_off {fs_off} frm {frm}: reference {illegal}, model '
                       f'{int(result.illegal)} {result.reason}')
             kind = {'setvl': 0, 'arith': 1, 'mem': 2}[result.kind]
-            crack = int(result.crack and not result.illegal and result.kind != 'setvl')
+            crack = int(not result.illegal and result.kind != 'setvl')
             vtype_after = vtype
             if result.kind == 'setvl' and result.vtype_new is not None:
                 vtype_after = result.vtype_new
