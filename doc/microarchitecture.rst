@@ -1779,8 +1779,9 @@ instruction's bundles one a cycle. It is built in two steps:
 * ``lod_gdec_vector_decode`` classifies the instruction, gives each register
   operand its EEW and EMUL, and checks every illegal case of the interface
   specification in one combinational pass. It also lays out the parts: their
-  number, the first part (for a restarted access), whether they pair, and for
-  each operand a base register and a shift.
+  number, the first part (for a restarted access), whether they pair, the
+  fields of a segment access or the source rule of a pairwise permutation, and
+  for each operand a base register and a shift.
 * ``lod_gdec_vector`` registers that result as the crack state when it takes
   the instruction, and a part counter then steps through the parts. The
   register of an operand in part ``p`` is ``base + (p >> shift)``, where the
@@ -1857,10 +1858,15 @@ of the range. ``vsseg2e8.v v8, (a0)`` at ``e8,m4``, for example, has eight
 ranges of eight segments, and its bundles pair ``v8`` with ``v12`` twice, then
 ``v9`` with ``v13`` twice, and so on.
 
-The front does not yet crack the pairwise permutations (``vrgather``,
-``vrgatherei16``, the slides and ``vcompress``). It checks their legality like
-any other instruction and gives one bundle with ``unsupported`` set, and no
-parts.
+A pairwise permutation (the slides, ``vrgather``, ``vrgatherei16`` and
+``vcompress``) uses the field counter for its source register. For destination
+part ``d`` the counter runs from the first to the last source register that
+the cracking table gives for ``d``, one part alone in ``FP0`` per bundle, and
+``rs2`` is ``vs2 + SRC``. For the immediate forms the decode step keeps the
+offset in whole registers and whether a part register remains, so the first
+and last source of each ``d`` are a small add and compare on the counter.
+``vslideup.vx v24, v8, a1`` at ``e32,m4``, for example, gives ten parts:
+``(0, 0)``, ``(1, 0)``, ``(1, 1)``, ``(2, 0)`` and so on to ``(3, 3)``.
 
 Issue, vl and the reduction carry
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -3092,7 +3092,7 @@ addressing mode, and set-length instructions), each with a random ``vtype``
 (every SEW and LMUL, fractional ones included, with random ``vta`` and ``vma``,
 and unsupported values that set ``vill``), a ``vstart`` of 0 or 1 to 127,
 ``VS`` Off in one case of 16, ``FS`` Off in one of 25 and a reserved ``frm`` in
-one of 33. The first seed adds a directed list of 57 instructions, each at
+one of 33. The first seed adds a directed list of 66 instructions, each at
 every supported ``vtype`` and at ``vill``, with ``vstart`` 0 and 6, and once
 each with ``VS`` Off, ``FS`` Off and ``frm = 5``.
 
@@ -3107,7 +3107,10 @@ The outcome is cached in ``build/unit/vcrack`` under a hash of the case list.
 Before it writes the cases, the script checks the model against the worked
 examples of the microarchitecture description and the native code contract
 (the restarted ``vle32.v``, ``vwadd.vv`` at ``e32,m2``, ``vmslt.vv`` at ``m4``,
-``vluxei64.v`` at ``e8,m1``, ``vsseg8e8.v`` and ``vsseg2e8.v`` at ``m4``).
+``vluxei64.v`` at ``e8,m1``, ``vsseg8e8.v`` and ``vsseg2e8.v`` at ``m4``),
+and against the part counts of the cracking table for ``vrgather.vv`` at
+``m8`` (64), ``vslideup.vx`` at ``m4`` (10) and ``vslide1down.vx`` at ``m4``
+(7).
 
 The parts of a legal instruction come from a small reference model
 (``vcrack_model.py``) written from the cracking table of the microarchitecture
@@ -3123,8 +3126,7 @@ every case with the reference, the set-length bundle, the ``vtype_write``,
 every bundle: the number of bundles, the slots used, each part's number and
 field, registers and register types, the ``vm``, ``funct6``, ``funct3`` and ``vstart``
 fields, ``vstart_next``, ``later_part``, ``range_last``, ``defer_commit`` and
-``vtype_after``. An instruction the
-front does not crack must give one bundle with ``unsupported`` set. Halfway
+``vtype_after``. Halfway
 through, ``rst_n`` is asserted for one cycle in mid-traffic, the case in
 flight is dropped, and the next case is offered in the first cycle after reset.
 
@@ -3135,31 +3137,26 @@ flight is dropped, and the next case is offered in the first cycle after reset.
      - Cases
      - Illegal
      - Cracked (bundles)
-     - Not cracked
    * - ``unit-vcrack-s1``
-     - 6,793
-     - 4,064
-     - 2,336 (4,876)
-     - 124
+     - 7,234
+     - 4,314
+     - 2,654 (7,226)
    * - ``unit-vcrack-s2``
      - 4,000
      - 2,621
-     - 1,082 (1,813)
-     - 43
+     - 1,125 (1,896)
    * - ``unit-vcrack-s3``
      - 4,000
      - 2,644
-     - 1,071 (1,746)
-     - 36
+     - 1,107 (1,879)
 
 One case of each run is dropped by the reset, so the illegal count the bench
-reports can be one lower. The cracked cases include 381 segment accesses, 204
-of them stores. The model agrees with the reference simulator on all 14,793
+reports can be one lower. The cracked cases include 381 segment accesses, 203
+of them stores. The model agrees with the reference simulator on all 15,234
 cases. Two changes
 to the model were needed for that, and both are now in the interface
 specification: a masked ``vmsbf``, ``vmsif`` or ``vmsof`` into ``v0`` is
 reserved, and whole-register loads and stores are legal while ``vill`` is set.
-The pairwise permutations are checked for legality only.
 
 Running the tests
 ^^^^^^^^^^^^^^^^^
@@ -3242,9 +3239,7 @@ The benches leave some behaviour to the top-level tests or to later work.
 * The reference model has no address translation, no FP flags and no FP
   operations beyond those listed above, and it does not run firmware
   operations or runahead.
-* The vector front bench does not check the cracking of the pairwise
-  permutations, which the front does not do yet, nor
-  ``flush``, and it feeds no ``vtype_write`` back into the next case's
+* The vector front bench does not check ``flush``, and it feeds no ``vtype_write`` back into the next case's
   ``vtype``.
 * All three benches also build and run in Verilator 5.052, which was tried by
   hand. The make targets run them in the simulator only. The decoder bench's
