@@ -1627,7 +1627,8 @@ reads ``vl`` and, when it is masked or uses ``v0`` as an operand, ``v0``.
      - ``vs2`` register ``s``, the offset, old ``vd`` register ``d``; by ``d``,
        then by ``s``
    * - ``vslideup``, ``vslidedown`` ``.vi``
-     - the pairs the immediate reaches, at most 2 per ``d``
+     - the pairs the immediate reaches, at most 2 per ``d``, and ``(d, d)``
+       for a ``d`` that no source register reaches
      - V0, alone
      - as above
    * - ``vslide1up``, ``vslide1down``, ``vfslide1up``, ``vfslide1down``
@@ -1636,18 +1637,21 @@ reads ``vl`` and, when it is masked or uses ``v0`` as an operand, ``v0``.
      - as above; the part ``(d, d)`` holding element 0 (up) or element
        ``vl - 1`` (down) also inserts the scalar
    * - ``vrgather.vv``, ``vrgatherei16.vv``, ``vrgather.vx``
-     - one per destination part and source register: L × LMUL
+     - one per destination part and source register: L × LMUL (a fractional
+       LMUL counts as 1), by part, then by ``s``
      - V0, alone
      - the index part (``vs1`` or the scalar), ``vs2`` register ``s``, old
        ``vd`` register of the part
    * - ``vrgather.vi``
      - L
      - V0, alone
-     - the one source register that holds the immediate's element
+     - the one source register that holds the immediate's element, or the
+       last register of ``vs2`` when the immediate lies past the group
    * - ``vcompress.vm``
      - pairs ``s ≥ d``: L(L+1)/2
      - V0, alone
-     - ``vs1`` (the mask), ``vs2`` register ``s``, old ``vd`` register ``d``
+     - ``vs1`` (the mask), ``vs2`` register ``s``, old ``vd`` register ``d``;
+       by ``d``, then by ``s``
    * - ``vmv1r.v`` to ``vmv8r.v``
      - 1, 2, 4, 8
      - V0, alone

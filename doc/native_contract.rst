@@ -459,7 +459,8 @@ register (``SRC`` the source register).
 
 A segment store has smaller ranges, so that the stores of one range fit in
 half the store buffer: ``N`` is the largest power of two that is at most
-``16 / NF`` and at most ``128 / EEW``. ``vsseg8e8.v`` therefore has eight
+``16 / NF`` and at most ``128 / W`` (for an indexed store ``W`` is the wider of
+the data and index EEW). ``vsseg8e8.v`` therefore has eight
 ranges of two segments, and ``vsseg2e8.v`` at ``m4`` has two ranges of eight in
 each of its four registers. Because NF × EMUL is at most 8, no field has more
 than eight ranges (design review, row V13).
