@@ -1818,7 +1818,7 @@ gives the last bundle, so a one-part instruction takes one cycle.
      - the instruction is a vector instruction
    * - ``instr_ready``
      - out
-     - the instruction is taken this cycle when it is valid and vector
+     - the instruction is taken this cycle when it is valid and vector (never during ``flush``)
    * - ``vtype_write``, ``vtype_new``
      - out
      - a ``vsetvli`` or ``vsetivli`` was taken, with its new ``vtype`` (``vill`` alone when unsupported)

@@ -3126,32 +3126,42 @@ every case with the reference, the set-length bundle, the ``vtype_write``,
 every bundle: the number of bundles, the slots used, each part's number and
 field, registers and register types, the ``vm``, ``funct6``, ``funct3`` and ``vstart``
 fields, ``vstart_next``, ``later_part``, ``range_last``, ``defer_commit`` and
-``vtype_after``. Halfway
-through, ``rst_n`` is asserted for one cycle in mid-traffic, the case in
-flight is dropped, and the next case is offered in the first cycle after reset.
+``vtype_after``. ``flush`` is asserted in one cycle of 300 at random, which
+drops the case in flight, and no instruction may be taken in that cycle.
+Halfway through, ``rst_n`` is asserted for one cycle in mid-traffic, the case
+in flight is dropped, and the next case is offered in the first cycle after
+reset.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Cases
-     - Illegal
-     - Cracked (bundles)
+     - Illegal in the reference
+     - Checked illegal
+     - Checked cracked (bundles)
+     - Dropped
    * - ``unit-vcrack-s1``
      - 7,234
      - 4,314
-     - 2,654 (7,226)
+     - 4,292
+     - 2,642 (7,040)
+     - 47
    * - ``unit-vcrack-s2``
      - 4,000
      - 2,621
-     - 1,125 (1,896)
+     - 2,607
+     - 1,120 (1,863)
+     - 23
    * - ``unit-vcrack-s3``
      - 4,000
      - 2,644
-     - 1,107 (1,879)
+     - 2,631
+     - 1,100 (1,853)
+     - 29
 
-One case of each run is dropped by the reset, so the illegal count the bench
-reports can be one lower. The cracked cases include 381 segment accesses, 203
+A dropped case is one that a flush or the reset removed in flight, so the bench
+checks no bundle of it. The cracked cases include 381 segment accesses, 203
 of them stores. The model agrees with the reference simulator on all 15,234
 cases. Two changes
 to the model were needed for that, and both are now in the interface
@@ -3239,8 +3249,9 @@ The benches leave some behaviour to the top-level tests or to later work.
 * The reference model has no address translation, no FP flags and no FP
   operations beyond those listed above, and it does not run firmware
   operations or runahead.
-* The vector front bench does not check ``flush``, and it feeds no ``vtype_write`` back into the next case's
-  ``vtype``.
+* The vector front bench feeds no ``vtype_write`` back into the next case's
+  ``vtype``, so a set-length instruction followed by a dependent one is left
+  to the top-level tests once the front is integrated.
 * All three benches also build and run in Verilator 5.052, which was tried by
   hand. The make targets run them in the simulator only. The decoder bench's
   seeding was changed after the last Verilator run and has been run in the

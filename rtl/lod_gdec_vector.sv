@@ -58,8 +58,8 @@ module lod_gdec_vector
 
   // Take an instruction when idle or with the last bundle
   assign step = busy && bundle_ready;
-  assign instr_ready = !busy || (step && last_bundle);
-  assign take = instr_valid && instr_vector && instr_ready && !flush;
+  assign instr_ready = (!busy || (step && last_bundle)) && !flush;
+  assign take = instr_valid && instr_vector && instr_ready;
 
   // Decoder vtype and vstart updates at capture
   assign vtype_write = take && decoded.setvl.valid && !decoded.setvl.from_register;
@@ -84,7 +84,7 @@ module lod_gdec_vector
       busy <= 1'b1;
       state <= decoded;
       part <= decoded.start_part;
-      field <= pair_first(decoded, decoded.start_part);
+      field <= decoded.first_source;
       first_bundle <= 1'b1;
     end else if (step) begin
       busy <= !last_bundle;

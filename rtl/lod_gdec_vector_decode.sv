@@ -657,6 +657,18 @@ module lod_gdec_vector_decode
   end
 
 
+  // Immediate offset of a slide or vrgather.vi in whole source registers, taken
+  // from vtype alone to keep it off the decode path (the widest EEW is SEW)
+  logic [3:0]          offset_registers;
+  logic                offset_partial;
+  logic [2:0]          offset_shift;
+  logic [2:0]          lmul_last;
+
+  assign offset_shift = 3'd4 - {1'b0, vtype.vsew[1:0]};
+  assign offset_registers = 4'(vs1 >> offset_shift);
+  assign offset_partial = |(vs1 & ((5'd1 << offset_shift) - 5'd1));
+  assign lmul_last = vtype.vlmul[2] ? 3'd0 : 3'((4'd1 << vtype.vlmul[1:0]) - 4'd1);
+
   // Crack state
   logic                illegal;
   logic                config_reserved;
@@ -758,9 +770,14 @@ module lod_gdec_vector_decode
       endcase
     end
     crack.pairs_single = (funct3 == OPIVI);
-    crack.last_source = VPART_W'(source_a_regs - 4'd1);
-    crack.offset_registers = 4'(vs1 >> element_shift);
-    crack.offset_partial = |(vs1 & ((5'd1 << element_shift) - 5'd1));
+    crack.last_source = lmul_last;
+    crack.offset_registers = offset_registers;
+    crack.offset_partial = offset_partial;
+    crack.first_source = 3'd0;
+    if (crack.pairs == PAIR_ALL && crack.pairs_single)
+      crack.first_source = (offset_registers > {1'b0, lmul_last}) ? lmul_last : offset_registers[2:0];
+    if (crack.pairs == PAIR_DOWN_IMMEDIATE && offset_registers <= {1'b0, lmul_last})
+      crack.first_source = offset_registers[2:0];
     crack.setvl.valid = is_config && !illegal;
     crack.setvl.from_register = instr[31] && !instr[30];
     crack.setvl.vtype = config_supported ? vtype_t'({1'b0, config_vtype[7:0]}) :

@@ -80,6 +80,7 @@ package lod_gdec_vector_pkg;
     vpair_e               pairs;
     logic                 pairs_single;
     logic [VPART_W-1:0]   last_source;
+    logic [2:0]           first_source;
     logic [3:0]           offset_registers;
     logic                 offset_partial;
     vec_operand_t         rd;

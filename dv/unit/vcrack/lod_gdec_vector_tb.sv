@@ -4,7 +4,8 @@
 // VS and FS state and frm. Legality comes from the reference simulator and the
 // bundles of a legal instruction from the Python cracking model. The driver
 // offers the cases back to back, and the monitor takes the bundles under
-// random backpressure. A reset in mid-traffic drops the case in flight.
+// random backpressure. A flush every few hundred cycles, and one reset in
+// mid-traffic, drop the case in flight.
 module lod_gdec_vector_tb;
   import lod_pkg::*;
   import lod_gdec_vector_pkg::*;
@@ -77,6 +78,7 @@ module lod_gdec_vector_tb;
   int                   cracked_cases;
   int                   next_case;
   int                   reset_case;
+  int                   flushed_cases;
 
   lod_gdec_vector dut (
     .clk(clk),
@@ -168,6 +170,8 @@ module lod_gdec_vector_tb;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       instr_valid <= 1'b0;
+    end else if (flush) begin
+      // The case offered in a flush cycle is not taken, and is offered again
     end else if (next_case < cases.size()) begin
       if (instr_valid && instr_ready && instr_vector) begin
         // Capture outputs of the case taken in this cycle
@@ -206,7 +210,11 @@ module lod_gdec_vector_tb;
   int bundle_index;
 
   always @(posedge clk) begin
-    if (rst_n && bundle_valid && bundle_ready) begin
+    if (rst_n && flush) begin
+      flushed_cases += taken.size();
+      taken.delete();
+      bundle_index = 0;
+    end else if (rst_n && bundle_valid && bundle_ready) begin
       if (taken.size() == 0) begin
         fail("bundle with no case taken");
       end else begin
@@ -297,8 +305,16 @@ module lod_gdec_vector_tb;
     if (bundle_index == 0) cracked_cases++;
   endtask
 
-  // Random backpressure
-  always @(posedge clk) bundle_ready <= ($urandom_range(0, 3) != 0);
+  // Random backpressure and flushes
+  always @(posedge clk) begin
+    bundle_ready <= ($urandom_range(0, 3) != 0);
+    flush <= ($urandom_range(0, 299) == 0);
+  end
+
+  // No instruction is taken during a flush
+  always @(posedge clk) begin
+    if (rst_n && flush && instr_ready) fail("instr_ready during a flush");
+  end
 
   initial begin
     string path;
@@ -315,6 +331,7 @@ module lod_gdec_vector_tb;
     cracked_cases = 0;
     bundle_index = 0;
     flush = 1'b0;
+    flushed_cases = 0;
     instr_valid = 1'b0;
     bundle_ready = 1'b0;
     rst_n = 1'b0;
@@ -334,9 +351,10 @@ module lod_gdec_vector_tb;
 
     wait (next_case >= cases.size() && taken.size() == 0);
     repeat (4) @(posedge clk);
-    $display("%0d cases offered, %0d completed: %0d illegal, %0d cracked in %0d bundles", cases.size(),
-             checked_cases, illegal_cases, cracked_cases, checked_bundles);
-    if (checked_cases < cases.size() - 2) fail("cases lost");
+    $display("%0d cases offered, %0d completed: %0d illegal, %0d cracked in %0d bundles, %0d flushed",
+             cases.size(), checked_cases, illegal_cases, cracked_cases, checked_bundles, flushed_cases);
+    if (checked_cases + flushed_cases < cases.size() - 1) fail("cases lost");
+    if (flushed_cases == 0) fail("no case was flushed");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
