@@ -74,3 +74,13 @@ synth-units:
 	  fi; \
 	done; \
 	exit $$status
+
+# The guest decoder's vector front alone, until lod_gdec instantiates it
+SYN_GDEC_VECTOR_SOURCES = rtl/lod_pkg.sv rtl/lod_gdec_vector_pkg.sv rtl/lod_gdec_vector_decode.sv \
+  rtl/lod_gdec_vector.sv
+
+.PHONY: synth-gdec-vector
+synth-gdec-vector:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(call syn_run,lod_gdec_vector,$(SYN_BUILD)/gdec_vector,$(ROOT)/syn/lod_unit.sdc,$(SYN_GDEC_VECTOR_SOURCES))
+	@cat $(SYN_BUILD)/gdec_vector/summary.txt
