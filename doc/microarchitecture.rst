@@ -1797,6 +1797,15 @@ the cycles that give its parts hold only the counter, a 5-bit add per operand
 and the ``vstart_next`` shift. The next instruction is taken in the cycle that
 gives the last bundle, so a one-part instruction takes one cycle.
 
+``vtype_write``, ``vstart_clear`` and ``decode_stop`` are combinational from
+``instr`` in the cycle that takes it, so that ``lod_gdec`` updates its copies
+at the end of that cycle and the next instruction, taken one cycle later at
+the earliest, already sees the new ``vtype``. Synthesized alone at the slow
+corner with the unit constraints (``make synth-gdec-vector``), the front has
+1,606 cells and 116 flops and meets 400 MHz with 41 ps of slack. Its longest
+paths run from ``instr`` through the checks to ``vstart_clear`` and into the
+crack state.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 6 72
