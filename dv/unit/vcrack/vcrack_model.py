@@ -420,8 +420,6 @@ def arith_info(result, instr, funct3, funct6, vm, vd, vs1, vs2, sew, lmul8, fs_o
         info['dest'] = Group(vd, sew, 8, True)
         info['single_dest'] = True
         groups = [Group(vs2, sew, lmul8)]
-        if kind in ('wreduction', 'fwreduction') and lmul8 * 2 > 64:
-            pass
         info['pipe'] = 'alone0'
         info['parts'] = max(1, lmul8 // 8)
         info['width'] = sew
@@ -561,7 +559,7 @@ def check_groups(result, info, vm):
         if info['data'].emul8 > 8 and data.base % (data.emul8 // 8):
             result.reject('alignment')
             return
-    if dest is None or info['kind' if 'kind' in info else 'mop'] is None:
+    if dest is None:
         return
     if info.get('scalar_dest') is not None:
         return
@@ -748,7 +746,6 @@ def part_registers(info, instr, part):
                 'rs3': data, 'rs3_type': RT_VEC}
     dest = info['dest']
     sources = info['sources']
-    vs2_group = next((g for g in sources if g.base == field(instr, 24, 20)), None)
     rs2 = field(instr, 24, 20)
     if info['rs2_type'] == RT_VEC and sources:
         rs2 = group_register(sources[0], part, width)
@@ -759,7 +756,6 @@ def part_registers(info, instr, part):
         return {'part': part, 'src': 0, 'rd': vd, 'rd_type': info['scalar_dest'], 'rs1': rs1,
                 'rs1_type': info['rs1_type'], 'rs2': rs2, 'rs2_type': info['rs2_type'], 'rs3': 0,
                 'rs3_type': RT_NONE}
-    del vs2_group
     rd = group_register(dest, part, width)
     if info['reduction']:
         rd = vd
