@@ -1865,9 +1865,11 @@ the fields of one range two at a time, in ``LS0`` and ``LS1``, and then moves
 to the next range, so a bundle never holds fields of two ranges. The data
 register of a part adds ``field << f`` to the operand's register, where ``f``
 is log2 of the registers of one field's group. The bundle with the range's
-last field has ``range_last`` set. For a store, the earlier bundles of the
-range have ``defer_commit`` set, and their ``vstart_next`` is the first segment
-of the range. ``vsseg2e8.v v8, (a0)`` at ``e8,m4``, for example, has eight
+last field has ``range_last`` set. The earlier bundles of a range have
+``vstart_next`` at the range's first segment, and for a store they also have
+``defer_commit`` set. A segment store whose range is shorter than a register
+(``N`` below ``128 / W``) takes its operand shifts from the range's bits
+instead of 128. ``vsseg2e8.v v8, (a0)`` at ``e8,m4``, for example, has eight
 ranges of eight segments, and its bundles pair ``v8`` with ``v12`` twice, then
 ``v9`` with ``v13`` twice, and so on.
 
