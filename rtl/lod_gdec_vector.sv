@@ -94,7 +94,6 @@ module lod_gdec_vector
     end
   end
 
-  // Parts of this bundle
   // First and last source register of a pairwise part for destination d. A
   // destination that no source reaches still gets the part (d, d), so that
   // every destination register is written by some part.
@@ -105,11 +104,7 @@ module lod_gdec_vector
     unique case (crack.pairs)
       PAIR_DOWN, PAIR_DOWN_ONE: return dest;
       PAIR_UP_ONE: return (dest == '0) ? 3'd0 : dest - 3'd1;
-      PAIR_ALL: begin
-        if (!crack.pairs_single) return 3'd0;
-        return ({1'b0, crack.offset_registers} > {2'b00, crack.last_source}) ? crack.last_source :
-                                                                             crack.offset_registers[2:0];
-      end
+      PAIR_ALL: return crack.pairs_single ? crack.first_source : 3'd0;
       PAIR_UP_IMMEDIATE: begin
         low = 6'(dest) - 6'(crack.offset_registers) - 6'(crack.offset_partial);
         if (6'(dest) < 6'(crack.offset_registers)) return dest;
