@@ -124,7 +124,7 @@ test-unit-vcrack: $(UNIT_VCRACK_RUNS)
 
 $(UNIT_VCRACK_RUNS): unit-vcrack-s%:
 	@mkdir -p $(UNIT_RESULTS) $(UNIT_BUILD)/vcrack
-	@{ python3 dv/unit/vcrack/vcrack_vectors.py --seed $* --count $(UNIT_VCRACK_CASES) \
+	@{ python3 -B dv/unit/vcrack/vcrack_vectors.py --seed $* --count $(UNIT_VCRACK_CASES) \
 	    --folder $(UNIT_BUILD)/vcrack --output $(UNIT_BUILD)/vcrack/seed$*.vec && \
 	  $(call sim_run,$(VCRACK_RTL_FILES) dv/unit/vcrack/lod_gdec_vector_tb.sv \
 	    +vectors=$(UNIT_BUILD)/vcrack/seed$*.vec +seed=$*,lod_gdec_vector_tb,$*); \
