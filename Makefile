@@ -9,12 +9,12 @@ JOBS ?= $(shell nproc)
 
 include tools/tools.mk
 
-.PHONY: lint-vpu-fp elab-vpu-fp lint-vpu-int elab-vpu-int
+.PHONY: lint-vpu-fp elab-vpu-fp lint-vpu-int elab-vpu-int lint-gdec-vector elab-gdec-vector
 .PHONY: all lint lint-verilator lint-verilator-core lint-verilator-checkers lint-slang lint-format format test elab model clean coverage
 
 all: lint test elab
 
-lint: lint-verilator lint-slang lint-format lint-vpu-fp lint-vpu-int
+lint: lint-verilator lint-slang lint-format lint-vpu-fp lint-vpu-int lint-gdec-vector
 
 # The design alone and with its checkers, as separate targets so that make -j
 # runs them side by side
@@ -54,6 +54,16 @@ lint-vpu-int:
 	slang --quiet rtl/lod_pkg.sv -f $(VPU_INT_LIST) -f $(VPU_INT_CHECKER_LIST) --top lod_vpu_int_pipe -G HAS_MULTIPLY=1
 	slang --quiet rtl/lod_pkg.sv -f $(VPU_INT_LIST) -f $(VPU_INT_CHECKER_LIST) --top lod_vpu_int_pipe -G HAS_MULTIPLY=0
 
+# The guest decoder's vector front on its own, until lod_gdec instantiates it
+GDEC_VECTOR_FILES := rtl/lod_pkg.sv -f rtl/lod_gdec_vector.f
+
+lint-gdec-vector:
+	verilator --lint-only -Wall rtl/lint_waivers.vlt $(GDEC_VECTOR_FILES) --top-module lod_gdec_vector
+	verilator --lint-only -Wall rtl/lint_waivers.vlt $(GDEC_VECTOR_FILES) rtl/lod_gdec_vector_checker.sv \
+	  --top-module lod_gdec_vector
+	slang --quiet $(GDEC_VECTOR_FILES) --top lod_gdec_vector
+	slang --quiet $(GDEC_VECTOR_FILES) rtl/lod_gdec_vector_checker.sv --top lod_gdec_vector
+
 # Verible layout of every RTL file, with the options in rtl/verible.flags
 RTL_SOURCES := $(wildcard rtl/*.sv)
 
@@ -66,7 +76,7 @@ lint-format:
 format:
 	verible-verilog-format --flagfile=rtl/verible.flags --inplace $(RTL_SOURCES)
 
-elab: elab-vpu-fp elab-vpu-int
+elab: elab-vpu-fp elab-vpu-int elab-gdec-vector
 	$(call elab_check,lod_core,$(CORE_FILES))
 
 elab-vpu-fp:
@@ -78,6 +88,11 @@ elab-vpu-int:
 	@mkdir -p $(BUILD)
 	@printf '%s\n' rtl/lod_pkg.sv $$(cat $(VPU_INT_LIST)) > $(BUILD)/lod_vpu_int_all.f
 	$(call elab_check,lod_vpu_int_pipe,$(BUILD)/lod_vpu_int_all.f)
+
+elab-gdec-vector:
+	@mkdir -p $(BUILD)
+	@printf '%s\n' rtl/lod_pkg.sv $$(cat rtl/lod_gdec_vector.f) > $(BUILD)/lod_gdec_vector_all.f
+	$(call elab_check,lod_gdec_vector,$(BUILD)/lod_gdec_vector_all.f)
 
 include dv/tests.mk
 include dv/unit/unit.mk

@@ -704,9 +704,9 @@ every test in the last column is planned and none is in the suite.
      - data corruption
      - The first part of each destination register writes zero to the body
        elements whose source index is VLMAX or more. Every destination
-       register of a slide down gets a part, ``(d, L - 1)`` where the
-       immediate reaches no source, and ``vrgather.vi`` past VLMAX uses source
-       register 0.
+       register of a slide down gets a part, ``(d, d)`` where the
+       immediate reaches no source, and ``vrgather.vi`` past VLMAX reads the
+       last register of ``vs2``.
      - planned: ``top.vector_slide_gather_range``, slides by amounts across
        VLMAX and gathers with indices at and past VLMAX, every SEW and LMUL,
        against Spike

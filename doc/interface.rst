@@ -1364,7 +1364,7 @@ the first part issues, so no part of an illegal instruction executes.
    * - ``vtype.vill`` set
      - every vector instruction except the set-length instructions and the
        whole-register loads and stores (``vl<n>re<eew>.v``, ``vs<n>r.v``),
-       which do not depend on ``vtype``
+       which do not depend on ``vtype`` (the whole-register moves are illegal)
    * - ``vstart`` not zero
      - every vector instruction except loads, stores and the set-length
        instructions: arithmetic, reductions, mask operations, permutations,
@@ -1398,8 +1398,10 @@ the first part issues, so no part of an illegal instruction executes.
        would pass ``v31``
    * - destination overlapping ``v0``
      - a masked instruction (``vm = 0``) whose destination group holds ``v0``,
-       unless the destination is a mask or the scalar of a reduction (so
-       ``vadc``, ``vsbc``, ``vmerge`` and ``vfmerge`` with ``vd = v0`` too)
+       unless the destination is the scalar of a reduction or a mask other
+       than that of ``vmsbf``, ``vmsif`` and ``vmsof`` (so ``vadc``, ``vsbc``,
+       ``vmerge`` and ``vfmerge`` with ``vd = v0`` too, and a masked
+       ``vmsbf.m v0, v8, v0.t``)
    * - destination overlapping a source of another EEW
      - any overlap, except a narrower destination that lies in the
        lowest-numbered part of the source group, or a narrower source that

@@ -1645,6 +1645,10 @@ reads ``vl`` and, when it is masked or uses ``v0`` as an operand, ``v0``.
      - L
      - V0, alone
      - as above, old ``vd`` as the addend of the multiply-adds
+   * - integer divide and remainder, FP divide, ``vfrdiv``, ``vfsqrt``
+     - L
+     - V0, alone, iterative
+     - as single-width
    * - FP fused multiply-add
      - L
      - V0, V1, paired
@@ -1715,9 +1719,8 @@ reads ``vl`` and, when it is masked or uses ``v0`` as an operand, ``v0``.
      - ``vs2`` register ``s``, the offset, old ``vd`` register ``d``; by ``d``,
        then by ``s``
    * - ``vslideup``, ``vslidedown`` ``.vi``
-     - the pairs the immediate reaches, at most 2 per ``d``; for a ``d`` of a
-       slide down that the immediate reaches from no register, ``(d, L -
-       1)``
+     - the pairs the immediate reaches, at most 2 per ``d``, and ``(d, d)``
+       for a ``d`` that no source register reaches
      - V0, alone
      - as above
    * - ``vslide1up``, ``vslide1down``, ``vfslide1up``, ``vfslide1down``
@@ -1727,19 +1730,21 @@ reads ``vl`` and, when it is masked or uses ``v0`` as an operand, ``v0``.
        in the last part of its destination register (``(d, d)`` up, ``(d, d +
        1)`` down when it exists), and no part takes it from ``vs2``
    * - ``vrgather.vv``, ``vrgatherei16.vv``, ``vrgather.vx``
-     - one per destination part and source register: L × LMUL
+     - one per destination part and source register: L × LMUL (a fractional
+       LMUL counts as 1), by part, then by ``s``
      - V0, alone
      - the index part (``vs1`` or the scalar), ``vs2`` register ``s``, old
        ``vd`` register of the part
    * - ``vrgather.vi``
      - L
      - V0, alone
-     - the one source register that holds the immediate's element, register
-       0 when the immediate is VLMAX or more
+     - the one source register that holds the immediate's element, or the
+       last register of ``vs2`` when the immediate lies past the group
    * - ``vcompress.vm``
      - pairs ``s ≥ d``: L(L+1)/2
      - V0, alone
-     - ``vs1`` (the mask), ``vs2`` register ``s``, old ``vd`` register ``d``
+     - ``vs1`` (the mask), ``vs2`` register ``s``, old ``vd`` register ``d``;
+       by ``d``, then by ``s``
    * - ``vmv1r.v`` to ``vmv8r.v``
      - 1, 2, 4, 8
      - V0, alone
@@ -1891,6 +1896,118 @@ with ``vstart`` still 6. B0 has ``mid_instruction`` set, so an interrupt that
 becomes pending after B0 has retired waits until B1 has retired. If element 9
 faults instead, B0 traps with ``vstart = 9``: part 1 writes elements 6 and 7,
 part 2 writes element 8, and B1 is flushed.
+
+Vector front of the guest decoder
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``lod_gdec_vector`` is the part of D2 that handles V instructions, and
+``lod_gdec`` will instantiate it at integration. It takes one instruction (OP-V,
+or a vector load or store under LOAD-FP or STORE-FP) with the decoder's
+``vtype`` and ``vstart``, ``mstatus.VS`` and the FP state, and gives the
+instruction's bundles one a cycle. It is built in two steps:
+
+* ``lod_gdec_vector_decode`` classifies the instruction, gives each register
+  operand its EEW and EMUL, and checks every illegal case of the interface
+  specification in one combinational pass. It also lays out the parts: their
+  number, the first part (for a restarted access), whether they pair, the
+  fields of a segment access or the source rule of a pairwise permutation, and
+  for each operand a base register and a shift.
+* ``lod_gdec_vector`` registers that result as the crack state when it takes
+  the instruction, and a part counter then steps through the parts. The
+  register of an operand in part ``p`` is ``base + (p >> shift)``, where the
+  shift is log2 of the widest EEW over the operand's own EEW (3 for a register
+  that every part reads whole, such as a mask or the scalar of a reduction).
+
+So the cycle that takes an instruction holds the decode and the checks, and
+the cycles that give its parts hold only the counter, a 5-bit add per operand
+and the ``vstart_next`` shift. The next instruction is taken in the cycle that
+gives the last bundle, so a one-part instruction takes one cycle.
+
+``vtype_write``, ``vstart_clear`` and ``decode_stop`` are combinational from
+``instr`` in the cycle that takes it, so that ``lod_gdec`` updates its copies
+at the end of that cycle and the next instruction, taken one cycle later at
+the earliest, already sees the new ``vtype``. Synthesized alone at the slow
+corner with the unit constraints (``make synth-gdec-vector``), the front has
+1,606 cells and 116 flops and meets 400 MHz with 41 ps of slack. Its longest
+paths run from ``instr`` through the checks to ``vstart_clear`` and into the
+crack state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 72
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``instr``, ``instr_valid``
+     - in
+     - the instruction at the head of the buffer
+   * - ``vtype``, ``vstart``
+     - in
+     - the decoder's copies, as the instruction sees them
+   * - ``vs_off``, ``fs_off``, ``frm``
+     - in
+     - ``csr_vec_cfg.vs_off`` and the FP fields of ``csr_cfg``
+   * - ``instr_vector``
+     - out
+     - the instruction is a vector instruction
+   * - ``instr_ready``
+     - out
+     - the instruction is taken this cycle when it is valid and vector (never during ``flush``)
+   * - ``vtype_write``, ``vtype_new``
+     - out
+     - a ``vsetvli`` or ``vsetivli`` was taken, with its new ``vtype`` (``vill`` alone when unsupported)
+   * - ``vstart_clear``
+     - out
+     - a legal vector instruction was taken, so the decoder's ``vstart`` becomes 0
+   * - ``decode_stop``
+     - out
+     - a ``vsetvl`` was taken, and decoding waits for its retirement
+   * - ``bundle``, ``bundle_valid``, ``bundle_ready``
+     - out, out, in
+     - one bundle (``vec_front_bundle_t``), held until taken
+   * - ``flush``
+     - in
+     - drops the instruction being cracked
+
+A bundle holds up to two parts (``vec_part_t``), each with its ``vec_attr_t``,
+its own ``rd``, ``rs1``, ``rs2`` and ``rs3`` and their register types, and
+``memory`` selects ``LS0`` and ``LS1`` for the two slots instead of ``FP0`` and
+``FP1``. Its ``vec`` field is the ``vec_bundle_t`` of section "Guest
+decoder", and ``last`` marks the bundle with ``guest_count = 1``. An illegal
+instruction gives one bundle with ``illegal`` set and no part. A set-length
+instruction gives one bundle whose ``setvl`` field names the AVL source and the
+``vtype`` (from the instruction, or from ``rs2`` for ``vsetvl``).
+
+For example, ``vwadd.vv v8, v2, v4`` at ``e32,m2`` is taken in one cycle with
+four parts, shifts 0 for ``v8`` and 1 for ``v2`` and ``v4``. The next two
+cycles give parts 0 and 1 (``v8`` and ``v9`` from ``v2`` and ``v4``) and then
+parts 2 and 3 (``v10`` and ``v11`` from ``v3`` and ``v5``). ``vle32.v v8,
+(a0)`` at ``e32,m4`` with ``vstart = 6`` starts at part 1, because a part holds
+four elements.
+
+A segment access has a second counter for the field. The counter steps through
+the fields of one range two at a time, in ``LS0`` and ``LS1``, and then moves
+to the next range, so a bundle never holds fields of two ranges. The data
+register of a part adds ``field << f`` to the operand's register, where ``f``
+is log2 of the registers of one field's group. The bundle with the range's
+last field has ``range_last`` set. The earlier bundles of a range have
+``vstart_next`` at the range's first segment, and for a store they also have
+``defer_commit`` set. A segment store whose range is shorter than a register
+(``N`` below ``128 / W``) takes its operand shifts from the range's bits
+instead of 128. ``vsseg2e8.v v8, (a0)`` at ``e8,m4``, for example, has eight
+ranges of eight segments, and its bundles pair ``v8`` with ``v12`` twice, then
+``v9`` with ``v13`` twice, and so on.
+
+A pairwise permutation (the slides, ``vrgather``, ``vrgatherei16`` and
+``vcompress``) uses the field counter for its source register. For destination
+part ``d`` the counter runs from the first to the last source register that
+the cracking table gives for ``d``, one part alone in ``FP0`` per bundle, and
+``rs2`` is ``vs2 + SRC``. For the immediate forms the decode step keeps the
+offset in whole registers and whether a part register remains, so the first
+and last source of each ``d`` are a small add and compare on the counter.
+``vslideup.vx v24, v8, a1`` at ``e32,m4``, for example, gives ten parts:
+``(0, 0)``, ``(1, 0)``, ``(1, 1)``, ``(2, 0)`` and so on to ``(3, 3)``.
 
 Issue, vl and the reduction carry
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -496,9 +496,9 @@ A slide down or gather writes zero to a body element whose source index is
 VLMAX or more, and the first part of each destination register writes these
 zeros. Every destination register of a slide down therefore has at least one
 part: where a ``.vi`` immediate reaches no source register for register ``d``,
-the part is ``(d, L - 1)``, ``L`` being the group's register count. A
-``vrgather.vi`` whose immediate is VLMAX or more has ``SRC = 0`` in every
-part. In ``vslide1down`` and ``vfslide1down`` element ``vl - 1`` takes the
+the part is ``(d, d)``. A ``vrgather.vi`` whose immediate lies past the
+group has ``SRC`` naming the last register of ``vs2`` in every part. The source
+of such a part is never read for those elements. In ``vslide1down`` and ``vfslide1down`` element ``vl - 1`` takes the
 scalar in the last part of its register, ``(d, d + 1)`` when it exists and
 otherwise ``(d, d)``, and no part takes it from ``vs2``.
 

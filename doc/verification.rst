@@ -3410,6 +3410,92 @@ With the stale check of the head slot removed, the bench fails on its own
 installs as well as through the checker, and with the F1 hold removed it
 fails on the waiting time.
 
+Vector front bench
+^^^^^^^^^^^^^^^^^^
+
+``lod_gdec_vector_tb`` (``dv/unit/vcrack``) checks ``lod_gdec_vector`` with its
+bound checker. A Python script writes the cases of each seed: V instructions
+drawn mostly from the assigned encodings (arithmetic, loads and stores of every
+addressing mode, and set-length instructions), each with a random ``vtype``
+(every SEW and LMUL, fractional ones included, with random ``vta`` and ``vma``,
+and unsupported values that set ``vill``), a ``vstart`` of 0 or 1 to 127,
+``VS`` Off in one case of 16, ``FS`` Off in one of 25 and a reserved ``frm`` in
+one of 33. The first seed adds a directed list of 66 instructions, each at
+every supported ``vtype`` and at ``vill``, with ``vstart`` 0 and 6, and once
+each with ``VS`` Off, ``FS`` Off and ``frm = 5``.
+
+Legality comes from the reference simulator. The script builds one bare-metal
+program per seed that, for each case, sets ``mstatus``, runs ``vsetvl`` with
+the case's ``vtype``, writes ``vstart`` and ``frm``, turns ``VS`` or ``FS`` off
+when the case asks, and executes the instruction, with a trap handler that
+steps over it. The program runs with ``--isa=rv64gcv_zvl128b``, and a case is
+illegal when the log shows an illegal-instruction exception at its address.
+The outcome is cached in ``build/unit/vcrack`` under a hash of the case list.
+
+Before it writes the cases, the script checks the model against the worked
+examples of the microarchitecture description and the native code contract
+(the restarted ``vle32.v``, ``vwadd.vv`` at ``e32,m2``, ``vmslt.vv`` at ``m4``,
+``vluxei64.v`` at ``e8,m1``, ``vsseg8e8.v`` and ``vsseg2e8.v`` at ``m4``),
+and against the part counts of the cracking table for ``vrgather.vv`` at
+``m8`` (64), ``vslideup.vx`` at ``m4`` (10) and ``vslide1down.vx`` at ``m4``
+(7).
+
+The parts of a legal instruction come from a small reference model
+(``vcrack_model.py``) written from the cracking table of the microarchitecture
+description and the part rules of the native code contract. The designer of
+the RTL wrote this model, so it is not an independent check of the cracking,
+only of the RTL against the tables. The model also decides legality, and the
+script reports every case where it differs from the reference simulator.
+
+The bench offers the cases back to back and takes bundles with random
+backpressure (one cycle in four not ready). It compares the illegal flag of
+every case with the reference, the set-length bundle, the ``vtype_write``,
+``decode_stop`` and ``vstart_clear`` outputs, and for a cracked instruction
+every bundle: the number of bundles, the slots used, each part's number and
+field, registers and register types, the ``vm``, ``funct6``, ``funct3`` and ``vstart``
+fields, ``vstart_next``, ``later_part``, ``range_last``, ``defer_commit`` and
+``vtype_after``. ``flush`` is asserted in one cycle of 300 at random, which
+drops the case in flight, and no instruction may be taken in that cycle.
+Halfway through, ``rst_n`` is asserted for one cycle in mid-traffic, the case
+in flight is dropped, and the next case is offered in the first cycle after
+reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cases
+     - Illegal in the reference
+     - Checked illegal
+     - Checked cracked (bundles)
+     - Dropped
+   * - ``unit-vcrack-s1``
+     - 7,234
+     - 4,314
+     - 4,292
+     - 2,642 (7,040)
+     - 47
+   * - ``unit-vcrack-s2``
+     - 4,000
+     - 2,621
+     - 2,607
+     - 1,120 (1,863)
+     - 23
+   * - ``unit-vcrack-s3``
+     - 4,000
+     - 2,644
+     - 2,631
+     - 1,100 (1,853)
+     - 29
+
+A dropped case is one that a flush or the reset removed in flight, so the bench
+checks no bundle of it. The cracked cases include 381 segment accesses, 203
+of them stores. The model agrees with the reference simulator on all 15,234
+cases. Two changes
+to the model were needed for that, and both are now in the interface
+specification: a masked ``vmsbf``, ``vmsif`` or ``vmsof`` into ``v0`` is
+reserved, and whole-register loads and stores are legal while ``vill`` is set.
+
 Running the tests
 ^^^^^^^^^^^^^^^^^
 
@@ -3448,6 +3534,9 @@ the log is ``TEST PASSED``.
    * - ``test-unit-vpu-int``
      - ``unit-vpu-int-s1`` to ``unit-vpu-int-s3``
      - 1 to 3, about 3,200 cases each
+   * - ``test-unit-vcrack``
+     - ``unit-vcrack-s1`` to ``unit-vcrack-s3``
+     - 1 (with the directed cases), 2, 3, 4,000 random cases each
 
 Each bench compiles ``lod_pkg.sv``, its unit's files and the unit's bound
 checker, taken in order from ``rtl/lod_core.f`` and ``rtl/lod_checkers.f``, so
@@ -3491,6 +3580,9 @@ The benches leave some behaviour to the top-level tests or to later work.
 * The reference model has no address translation, no FP flags and no FP
   operations beyond those listed above, and it does not run firmware
   operations or runahead.
+* The vector front bench feeds no ``vtype_write`` back into the next case's
+  ``vtype``, so a set-length instruction followed by a dependent one is left
+  to the top-level tests once the front is integrated.
 * All three benches also build and run in Verilator 5.052, which was tried by
   hand. The make targets run them in the simulator only. The decoder bench's
   seeding was changed after the last Verilator run and has been run in the
