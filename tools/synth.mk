@@ -94,3 +94,10 @@ synth-vpu-int:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	$(call syn_run,lod_vpu_int_pipe,$(SYN_BUILD)/vpu_int,$(ROOT)/syn/lod_unit.sdc,rtl/lod_pkg.sv $(shell cat rtl/lod_vpu_int.f))
 	@cat $(SYN_BUILD)/vpu_int/summary.txt
+
+# The guest decoder's vector front alone, until lod_gdec instantiates it
+.PHONY: synth-gdec-vector
+synth-gdec-vector:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(call syn_run,lod_gdec_vector,$(SYN_BUILD)/gdec_vector,$(ROOT)/syn/lod_unit.sdc,rtl/lod_pkg.sv $(shell cat rtl/lod_gdec_vector.f))
+	@cat $(SYN_BUILD)/gdec_vector/summary.txt
