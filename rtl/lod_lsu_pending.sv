@@ -343,6 +343,14 @@ module lod_lsu_pending
             current[s][p].runahead_store = 1'b1;
           end
         end
+        // In runahead a younger bundle no longer waits for its refill or for
+        // a drain: the load returns invalid, and the refill only fills the cache
+        if ((runahead_ctrl.active || (runahead_ctrl.enter && !held_stage[s]))
+            && current[s][p].valid
+            && (current[s][p].pend.kind == PEND_REFILL || current[s][p].pend.kind == PEND_DRAIN)) begin
+          current[s][p].pend.kind = PEND_READY;
+          current[s][p].pend.data_invalid = 1'b1;
+        end
         // AMO operand and SC data come with the store data in E5
         if (s == int'(ST_E5) && issue_lsu_e5[p].valid && current[s][p].pend.atomic) begin
           current[s][p].pend.data = issue_lsu_e5[p].data;
