@@ -137,6 +137,7 @@ module lod_lsu
   logic [NUM_LS-1:0][SB_INDEX_W-1:0] sb_alloc_index_e3;
   logic [SB_INDEX_W:0]               sb_free_count;
   logic [NUM_LS-1:0]                 sb_data_valid_e5;
+  logic [NUM_LS-1:0]                 sb_data_invalid_e5;
   logic [NUM_LS-1:0][SB_INDEX_W-1:0] sb_data_index_e5;
   logic [NUM_LS-1:0][XLEN-1:0]       sb_data_e5;
   logic                              sb_cut_tail;
@@ -152,6 +153,7 @@ module lod_lsu
   logic [NUM_LS-1:0][SB_ENTRIES-1:0] sb_check_synonym_e3;
   logic [SB_ENTRIES-1:0]             sb_entry_gated;
   logic [SB_ENTRIES-1:0]             sb_entry_data_valid;
+  logic [SB_ENTRIES-1:0]             sb_entry_data_invalid;
   logic [SB_ENTRIES-1:0][XLEN-1:0]   sb_entry_data;
   logic [SB_ENTRIES-1:0][7:0]        sb_entry_mask;
   logic [SB_ENTRIES-1:0]             sb_entry_freed;
@@ -183,6 +185,7 @@ module lod_lsu
     .data_valid_e5         (sb_data_valid_e5),
     .data_index_e5         (sb_data_index_e5),
     .data_e5               (sb_data_e5),
+    .data_invalid_e5       (sb_data_invalid_e5),
     .commit                (commit_lsu_ctrl.commit),
     .commit_region         (commit_lsu_ctrl.commit_region),
     .discard_gated         (commit_lsu_ctrl.discard_gated),
@@ -198,6 +201,7 @@ module lod_lsu
     .check_overlap_e3      (sb_check_overlap_e3),
     .check_synonym_e3      (sb_check_synonym_e3),
     .entry_data_valid      (sb_entry_data_valid),
+    .entry_data_invalid    (sb_entry_data_invalid),
     .entry_data            (sb_entry_data),
     .entry_mask            (sb_entry_mask),
     .entry_freed           (sb_entry_freed),
@@ -528,6 +532,7 @@ module lod_lsu
     .sb_check_synonym_e3     (sb_check_synonym_e3),
     .sb_entry_gated          (sb_entry_gated),
     .sb_entry_data_valid     (sb_entry_data_valid),
+    .sb_entry_data_invalid   (sb_entry_data_invalid),
     .sb_entry_data           (sb_entry_data),
     .sb_entry_mask           (sb_entry_mask),
     .sb_free_count           (sb_free_count),
@@ -720,11 +725,13 @@ module lod_lsu
     .e3_alias             (e3_alias),
     .alias_flight         (alias_flight),
     .sb_entry_data_valid  (sb_entry_data_valid),
+    .sb_entry_data_invalid (sb_entry_data_invalid),
     .sb_entry_data        (sb_entry_data),
     .sb_entry_freed       (sb_entry_freed),
     .sb_empty             (sb_empty),
     .sb_committed_empty   (sb_committed_empty),
     .sb_data_valid_e5     (sb_data_valid_e5),
+    .sb_data_invalid_e5   (sb_data_invalid_e5),
     .sb_data_index_e5     (sb_data_index_e5),
     .sb_data_e5           (sb_data_e5),
     .sb_cut_tail          (sb_cut_tail),

@@ -10,6 +10,8 @@ module lod_lsu_checker
   input  logic                               rst_n,
   input  logic                               runahead_active,
   input  logic                               runahead_enter,
+  input  logic                               runahead_exit,
+  input  pend_record_t [ST_W:ST_E3][NUM_LS-1:0] pending_record,
   input  logic [NUM_STAGES-1:0]              pipe_valid,
   input  logic                               pending_oldest_valid,
   input  logic [3:0]                         pending_oldest_stage,
@@ -153,6 +155,32 @@ module lod_lsu_checker
     runahead_enter |-> (pending_oldest_valid && pending_oldest_kind == PEND_REFILL
                         && !older_than_oldest_pending))
   else $error("runahead entry without a refill of the oldest bundle in the pipe");
+
+  // Runahead waits for no refill or drain, and no pending load outlives the exit
+  logic pending_waits;
+  logic pending_any;
+
+  always_comb begin
+    pending_waits = 1'b0;
+    pending_any = 1'b0;
+    for (int s = int'(ST_E3); s <= int'(ST_W); s++) begin
+      for (int p = 0; p < NUM_LS; p++) begin
+        if (pending_record[s][p].valid) begin
+          pending_any = pending_any || pending_record[s][p].pend.kind != PEND_NONE;
+          pending_waits = pending_waits || pending_record[s][p].pend.kind == PEND_REFILL
+                          || pending_record[s][p].pend.kind == PEND_DRAIN;
+        end
+      end
+    end
+  end
+
+  a_runahead_no_refill_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) runahead_active |-> !pending_waits)
+  else $error("a load waits for a refill or a drain in runahead");
+
+  a_runahead_exit_no_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) runahead_exit |=> !pending_any)
+  else $error("a load pending in runahead survived the exit");
 
   a_sb_no_runahead :
   assert property (@(posedge clk) disable iff (!rst_n) runahead_active |-> !(|sb_alloc_valid_e3))
@@ -345,6 +373,8 @@ bind lod_lsu lod_lsu_checker u_lsu_checker (
   .rst_n             (rst_n),
   .runahead_active   (runahead_ctrl.active),
   .runahead_enter    (runahead_ctrl.enter),
+  .runahead_exit     (runahead_ctrl.exit),
+  .pending_record    (u_pending.record_q),
   .pipe_valid        (issue_pipe.valid),
   .pending_oldest_valid (u_pending.oldest_valid),
   .pending_oldest_stage (u_pending.oldest_stage),

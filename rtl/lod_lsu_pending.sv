@@ -27,11 +27,13 @@ module lod_lsu_pending
 
   // Store buffer
   input  logic [SB_ENTRIES-1:0]                 sb_entry_data_valid,
+  input  logic [SB_ENTRIES-1:0]                 sb_entry_data_invalid,
   input  logic [SB_ENTRIES-1:0][XLEN-1:0]       sb_entry_data,
   input  logic [SB_ENTRIES-1:0]                 sb_entry_freed,
   input  logic                                  sb_empty,
   input  logic                                  sb_committed_empty,
   output logic [NUM_LS-1:0]                     sb_data_valid_e5,
+  output logic [NUM_LS-1:0]                     sb_data_invalid_e5,
   output logic [NUM_LS-1:0][SB_INDEX_W-1:0]     sb_data_index_e5,
   output logic [NUM_LS-1:0][XLEN-1:0]           sb_data_e5,
   output logic                                  sb_cut_tail,
@@ -89,19 +91,7 @@ module lod_lsu_pending
   localparam int unsigned FIRST = int'(ST_E3);
   localparam int unsigned LAST = int'(ST_W);
 
-  typedef struct packed {
-    logic                    valid;
-    pend_t                   pend;
-    logic                    sb_valid;
-    logic [SB_INDEX_W-1:0]   sb_index;
-    logic [2:0]              offset;
-    logic [LSU_DWORD_W-1:0] dword;
-    logic [7:0]              mask;
-    logic                    runahead_store;
-    alias_load_t             alias_load;
-  } record_t;
-
-  record_t [LAST:FIRST][NUM_LS-1:0] record_q;
+  pend_record_t [LAST:FIRST][NUM_LS-1:0] record_q;
 
   // Oldest pending load: W first, LS0 before LS1
   logic                 oldest_valid;
@@ -236,6 +226,7 @@ module lod_lsu_pending
         if (sb_entry_data_valid[value.sb_index]) begin
           result.kind = PEND_READY;
           result.data = sb_entry_data[value.sb_index];
+          result.data_invalid = runahead_ctrl.active && sb_entry_data_invalid[value.sb_index];
         end
       end
       PEND_DRAIN: begin
@@ -310,7 +301,7 @@ module lod_lsu_pending
   end
 
   // Stage registers: each record is updated in place, then moves with its bundle
-  record_t [LAST:FIRST][NUM_LS-1:0] current;
+  pend_record_t [LAST:FIRST][NUM_LS-1:0] current;
 
   always_comb begin
     for (int s = FIRST; s <= LAST; s++) begin
@@ -345,8 +336,7 @@ module lod_lsu_pending
         end
         // In runahead a younger bundle no longer waits for its refill or for
         // a drain: the load returns invalid, and the refill only fills the cache
-        if ((runahead_ctrl.active || (runahead_ctrl.enter && !held_stage[s]))
-            && current[s][p].valid
+        if ((runahead_ctrl.active || runahead_ctrl.enter) && current[s][p].valid
             && (current[s][p].pend.kind == PEND_REFILL || current[s][p].pend.kind == PEND_DRAIN)) begin
           current[s][p].pend.kind = PEND_READY;
           current[s][p].pend.data_invalid = 1'b1;
@@ -385,6 +375,7 @@ module lod_lsu_pending
     for (int p = 0; p < NUM_LS; p++) begin
       sb_data_valid_e5[p] = record_q[ST_E5][p].valid && record_q[ST_E5][p].sb_valid
                             && issue_lsu_e5[p].valid;
+      sb_data_invalid_e5[p] = issue_lsu_e5[p].data_invalid && runahead_ctrl.active;
       sb_data_index_e5[p] = record_q[ST_E5][p].sb_index;
       sb_data_e5[p] = issue_lsu_e5[p].data << (8 * int'(record_q[ST_E5][p].offset));
       rsc_write_valid_e5[p] = record_q[ST_E5][p].valid && record_q[ST_E5][p].runahead_store

@@ -65,6 +65,7 @@ module lod_lsu_pipe
   input  logic [NUM_LS-1:0][SB_ENTRIES-1:0]         sb_check_synonym_e3,
   input  logic [SB_ENTRIES-1:0]                     sb_entry_gated,
   input  logic [SB_ENTRIES-1:0]                     sb_entry_data_valid,
+  input  logic [SB_ENTRIES-1:0]                     sb_entry_data_invalid,
   input  logic [SB_ENTRIES-1:0][XLEN-1:0]           sb_entry_data,
   input  logic [SB_ENTRIES-1:0][7:0]                sb_entry_mask,
   input  logic [SB_INDEX_W:0]                       sb_free_count,
@@ -569,6 +570,9 @@ module lod_lsu_pipe
         // a device load reads the device, after any overlapping store has gone out
         e3_resp[p].status = LS_PENDING;
         e3_pend[p].kind = (|sb_check_overlap_e3[p]) ? PEND_DRAIN : PEND_DEVICE;
+      end else if (runahead_ctrl.active && e3_forward[p]
+                   && sb_entry_data_invalid[e3_q[p].pick_index]) begin
+        e3_resp[p].status = LS_INVALID;
       end else if (e3_forward[p] && sb_entry_data_valid[e3_q[p].pick_index]) begin
         e3_resp[p].data = align_load(
           dword,

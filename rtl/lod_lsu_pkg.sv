@@ -51,6 +51,19 @@ package lod_lsu_pkg;
     logic [7:0]                    mask;
   } alias_load_t;
 
+  // Access of one pipe in one of the stages E3 to W
+  typedef struct packed {
+    logic                          valid;
+    pend_t                         pend;
+    logic                          sb_valid;
+    logic [SB_INDEX_W-1:0]         sb_index;
+    logic [2:0]                    offset;
+    logic [LSU_DWORD_W-1:0]        dword;
+    logic [7:0]                    mask;
+    logic                          runahead_store;
+    alias_load_t                   alias_load;
+  } pend_record_t;
+
   // Stages between E3 and the alias table write at W
   localparam int unsigned LSU_FLIGHT_STAGES = int'(ST_W) - int'(ST_E3);
 

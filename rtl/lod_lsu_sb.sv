@@ -27,6 +27,7 @@ module lod_lsu_sb
   input  logic [NUM_LS-1:0]                 data_valid_e5,
   input  logic [NUM_LS-1:0][SB_INDEX_W-1:0] data_index_e5,
   input  logic [NUM_LS-1:0][XLEN-1:0]       data_e5,
+  input  logic [NUM_LS-1:0]                 data_invalid_e5,
 
   // Commit, discard and kills
   input  logic                              commit,
@@ -50,6 +51,7 @@ module lod_lsu_sb
 
   // Entry state for forwarding and pending loads
   output logic [SB_ENTRIES-1:0]             entry_data_valid,
+  output logic [SB_ENTRIES-1:0]             entry_data_invalid,
   output logic [SB_ENTRIES-1:0][XLEN-1:0]   entry_data,
   output logic [SB_ENTRIES-1:0][7:0]        entry_mask,
   output logic [SB_ENTRIES-1:0]             entry_freed,
@@ -83,6 +85,7 @@ module lod_lsu_sb
   logic [SB_ENTRIES-1:0]              valid_q;
   logic [SB_ENTRIES-1:0]              committed_q;
   logic [SB_ENTRIES-1:0]              data_valid_q;
+  logic [SB_ENTRIES-1:0]              data_invalid_q;
   sb_addr_t [SB_ENTRIES-1:0]          addr_q;
   logic [SB_ENTRIES-1:0][XLEN-1:0]    data_q;
   logic [SB_INDEX_W-1:0]              head_q;
@@ -161,6 +164,7 @@ module lod_lsu_sb
       valid_q <= '0;
       committed_q <= '0;
       data_valid_q <= '0;
+      data_invalid_q <= '0;
       head_q <= '0;
       tail_q <= '0;
       count_q <= '0;
@@ -188,9 +192,11 @@ module lod_lsu_sb
         if (alloc_valid_e3[p]) begin
           committed_q[alloc_index_e3[p]] <= 1'b0;
           data_valid_q[alloc_index_e3[p]] <= 1'b0;
+          data_invalid_q[alloc_index_e3[p]] <= 1'b0;
         end
         if (data_valid_e5[p]) begin
           data_valid_q[data_index_e5[p]] <= 1'b1;
+          data_invalid_q[data_index_e5[p]] <= data_invalid_e5[p];
         end
       end
       tail_q <= tail_alloc;
@@ -261,6 +267,7 @@ module lod_lsu_sb
   always_comb begin
     for (int i = 0; i < SB_ENTRIES; i++) begin
       entry_data_valid[i] = data_valid_q[i];
+      entry_data_invalid[i] = data_invalid_q[i];
       entry_data[i] = data_q[i];
       entry_mask[i] = addr_q[i].mask;
       entry_freed[i] = valid_q[i] && !(keep[i] && !(pop && head_q == SB_INDEX_W'(i)));
