@@ -1715,9 +1715,34 @@ cycle. When its data comes in E5, invalid or not, it goes to the runahead
 store cache with its invalid bit, so a later runahead load of those bytes
 returns invalid. The same data also reaches the store buffer entry, which is
 never committed, because commit is suppressed, and which the exit discards
-with the other gated stores. Stores of younger bundles that got their
-entries before runahead write their data to the store buffer alone, as
-before.
+with the other gated stores.
+
+Younger bundles in E3 to W can have loads of their own waiting when the entry
+comes. In a loop whose next bundle loads another array, for example, that
+bundle's load misses one cycle after the held one and has sent its refill by
+the time of the entry. From the entry cycle to the exit, the load/store unit
+turns every pending load of a younger bundle that waits for a refill or for
+a drain into a ready result with the invalid bit set. A drain would last the
+whole episode anyway, because no store commits in runahead. These loads
+return through the normal return port, oldest first and one a cycle, so
+issue marks their destinations invalid as it does for any returning load,
+and a consumer in the same bundle, a bypass select that points at the load
+and store data read an invalid operand. The refill keeps its MSHR and only
+fills the cache, because no pending load waits for it any more. Outside
+runahead nothing changes, and a bundle still waits in W for its load.
+
+Stores of younger bundles that got their entries before runahead write their
+data to the store buffer, not to the runahead store cache. In runahead the
+entry also keeps an invalid bit with that data. A runahead load that forwards
+from an entry with the bit set returns invalid, in E3 or when the data comes
+while it waits. The exit discards these entries with the other gated stores,
+and the bit is never read outside runahead.
+
+The exit flushes every stage, so no load that was pending during the episode
+is left in the pipe afterwards. A refill sent by a younger bundle before or
+during the episode can therefore never write a restored register. When the
+bundle runs again after the exit, its load finds the line in the cache, or
+merges into the MSHR that is still open and waits in W like any other miss.
 
 The trigger can return in the entry cycle. The load/store unit then records
 it as arrived at entry, ``trigger_returned`` is raised in the next cycle, and

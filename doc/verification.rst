@@ -1090,6 +1090,8 @@ is empty at entry, and that in the next cycle the held bundle, in its stage or
 the next, waits for no load and has an invalid ready result for each load it
 was waiting for. The load/store unit's checker asserts that the oldest pending
 load at entry is a refill and that no valid stage is older than its own.
+While runahead is active it asserts that no pending load waits for a refill
+or a drain, and in the cycle after the exit that no pending load is left.
 
 .. list-table::
    :header-rows: 1
@@ -1364,7 +1366,8 @@ checks the expected values, the sweeps and the bench readings before the held
 entry existed. ``runahead_entry_store`` and ``runahead_entry_younger_miss``
 reached 2 refills in each episode there too, for the reason given below. On
 the release RTL as they are, all nine fail, because no native episode starts.
-With the RTL that enters from a held bundle merged, the results are:
+With the RTL that enters from a held bundle and releases the loads of younger
+bundles, the results are:
 
 .. list-table::
    :header-rows: 1
@@ -1378,17 +1381,17 @@ With the RTL that enters from a held bundle merged, the results are:
      - 32
      - 8
    * - ``runahead_entry_store``
-     - fails (``dv/known_failures.txt``)
-     - 127
-     - 2
+     - passes
+     - 32
+     - 8
    * - ``runahead_entry_two_misses``
      - passes
      - 76
      - 8
    * - ``runahead_entry_younger_miss``
-     - fails (``dv/known_failures.txt``)
-     - 255
-     - 2
+     - passes
+     - 64
+     - 8
    * - ``runahead_entry_return``
      - passes, 3 entries in a cycle that wrote a row of the trigger
      - 59
@@ -1396,7 +1399,7 @@ With the RTL that enters from a held bundle merged, the results are:
    * - ``runahead_entry_gated``
      - passes
      - 19
-     - 2
+     - 3
    * - ``runahead_entry_interrupt``
      - passes, earliest rise 1 cycle after an entry, no entry with an interrupt pending
      - 14
@@ -1404,27 +1407,37 @@ With the RTL that enters from a held bundle merged, the results are:
    * - ``runahead_entry_error``
      - passes
      - 11
-     - 2
+     - 3
    * - ``runahead_entry_off``
      - passes
      - 8
      - 5
 
-``runahead_entry_store`` and ``runahead_entry_younger_miss`` fail because the
-bundle one cycle behind the held one has sent its own miss when the entry
-comes, and that load is not dropped at the entry. The bundle then waits in
-runahead for its refill, so no later line is sent before the trigger returns.
-With four empty bundles between the two bundles of the store loop, the second
-load issues after the entry and the episodes reach 8 refills.
-``runahead_entry_younger_miss`` is the smallest loop that shows it. The
-release RTL behaves the same with the consumers split into later bundles, so
-the limit does not come from the held entry. It concerns any younger bundle
-whose load has missed by the time of the entry.
+In ``runahead_entry_store`` and ``runahead_entry_younger_miss`` the bundle one
+cycle behind the held one has sent its own miss when the entry comes. Until
+the loads of younger bundles were released at entry (section "Runahead" of
+the microarchitecture description), that bundle waited in runahead for its
+refill, no later line was sent before the trigger returned, and both tests
+failed with 2 refills in every episode, 127 and 255 native episodes. The
+release RTL behaves the same with the consumers split into later bundles.
+``runahead_entry_younger_miss`` is the smallest loop that shows it.
 
 The two random variants pass, with 74 and 19 native episodes. Run by hand
 once with the same memory timing at seed 1, ``runahead_entry_fma``,
 ``_return``, ``_interrupt``, ``_error`` and ``_off`` passed too. No test of
 this section was run with the prefetcher on, and none in Verilator.
+
+With the younger loads released, the 68 top-level tests whose names contain
+``runahead``, ``held``, ``late_read``, ``native_commit``, ``axi_error`` or
+``interrupts`` (``pf_runahead`` and ``device_runahead`` included) passed, and
+so did the load/store unit bench and both store buffer proofs. Every test of
+``make runahead-figure`` still has 8 refills outstanding in its best episode,
+and with ``make TOP_BUILD=build/top_prefetch PREFETCH=0x441 runahead-figure``
+the figures equal those measured before the change (8, and 7 for
+``pf_runahead_64``). The invalid bit of a store buffer entry has no directed
+test. No program here has a runahead load read bytes that a younger bundle
+stored with invalid data before the entry, so only the checkers and the
+proofs cover it.
 
 Return stack tests
 ^^^^^^^^^^^^^^^^^^
