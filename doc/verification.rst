@@ -1436,8 +1436,8 @@ and with ``make TOP_BUILD=build/top_prefetch PREFETCH=0x441 runahead-figure``
 the figures equal those measured before the change (8, and 7 for
 ``pf_runahead_64``). The invalid bit of a store buffer entry has no directed
 test. No program here has a runahead load read bytes that a younger bundle
-stored with invalid data before the entry, so only the checkers and the
-proofs cover it.
+stored with invalid data before the entry, and no checker or proof looks at
+the bit, so it is not checked.
 
 Return stack tests
 ^^^^^^^^^^^^^^^^^^
