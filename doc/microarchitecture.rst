@@ -1722,8 +1722,9 @@ comes. In a loop whose next bundle loads another array, for example, that
 bundle's load misses one cycle after the held one and has sent its refill by
 the time of the entry. From the entry cycle to the exit, the load/store unit
 turns every pending load of a younger bundle that waits for a refill or for
-a drain into a ready result with the invalid bit set. A drain would last the
-whole episode anyway, because no store commits in runahead. These loads
+a drain into a ready result with the invalid bit set. A drain can last the
+whole episode, because stores that are still gated never commit in runahead.
+These loads
 return through the normal return port, oldest first and one a cycle, so
 issue marks their destinations invalid as it does for any returning load,
 and a consumer in the same bundle, a bypass select that points at the load
