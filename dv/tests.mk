@@ -875,10 +875,12 @@ NATIVE_XLATE_runahead_native_next_bundle := --native $(TOP_CASES)/runahead_nativ
 # one native episode. Then the trigger returning in the entry cycle, an
 # interrupt in the entry cycle, a bus error on the trigger, a gated store
 # ahead of the held bundle and runahead turned off around the wait. The
-# younger-miss loop misses in the held bundle and again in the next one.
+# younger-miss loop misses in the held bundle and again in the next one, and
+# its store variant stores that value and reads it back in the bundle after.
 RA_ENTRY_FIGURE_TESTS := runahead_entry_fma runahead_entry_store runahead_entry_two_misses \
   runahead_entry_younger_miss
-RA_ENTRY_SPIKE_TESTS := $(RA_ENTRY_FIGURE_TESTS) runahead_entry_return runahead_entry_gated
+RA_ENTRY_SPIKE_TESTS := $(RA_ENTRY_FIGURE_TESTS) runahead_entry_return runahead_entry_gated \
+  runahead_entry_younger_store
 RA_ENTRY_SELF_TESTS := runahead_entry_interrupt runahead_entry_error runahead_entry_off
 RA_ENTRY_TESTS := $(RA_ENTRY_SPIKE_TESTS) $(RA_ENTRY_SELF_TESTS)
 NATIVE_SPIKE_TESTS += $(RA_ENTRY_SPIKE_TESTS)
@@ -892,6 +894,9 @@ NATIVE_ARGS_runahead_entry_return += +entry_trace
 NATIVE_EXPECT_runahead_entry_return := --expect "runahead: native episodes [1-9]" \
   --expect "lines: [0-9]+ runahead entries traced to their trigger.s fill, [1-9][0-9]* in a cycle that wrote its rows"
 NATIVE_EXPECT_runahead_entry_gated := --expect "runahead: native episodes [1-9]"
+# A load that waits for store data taken as invalid into the store buffer
+NATIVE_EXPECT_runahead_entry_younger_store := $(RA_ENTRY_FOUR) \
+  --expect "runahead: [1-9][0-9]* invalid store data in the store buffer, [0-9]+ from younger bundles, [1-9][0-9]* loads waited for it"
 NATIVE_EXPECT_runahead_entry_interrupt := --expect "monitor: [1-9][0-9]* interrupts taken that ended runahead" \
   --expect "monitor: [0-9]+ runahead entries with an interrupt pending, [0-9]+ in the cycle it became pending, earliest rise [01] cycles after an entry"
 NATIVE_ARGS_runahead_entry_error += +slverr_low=80800000 +slverr_high=80800fff

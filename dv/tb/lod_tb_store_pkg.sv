@@ -44,6 +44,11 @@ package lod_tb_store_pkg;
   longint      bus_writes = 0;
   longint      errors = 0;
 
+  // Invalid store data in store buffer entries during runahead
+  longint      invalid_data = 0;
+  longint      invalid_data_younger = 0;
+  longint      invalid_data_loads = 0;
+
   // Committed stores waiting for their drain, and drained device stores
   // waiting for the bus
   store_t      drain_queue [$];

@@ -414,6 +414,9 @@ module lod_tb_top;
     $display("runahead: native episodes %0d, most refills outstanding in one native episode %0d",
              native_episodes, runahead_native_max);
     $display("runahead: %0d episodes ended two cycles after entry", short_episodes);
+    $display("runahead: %0d invalid store data in the store buffer, %0d from younger bundles, %0d loads waited for it",
+             lod_tb_store_pkg::invalid_data, lod_tb_store_pkg::invalid_data_younger,
+             lod_tb_store_pkg::invalid_data_loads);
     $display("tb: %0d reads and %0d writes accepted", u_memory.reads_accepted,
              u_memory.writes_accepted);
     u_core.u_commit.u_commit_monitor.report();

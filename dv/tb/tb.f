@@ -8,6 +8,7 @@ dv/tb/lod_tb_axi_mem.sv
 dv/tb/lod_tb_commit_monitor.sv
 dv/tb/lod_tb_store_monitor.sv
 dv/tb/lod_tb_drain_monitor.sv
+dv/tb/lod_tb_invalid_monitor.sv
 dv/tb/lod_tb_dcache_monitor.sv
 dv/tb/lod_tb_branch_monitor.sv
 dv/tb/lod_tb_decode_monitor.sv
