@@ -1312,6 +1312,10 @@ episode of one call cannot send the next call's line ahead of it.
      - Spike, figure
      - two strided sums whose loop holds in E4 on the load of one array, with the load of the other array in the next bundle, so that it misses one cycle later and before the entry; one native episode must have at least 4 refills outstanding
      - 30
+   * - ``runahead_entry_younger_store``
+     - Spike
+     - the loop of ``runahead_entry_younger_miss`` with the second load stored to a scratch word in LS1 of its own bundle and loaded back in the next bundle, which forwards from that store buffer entry. The bench must count at least one load that waited for store data taken into the store buffer as invalid in runahead, and one native episode must have at least 4 refills outstanding
+     - 30
    * - ``runahead_entry_return``
      - Spike
      - the miss timer swept from 110 to 190 one cycle a round, so that the refill of the held bundle's load moves from long after the entry, through the entry cycle, to before it (no episode). The bench must see an entry in a cycle in which the trigger's refill writes a D-cache row, the case "Runahead entry as the trigger line arrives" of the memory ordering description
@@ -1344,7 +1348,7 @@ never retire while a younger bundle waits on a miss, and the two ways that
 retires right before the bundle, or it runs in the episode and retires only in
 the replay.
 
-Three bench readings serve these tests. The device's entry delay register
+Four bench readings serve these tests. The device's entry delay register
 (``0x080``) gives the cycles from the last write of the delay mask to the next
 ``runahead_ctrl.enter``. The commit monitor prints how many entries met a
 pending interrupt (``commit_runahead.interrupt_pending``), how many of them in
@@ -1357,7 +1361,10 @@ its rows. With ``+entry_trace`` it prints every entry and its trigger's row
 writes. For example, in ``runahead_entry_return`` the four rows of a line are
 written in four consecutive cycles. The last four rounds with an episode enter
 one cycle before the first row write, in its cycle, and one and two cycles
-after it, and the round after them starts none.
+after it, and the round after them starts none. Last, a monitor bound into the
+load/store unit's pending stages counts the store data words written to the
+store buffer as invalid in runahead, those of them from bundles younger than
+the held one, and the loads that waited in runahead for such data.
 
 Each of the nine programs was first run on the release RTL with its held
 bundles split, the consumer one bundle after the load, so that the bundle
@@ -1434,10 +1441,15 @@ so did the load/store unit bench and both store buffer proofs. Every test of
 ``make runahead-figure`` still has 8 refills outstanding in its best episode,
 and with ``make TOP_BUILD=build/top_prefetch PREFETCH=0x441 runahead-figure``
 the figures equal those measured before the change (8, and 7 for
-``pf_runahead_64``). The invalid bit of a store buffer entry has no directed
-test. No program here has a runahead load read bytes that a younger bundle
-stored with invalid data before the entry, and no checker or proof looks at
-the bit, so it is not checked.
+``pf_runahead_64``).
+
+``runahead_entry_younger_store`` passes with 64 native episodes and 8 refills
+outstanding. Its bench counts 62 store data words taken into the store
+buffer as invalid and 62 loads that waited for them. All but one of those
+stores belong to the held bundle, which in most episodes is the bundle with
+the store, so a store of a younger bundle was seen once. The count shows that
+the invalid bit is set and read, but nothing checks the value of a runahead
+load, so a load that took the stale store data as valid would pass as well.
 
 Return stack tests
 ^^^^^^^^^^^^^^^^^^
