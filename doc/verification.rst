@@ -1441,7 +1441,10 @@ so did the load/store unit bench and both store buffer proofs. Every test of
 ``make runahead-figure`` still has 8 refills outstanding in its best episode,
 and with ``make TOP_BUILD=build/top_prefetch PREFETCH=0x441 runahead-figure``
 the figures equal those measured before the change (8, and 7 for
-``pf_runahead_64``).
+``pf_runahead_64``). These runs came before the invalid store data monitor
+was added to the bench. With it, seven of them were run again and passed
+(``runahead_entry_younger_miss``, ``_store``, ``_gated``, ``runahead_64``,
+``runahead_held_native``, ``hello`` and ``native_basic``).
 
 ``runahead_entry_younger_store`` passes with 64 native episodes and 8 refills
 outstanding. Its bench counts 62 store data words taken into the store
