@@ -1738,8 +1738,9 @@ data word written to the store buffer in runahead also writes an invalid bit
 in its entry, for the held bundle's stores as well. A runahead load that
 forwards from an entry with the bit set returns invalid, in E3 or when the
 data comes while it waits. The waiting case is the common one: in a copy
-loop, the load one bundle behind the held store found that entry in E3
-before the entry and never looks at the runahead store cache. The exit
+loop, the load one bundle behind the held store found that store buffer
+entry in E3 before runahead started and never looks at the runahead store
+cache. The exit
 discards these entries with the other gated stores, and the bit is never
 read outside runahead.
 
