@@ -1733,17 +1733,16 @@ fills the cache, because no pending load waits for it any more. Outside
 runahead nothing changes, and a bundle still waits in W for its load.
 
 Stores of younger bundles that got their entries before runahead write their
-data to the store buffer, not to the runahead store cache. So every store
-data word written to the store buffer in runahead also writes an invalid bit
-in its entry, for the held bundle's stores as well. A runahead load that
-forwards from an entry with the bit set returns invalid, in E3 or when the
-data comes while it waits. The waiting case is the common one. When a loop
-stores a loaded value and reads it back in the next bundle, for example, the
-load one bundle behind the held store found that store buffer
-entry in E3 before runahead started and never looks at the runahead store
-cache. The exit
-discards these entries with the other gated stores, and the bit is never
-read outside runahead.
+data to the store buffer, not to the runahead store cache. So every store data
+word written to the store buffer in runahead also writes an invalid bit in its
+entry, for the held bundle's stores as well. A runahead load that forwards
+from an entry with the bit set returns invalid, in E3 or when the data comes
+while it waits. The waiting case is the common one. When a loop stores a
+loaded value and reads it back in the next bundle, for example, the load one
+bundle behind the held store found that store buffer entry in E3 before
+runahead started and never looks at the runahead store cache. The exit
+discards these entries with the other gated stores, and the bit is never read
+outside runahead.
 
 The exit flushes every stage, so no load that was pending during the episode
 is left in the pipe afterwards. A refill sent by a younger bundle before or
