@@ -1434,17 +1434,16 @@ once with the same memory timing at seed 1, ``runahead_entry_fma``,
 ``_return``, ``_interrupt``, ``_error`` and ``_off`` passed too. No test of
 this section was run with the prefetcher on, and none in Verilator.
 
-With the younger loads released, the 68 top-level tests whose names contain
+With the younger loads released, the 69 top-level tests whose names contain
 ``runahead``, ``held``, ``late_read``, ``native_commit``, ``axi_error`` or
-``interrupts`` (``pf_runahead`` and ``device_runahead`` included) passed, and
-so did the load/store unit bench and both store buffer proofs. Every test of
+``interrupts`` (``pf_runahead``, ``device_runahead`` and
+``runahead_entry_younger_store`` included) passed, and so did the load/store
+unit bench and both store buffer proofs. Every test of
 ``make runahead-figure`` still has 8 refills outstanding in its best episode,
 and with ``make TOP_BUILD=build/top_prefetch PREFETCH=0x441 runahead-figure``
 the figures equal those measured before the change (8, and 7 for
-``pf_runahead_64``). These runs came before the invalid store data monitor
-was added to the bench. With it, seven of them were run again and passed
-(``runahead_entry_younger_miss``, ``_store``, ``_gated``, ``runahead_64``,
-``runahead_held_native``, ``hello`` and ``native_basic``).
+``pf_runahead_64``). The prefetcher build ran before the invalid store data
+monitor was added to the bench, the 69 tests after it.
 
 ``runahead_entry_younger_store`` passes with 64 native episodes and 8 refills
 outstanding. Its bench counts 62 store data words taken into the store
