@@ -1145,6 +1145,8 @@ is empty at entry, and that in the next cycle the held bundle, in its stage or
 the next, waits for no load and has an invalid ready result for each load it
 was waiting for. The load/store unit's checker asserts that the oldest pending
 load at entry is a refill and that no valid stage is older than its own.
+While runahead is active it asserts that no pending load waits for a refill
+or a drain, and in the cycle after the exit that no pending load is left.
 
 .. list-table::
    :header-rows: 1
@@ -1365,6 +1367,10 @@ episode of one call cannot send the next call's line ahead of it.
      - Spike, figure
      - two strided sums whose loop holds in E4 on the load of one array, with the load of the other array in the next bundle, so that it misses one cycle later and before the entry; one native episode must have at least 4 refills outstanding
      - 30
+   * - ``runahead_entry_younger_store``
+     - Spike
+     - the loop of ``runahead_entry_younger_miss`` with the second load stored to a scratch word in LS1 of its own bundle and loaded back in the next bundle, which forwards from that store buffer entry. The bench must count at least one load that waited for store data taken into the store buffer as invalid in runahead, and one native episode must have at least 4 refills outstanding
+     - 30
    * - ``runahead_entry_return``
      - Spike
      - the miss timer swept from 110 to 190 one cycle a round, so that the refill of the held bundle's load moves from long after the entry, through the entry cycle, to before it (no episode). The bench must see an entry in a cycle in which the trigger's refill writes a D-cache row, the case "Runahead entry as the trigger line arrives" of the memory ordering description
@@ -1397,7 +1403,7 @@ never retire while a younger bundle waits on a miss, and the two ways that
 retires right before the bundle, or it runs in the episode and retires only in
 the replay.
 
-Three bench readings serve these tests. The device's entry delay register
+Four bench readings serve these tests. The device's entry delay register
 (``0x080``) gives the cycles from the last write of the delay mask to the next
 ``runahead_ctrl.enter``. The commit monitor prints how many entries met a
 pending interrupt (``commit_runahead.interrupt_pending``), how many of them in
@@ -1410,7 +1416,10 @@ its rows. With ``+entry_trace`` it prints every entry and its trigger's row
 writes. For example, in ``runahead_entry_return`` the four rows of a line are
 written in four consecutive cycles. The last four rounds with an episode enter
 one cycle before the first row write, in its cycle, and one and two cycles
-after it, and the round after them starts none.
+after it, and the round after them starts none. Last, a monitor bound into the
+load/store unit's pending stages counts the store data words written to the
+store buffer as invalid in runahead, those of them from bundles younger than
+the held one, and the loads that waited in runahead for such data.
 
 Each of the nine programs was first run on the release RTL with its held
 bundles split, the consumer one bundle after the load, so that the bundle
@@ -1419,7 +1428,8 @@ checks the expected values, the sweeps and the bench readings before the held
 entry existed. ``runahead_entry_store`` and ``runahead_entry_younger_miss``
 reached 2 refills in each episode there too, for the reason given below. On
 the release RTL as they are, all nine fail, because no native episode starts.
-With the RTL that enters from a held bundle merged, the results are:
+With the RTL that enters from a held bundle and releases the loads of younger
+bundles, the results are:
 
 .. list-table::
    :header-rows: 1
@@ -1433,17 +1443,17 @@ With the RTL that enters from a held bundle merged, the results are:
      - 32
      - 8
    * - ``runahead_entry_store``
-     - fails (``dv/known_failures.txt``)
-     - 127
-     - 2
+     - passes
+     - 32
+     - 8
    * - ``runahead_entry_two_misses``
      - passes
      - 76
      - 8
    * - ``runahead_entry_younger_miss``
-     - fails (``dv/known_failures.txt``)
-     - 255
-     - 2
+     - passes
+     - 64
+     - 8
    * - ``runahead_entry_return``
      - passes, 3 entries in a cycle that wrote a row of the trigger
      - 59
@@ -1451,7 +1461,7 @@ With the RTL that enters from a held bundle merged, the results are:
    * - ``runahead_entry_gated``
      - passes
      - 19
-     - 2
+     - 3
    * - ``runahead_entry_interrupt``
      - passes, earliest rise 1 cycle after an entry, no entry with an interrupt pending
      - 14
@@ -1459,22 +1469,20 @@ With the RTL that enters from a held bundle merged, the results are:
    * - ``runahead_entry_error``
      - passes
      - 11
-     - 2
+     - 3
    * - ``runahead_entry_off``
      - passes
      - 8
      - 5
 
-``runahead_entry_store`` and ``runahead_entry_younger_miss`` fail because the
-bundle one cycle behind the held one has sent its own miss when the entry
-comes, and that load is not dropped at the entry. The bundle then waits in
-runahead for its refill, so no later line is sent before the trigger returns.
-With four empty bundles between the two bundles of the store loop, the second
-load issues after the entry and the episodes reach 8 refills.
-``runahead_entry_younger_miss`` is the smallest loop that shows it. The
-release RTL behaves the same with the consumers split into later bundles, so
-the limit does not come from the held entry. It concerns any younger bundle
-whose load has missed by the time of the entry.
+In ``runahead_entry_store`` and ``runahead_entry_younger_miss`` the bundle one
+cycle behind the held one has sent its own miss when the entry comes. Until
+the loads of younger bundles were released at entry (section "Runahead" of
+the microarchitecture description), that bundle waited in runahead for its
+refill, no later line was sent before the trigger returned, and both tests
+failed with 2 refills in every episode, 127 and 255 native episodes. The
+release RTL behaves the same with the consumers split into later bundles.
+``runahead_entry_younger_miss`` is the smallest loop that shows it.
 
 The two random variants pass, with 74 and 19 native episodes. Run by hand
 once with the same memory timing at seed 1, ``runahead_entry_fma``,
@@ -1489,6 +1497,25 @@ the programs of ``runahead_entry_fma``, ``_store``, ``_two_misses``,
 refills outstanding in one native episode. That build writes
 ``dbtprefetch`` at start-up, which the reference simulator does not have, so
 their comparison with Spike cannot pass there and was not counted.
+
+With the younger loads released, the 69 top-level tests whose names contain
+``runahead``, ``held``, ``late_read``, ``native_commit``, ``axi_error`` or
+``interrupts`` (``pf_runahead``, ``device_runahead`` and
+``runahead_entry_younger_store`` included) passed, and so did the load/store
+unit bench and both store buffer proofs. Every test of
+``make runahead-figure`` still has 8 refills outstanding in its best episode,
+and with ``make TOP_BUILD=build/top_prefetch PREFETCH=0x441 runahead-figure``
+the figures equal those measured before the change (8, and 7 for
+``pf_runahead_64``). The prefetcher build ran before the invalid store data
+monitor was added to the bench, the 69 tests after it.
+
+``runahead_entry_younger_store`` passes with 64 native episodes and 8 refills
+outstanding. Its bench counts 62 store data words taken into the store
+buffer as invalid and 62 loads that waited for them. All but one of those
+stores belong to the held bundle, which in most episodes is the bundle with
+the store, so a store of a younger bundle was seen once. The count shows that
+the invalid bit is set and read, but nothing checks the value of a runahead
+load, so a load that took the stale store data as valid would pass as well.
 
 Return stack tests
 ^^^^^^^^^^^^^^^^^^
