@@ -3480,7 +3480,7 @@ every case with the reference, the set-length bundle, the ``vtype_write``,
 ``decode_stop`` and ``vstart_clear`` outputs, and for a cracked instruction
 every bundle: the number of bundles, the slots used, each part's number and
 field, registers and register types, the ``vm``, ``funct6``, ``funct3`` and ``vstart``
-fields, ``vstart_next``, ``later_part``, ``range_last``, ``defer_commit`` and
+fields, ``vstart_next``, ``mid_instruction``, ``range_last``, ``defer_commit`` and
 ``vtype_after``. ``flush`` is asserted in one cycle of 300 at random, which
 drops the case in flight, and no instruction may be taken in that cycle.
 Halfway through, ``rst_n`` is asserted for one cycle in mid-traffic, the case

@@ -39,7 +39,6 @@ module lod_gdec_vector
   logic [2:0]         field;
   logic [3:0]         next_field;
   logic               range_done;
-  logic               first_bundle;
   logic               second_slot;
   logic               last_bundle;
   logic               step;
@@ -73,24 +72,20 @@ module lod_gdec_vector
       busy <= 1'b0;
       part <= '0;
       field <= '0;
-      first_bundle <= 1'b0;
       state <= '0;
     end else if (flush) begin
       busy <= 1'b0;
       part <= '0;
       field <= '0;
-      first_bundle <= 1'b0;
     end else if (take) begin
       busy <= 1'b1;
       state <= decoded;
       part <= decoded.start_part;
       field <= decoded.first_source;
-      first_bundle <= 1'b1;
     end else if (step) begin
       busy <= !last_bundle;
       part <= next_part[VPART_W-1:0];
       field <= (range_done && state.pairs == PAIR_NONE) ? 3'd0 : next_field[2:0];
-      first_bundle <= 1'b0;
     end
   end
 
@@ -223,7 +218,7 @@ module lod_gdec_vector
     bundle.vec.vstart_next = '0;
     if (state.memory && !last_bundle)
       bundle.vec.vstart_next = VSTART_W'(next_part) << state.element_shift;
-    bundle.vec.later_part = !first_bundle;
+    bundle.vec.mid_instruction = !last_bundle;
     bundle.vec.range_last = parts_valid && state.segment && range_done;
     bundle.vec.defer_commit = parts_valid && state.segment && state.store && !range_done;
   end

@@ -18,7 +18,7 @@ module lod_gdec_vector_checker (
   input  logic        range_last,
   input  logic        defer_commit,
   input  logic [6:0]  vstart_next,
-  input  logic        later_part
+  input  logic        mid_instruction
 );
 
   logic [1:0] slot_valid_last;
@@ -61,12 +61,12 @@ module lod_gdec_vector_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
     bundle_valid && defer_commit |-> !range_last && !bundle_last);
 
-  // The last bundle clears vstart, and a later part follows an earlier one
+  // The last bundle clears vstart, and every bundle before it is inside the instruction
   assert property (@(posedge clk) disable iff (!rst_n)
     bundle_valid && bundle_last |-> vstart_next == '0);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    bundle_valid && bundle_ready && !bundle_last |=> !bundle_valid || later_part);
+    bundle_valid |-> mid_instruction == !bundle_last);
 
   assert property (@(posedge clk) disable iff (!rst_n) !(vtype_write && decode_stop));
 
@@ -91,5 +91,5 @@ bind lod_gdec_vector lod_gdec_vector_checker u_gdec_vector_checker (
   .range_last(bundle.vec.range_last),
   .defer_commit(bundle.vec.defer_commit),
   .vstart_next(bundle.vec.vstart_next),
-  .later_part(bundle.vec.later_part)
+  .mid_instruction(bundle.vec.mid_instruction)
 );

@@ -32,7 +32,7 @@ module lod_gdec_vector_tb;
 
   typedef struct {
     int  vstart_next;
-    int  later_part;
+    int  mid_instruction;
     int  range_last;
     int  defer_commit;
     int  slots;
@@ -143,7 +143,7 @@ module lod_gdec_vector_tb;
         item.first_bundle = bundles.size();
         cases.push_back(item);
       end else if (tag == "B") begin
-        status = $fscanf(file, " %d %d %d %d %d", expected.vstart_next, expected.later_part,
+        status = $fscanf(file, " %d %d %d %d %d", expected.vstart_next, expected.mid_instruction,
                          expected.range_last, expected.defer_commit, expected.slots);
         for (int slot = 0; slot < expected.slots; slot++) begin
           status = $fscanf(file, " S %d %d %d %d %d %d %d %d %d %d", expected.part[slot],
@@ -269,8 +269,8 @@ module lod_gdec_vector_tb;
     if (bundle.memory !== (item.kind == 2)) fail($sformatf("%s: memory slot kind", name));
     if (int'(bundle.vec.vstart_next) != expected.vstart_next)
       fail($sformatf("%s: vstart_next %0d, model %0d", name, bundle.vec.vstart_next, expected.vstart_next));
-    if (int'(bundle.vec.later_part) != expected.later_part)
-      fail($sformatf("%s: later_part %b", name, bundle.vec.later_part));
+    if (int'(bundle.vec.mid_instruction) != expected.mid_instruction)
+      fail($sformatf("%s: mid_instruction %b", name, bundle.vec.mid_instruction));
     if (int'(bundle.vec.range_last) != expected.range_last ||
         int'(bundle.vec.defer_commit) != expected.defer_commit)
       fail($sformatf("%s: range_last %b defer_commit %b, model %0d %0d", name, bundle.vec.range_last,

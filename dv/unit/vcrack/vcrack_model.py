@@ -625,8 +625,7 @@ def crack(result, info, instr, vtype, vstart, sew, lmul8):
         last = number == len(bundles) - 1
         next_part = slots[-1]['part'] + 1
         vstart_next = 0 if last or result.kind != 'mem' else next_part * elements
-        result.bundles.append({'slots': slots, 'vstart_next': vstart_next, 'later_part': number > 0,
-                               'last': last, 'range_last': False, 'defer_commit': False})
+        result.bundles.append({'slots': slots, 'vstart_next': vstart_next, 'last': last, 'range_last': False, 'defer_commit': False})
 
 
 def pair_sources(kind, funct3, d, last, sources, offset, per_register):
@@ -670,8 +669,7 @@ def crack_pairwise(result, info, instr, sew, lmul8):
             slot = {'part': d, 'src': source, 'rd': rd, 'rd_type': RT_VEC, 'rs1': rs1,
                     'rs1_type': info['rs1_type'], 'rs2': vs2 + source, 'rs2_type': RT_VEC, 'rs3': rd,
                     'rs3_type': RT_VEC}
-            result.bundles.append({'slots': [slot], 'vstart_next': 0, 'later_part': bool(result.bundles),
-                                   'last': False, 'range_last': False, 'defer_commit': False})
+            result.bundles.append({'slots': [slot], 'vstart_next': 0, 'last': False, 'range_last': False, 'defer_commit': False})
     result.bundles[-1]['last'] = True
 
 
@@ -718,8 +716,7 @@ def crack_segment(result, info, instr, vstart, sew, lmul8):
             vstart_next = (number + 1) * segments
         else:
             vstart_next = number * segments
-        result.bundles.append({'slots': slots, 'vstart_next': vstart_next, 'later_part': position > 0,
-                               'last': last, 'range_last': range_last,
+        result.bundles.append({'slots': slots, 'vstart_next': vstart_next, 'last': last, 'range_last': range_last,
                                'defer_commit': info['store'] and not range_last})
 
 

@@ -342,7 +342,7 @@ def write_vectors(cases, causes, path):
                          f'{kind:d} {crack:d} {int(result.stop):d} {result.avl:d} {vtype_after:016x} '
                          f'{len(bundles):d}\n')
             for bundle in bundles:
-                handle.write(f'B {bundle["vstart_next"]:d} {int(bundle["later_part"]):d} '
+                handle.write(f'B {bundle["vstart_next"]:d} {int(not bundle["last"]):d} '
                              f'{int(bundle["range_last"]):d} {int(bundle["defer_commit"]):d} '
                              f'{len(bundle["slots"]):d}\n')
                 for slot in bundle['slots']:
