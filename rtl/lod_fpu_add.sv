@@ -16,7 +16,7 @@ module lod_fpu_add
   output logic [INT_W-1:0]  int_rounded_e6,
   output logic              int_invalid_e6,
   output logic [FLEN-1:0]   int_misc_data_e6,
-  output logic [4:0]        int_misc_flags_e6
+  output logic              int_inexact_e6
 );
 
   logic               subtract_e6;
@@ -32,8 +32,9 @@ module lod_fpu_add
   assign subtract_e6 = stage_e6.fma & (stage_e6.sign_product ^ stage_e6.sign_addend);
   assign product_sum_e6 = {{(SUM_W-PROD_W-4){1'b0}}, stage_e6.product_sum, 3'b000,
                            stage_e6.product_sticky};
-  assign product_carry_e6 = {{(SUM_W-PROD_W-4){1'b0}}, stage_e6.product_carry, 4'b0000};
-  assign addend_e6 = {1'b0, stage_e6.addend};
+  assign product_carry_e6 = {{(SUM_W-PROD_W-4){1'b0}}, stage_e6.product_carry,
+                             {(CARRY_LSB+4){1'b0}}};
+  assign addend_e6 = {2'b00, stage_e6.addend};
 
   // Product minus addend and addend minus product in parallel
   assign sum_e6 = product_sum_e6 + product_carry_e6
@@ -72,7 +73,7 @@ module lod_fpu_add
     .rounded      (int_rounded_e6),
     .invalid      (int_invalid_e6),
     .saturated    (int_misc_data_e6),
-    .flags        (int_misc_flags_e6)
+    .inexact      (int_inexact_e6)
   );
 
 endmodule

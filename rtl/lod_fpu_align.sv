@@ -11,7 +11,7 @@ module lod_fpu_align
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic [ROWS_MID-1:0][PROD_W-1:0] product_mid_e5,
   output logic [1:0][PROD_W-1:0]          product_pair_e5,
-  output logic [MAG_W-1:0]                addend_window_e5,
+  output logic [MAG_W-2:0]                addend_window_e5,
   output logic [INT_W-1:0]                int_value_e5,
   output logic                            int_guard_e5,
   output logic                            int_sticky_e5
@@ -30,8 +30,8 @@ module lod_fpu_align
   );
 
   assign aligned_e5 = {stage_e5.addend[MANT_W-1:0], {WINDOW_W{1'b0}}} >> stage_e5.align_shift;
-  assign addend_window_e5 = stage_e5.convert ? {{(MAG_W-65){1'b0}}, stage_e5.addend, 1'b0}
-                                             : {1'b0, aligned_e5[ALIGN_W-1-:WINDOW_W],
+  assign addend_window_e5 = stage_e5.convert ? {{(MAG_W-66){1'b0}}, stage_e5.addend, 1'b0}
+                                             : {aligned_e5[ALIGN_W-1-:WINDOW_W],
                                                 |aligned_e5[MANT_W-1:0]};
 
   assign int_image_e5 = F2I_W'(stage_e5.addend[MANT_W-1:0]) << stage_e5.int_shift;

@@ -16,7 +16,7 @@ module lod_fpu_checker
   input logic              fpu_issue_divsqrt_busy,
   input logic [1:0]        divsqrt_request_e4,
   input logic              divsqrt_start_e4,
-  input logic [NUM_STAGES-1:0] divsqrt_owner_stage
+  input logic [NUM_STAGES-1:ST_E5] divsqrt_owner_stage
 );
 
   // Expected occupancy of E5 to E7 for each pipe
@@ -126,11 +126,6 @@ module lod_fpu_checker
     divsqrt_owner_stage
   ))
   else $error("divide or square root owner is not in exactly one stage");
-
-  a_owner_after_e4 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    fpu_issue_divsqrt_busy |-> ~|divsqrt_owner_stage[ST_E4:0])
-  else $error("divide or square root owner tracked before E5");
 
   a_busy_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(

@@ -20,7 +20,8 @@ module lod_fpu_divsqrt
 
   localparam int unsigned MANT_W = 53;
   localparam int unsigned ROOT_W = 58;
-  localparam int unsigned RADICAND_W = 112;
+  localparam int unsigned RADICAND_W = 56;
+  localparam int unsigned ROUND_W = ROOT_W + 1;
   localparam int unsigned MAG_W = 167;
   localparam int unsigned LZC_W = 8;
   localparam int unsigned COUNT_W = 5;
@@ -40,7 +41,7 @@ module lod_fpu_divsqrt
   } divsqrt_state_e;
 
   divsqrt_state_e state;
-  logic [NUM_STAGES-1:0] owner_stage;
+  logic [NUM_STAGES-1:ST_E5] owner_stage;
   logic           owner_killed;
   logic           owner_moves;
 
@@ -62,14 +63,12 @@ module lod_fpu_divsqrt
   logic [63:0]            remainder;
   logic [ROOT_W-1:0]      quotient;
   logic [RADICAND_W-1:0]  radicand;
-  logic [MANT_W+1:0]      divisor_1;
-  logic [MANT_W+1:0]      divisor_2;
   logic [MANT_W+1:0]      divisor_3;
   logic [COUNT_W-1:0]     count;
   logic signed [13:0]     exp_lsb;
 
   // Rounding input and result
-  logic [MAG_W-1:0]   round_mag;
+  logic [ROUND_W-1:0] round_mag;
   logic [LZC_W-1:0]   round_lzc;
   logic               round_zero;
   logic signed [13:0] round_exp_lsb;
@@ -77,8 +76,8 @@ module lod_fpu_divsqrt
   logic [4:0]         result_flags;
 
   // Owner stage is one-hot over the stage control bits
-  assign owner_killed = |(issue_pipe.kill & owner_stage);
-  assign owner_moves = ~|(issue_pipe.hold & owner_stage) & ~owner_stage[ST_W];
+  assign owner_killed = |(issue_pipe.kill[NUM_STAGES-1:ST_E5] & owner_stage);
+  assign owner_moves = ~|(issue_pipe.hold[NUM_STAGES-1:ST_E5] & owner_stage) & ~owner_stage[ST_W];
 
   // ---------------------------------------------------------------------------
   // Unpack and special cases
@@ -253,8 +252,8 @@ module lod_fpu_divsqrt
       subtrahend_3 = {2'b00, quotient[57:0], 4'b0000} + {3'b000, quotient[57:0], 3'b000} + 64'd9;
     end else begin
       partial = {remainder[61:0], 2'b00};
-      subtrahend_1 = 64'(divisor_1);
-      subtrahend_2 = 64'(divisor_2);
+      subtrahend_1 = 64'(d_mant);
+      subtrahend_2 = 64'({d_mant, 1'b0});
       subtrahend_3 = 64'(divisor_3);
     end
   end
@@ -283,21 +282,21 @@ module lod_fpu_divsqrt
   // Rounding input: a quotient far below the subnormal range is a sticky bit
   // ---------------------------------------------------------------------------
 
-  logic [MAG_W-1:0]   finish_mag;
+  logic [ROUND_W-1:0] finish_mag;
   logic signed [13:0] finish_exp_lsb;
   logic               finish_tiny;
   logic [LZC_W-1:0]   finish_lzc;
   logic               finish_zero;
 
   assign finish_tiny = (15'(exp_lsb) + 15'sd166 - 15'(emin)) < 0;
-  assign finish_mag = finish_tiny ? MAG_W'(2) : {{(MAG_W-ROOT_W-1){1'b0}}, quotient, |remainder};
+  assign finish_mag = finish_tiny ? ROUND_W'(2) : {quotient, |remainder};
   assign finish_exp_lsb = finish_tiny ? (emin - 14'sd166) : exp_lsb;
 
   lod_fpu_lzc #(
     .WIDTH   (MAG_W),
     .COUNT_W (LZC_W)
   ) u_lzc_finish (
-    .value (finish_mag),
+    .value (MAG_W'(finish_mag)),
     .count (finish_lzc),
     .zero  (finish_zero)
   );
@@ -309,7 +308,7 @@ module lod_fpu_divsqrt
     .MAG_W   (MAG_W),
     .COUNT_W (LZC_W)
   ) u_round (
-    .mag     (round_mag),
+    .mag     (MAG_W'(round_mag)),
     .lzc     (round_lzc),
     .zero    (round_zero),
     .exp_lsb (round_exp_lsb),
@@ -333,7 +332,7 @@ module lod_fpu_divsqrt
       if (state == DIVSQRT_IDLE) begin
         if (start_divsqrt_e4) begin
           state <= DIVSQRT_UNPACK;
-          owner_stage <= NUM_STAGES'(1) << ST_E5;
+          owner_stage <= (NUM_STAGES - int'(ST_E5))'(1);
         end
       end else if (owner_killed) begin
         state <= DIVSQRT_IDLE;
@@ -400,17 +399,15 @@ module lod_fpu_divsqrt
   always_ff @(posedge clk) begin
     case (state)
       DIVSQRT_SETUP: begin
-        divisor_1 <= {2'b00, d_mant};
-        divisor_2 <= {1'b0, d_mant, 1'b0};
         divisor_3 <= {2'b00, d_mant} + {1'b0, d_mant, 1'b0};
         if (op_sqrt) begin
           remainder <= '0;
           quotient <= '0;
           exp_lsb <= sqrt_exp_lsb;
           if (fmt == FMT_D) begin
-            radicand <= {2'b00, double_radicand, 56'h0};
+            radicand <= {2'b00, double_radicand};
           end else begin
-            radicand <= {3'b000, single_radicand, 84'h0};
+            radicand <= {3'b000, single_radicand, 28'h0};
           end
         end else begin
           remainder <= x_ge_d ? 64'(x_minus_d) : 64'(x_mant);

@@ -19,7 +19,7 @@ module lod_fpu_misc
   input  logic            b_nan,
   input  logic            b_snan,
   output logic [FLEN-1:0] result,
-  output logic [4:0]      flags
+  output logic            invalid
 );
 
   localparam logic [FLEN-1:0] D_QNAN = 64'h7ff8_0000_0000_0000;
@@ -100,26 +100,26 @@ module lod_fpu_misc
     a_sign & a_inf
   };
 
-  // Result and flags {NV, DZ, OF, UF, NX}
+  // Result and invalid flag, the only one these operations raise
   always_comb begin
     result = '0;
-    flags = '0;
+    invalid = 1'b0;
     case (op)
       FP_EQ: begin
         result = {63'h0, ~either_nan & equal};
-        flags = {either_snan, 4'b0000};
+        invalid = either_snan;
       end
       FP_LT: begin
         result = {63'h0, ~either_nan & less};
-        flags = {either_nan, 4'b0000};
+        invalid = either_nan;
       end
       FP_LE: begin
         result = {63'h0, ~either_nan & (less | equal)};
-        flags = {either_nan, 4'b0000};
+        invalid = either_nan;
       end
       FP_MIN, FP_MAX: begin
         result = min_max;
-        flags = {either_snan, 4'b0000};
+        invalid = either_snan;
       end
       FP_SGNJ, FP_SGNJN, FP_SGNJX: begin
         result = is_double ? {injected_sign, a_bits[62:0]}

@@ -82,13 +82,30 @@ module lod_fpu_pipe
   always_ff @(posedge clk) begin
     if (load_e5) begin
       stage_e5 <= stage_e5_next;
-      product_mid_e5 <= product_mid_e4;
     end
+  end
+
+  // Only the span of each product row that the tree can set is held, so no
+  // register bit is constant. Such a bit without a reset powers up free in
+  // the RTL but as its constant in the netlist.
+  for (genvar r = 0; r < ROWS_MID; r++) begin : g_product_row
+    localparam int unsigned LOW = lowest_live(PRODUCT_MID_LIVE[r]);
+    localparam int unsigned HIGH = highest_live(PRODUCT_MID_LIVE[r]);
+
+    logic [HIGH-LOW:0] row_e5;
+
+    always_ff @(posedge clk) begin
+      if (load_e5) begin
+        row_e5 <= product_mid_e4[r][HIGH:LOW];
+      end
+    end
+
+    assign product_mid_e5[r] = PROD_W'(row_e5) << LOW;
   end
 
   // E5: product, addend window and integer shift
   logic [1:0][PROD_W-1:0] product_pair_e5;
-  logic [MAG_W-1:0]       addend_window_e5;
+  logic [MAG_W-2:0]       addend_window_e5;
   logic [INT_W-1:0]       int_value_e5;
   logic                   int_guard_e5;
   logic                   int_sticky_e5;
@@ -103,6 +120,10 @@ module lod_fpu_pipe
     .int_sticky_e5    (int_sticky_e5)
   );
 
+  logic [CARRY_LSB-1:0] unused_carry_e5;
+
+  assign unused_carry_e5 = product_pair_e5[1][CARRY_LSB-1:0];
+
   stage_e6_t stage_e6;
 
   always_ff @(posedge clk) begin
@@ -116,10 +137,10 @@ module lod_fpu_pipe
       stage_e6.product_sticky <= stage_e5.product_sticky;
       stage_e6.exp_lsb <= stage_e5.exp_lsb;
       stage_e6.product_sum <= product_pair_e5[0];
-      stage_e6.product_carry <= product_pair_e5[1];
+      stage_e6.product_carry <= product_pair_e5[1][PROD_W-1:CARRY_LSB];
       stage_e6.addend <= addend_window_e5;
       stage_e6.misc_data <= stage_e5.misc_data;
-      stage_e6.misc_flags <= stage_e5.misc_flags;
+      stage_e6.misc_invalid <= stage_e5.misc_invalid;
       stage_e6.int_value <= int_value_e5;
       stage_e6.int_guard <= int_guard_e5;
       stage_e6.int_sticky <= int_sticky_e5;
@@ -138,7 +159,7 @@ module lod_fpu_pipe
   logic [INT_W-1:0]  int_rounded_e6;
   logic              int_invalid_e6;
   logic [FLEN-1:0]   int_misc_data_e6;
-  logic [4:0]        int_misc_flags_e6;
+  logic              int_inexact_e6;
 
   lod_fpu_add u_add (
     .stage_e6          (stage_e6),
@@ -149,7 +170,7 @@ module lod_fpu_pipe
     .int_rounded_e6    (int_rounded_e6),
     .int_invalid_e6    (int_invalid_e6),
     .int_misc_data_e6  (int_misc_data_e6),
-    .int_misc_flags_e6 (int_misc_flags_e6)
+    .int_inexact_e6    (int_inexact_e6)
   );
 
   stage_e7_t stage_e7;
@@ -167,13 +188,15 @@ module lod_fpu_pipe
         stage_e7.sign <= stage_e6.sign_product;
         stage_e7.mag <= MAG_W'(int_rounded_e6);
         stage_e7.misc_data <= int_misc_data_e6;
-        stage_e7.misc_flags <= int_misc_flags_e6;
+        stage_e7.misc_invalid <= int_invalid_e6;
+        stage_e7.misc_inexact <= int_inexact_e6;
       end else begin
         stage_e7.sel <= stage_e6.sel;
         stage_e7.sign <= sign_e6;
         stage_e7.mag <= mag_e6;
         stage_e7.misc_data <= stage_e6.misc_data;
-        stage_e7.misc_flags <= stage_e6.misc_flags;
+        stage_e7.misc_invalid <= stage_e6.misc_invalid;
+        stage_e7.misc_inexact <= 1'b0;
       end
     end
   end
@@ -184,6 +207,7 @@ module lod_fpu_pipe
   logic [63:0]     int_result_e7;
   logic [FLEN-1:0] data_e7;
   logic [4:0]      flags_e7;
+  logic [4:0]      misc_flags_e7;
 
   lod_fpu_round #(
     .MAG_W   (MAG_W),
@@ -202,15 +226,18 @@ module lod_fpu_pipe
 
   assign int_result_e7 = stage_e7.sign ? (64'h0 - stage_e7.mag[63:0]) : stage_e7.mag[63:0];
 
+  // Flags {NV, DZ, OF, UF, NX}
+  assign misc_flags_e7 = {stage_e7.misc_invalid, 3'b000, stage_e7.misc_inexact};
+
   always_comb begin
     case (stage_e7.sel)
       SEL_MISC: begin
         data_e7 = stage_e7.misc_data;
-        flags_e7 = stage_e7.misc_flags;
+        flags_e7 = misc_flags_e7;
       end
       SEL_INT: begin
         data_e7 = stage_e7.int_long ? int_result_e7 : {{32{int_result_e7[31]}}, int_result_e7[31:0]};
-        flags_e7 = stage_e7.misc_flags;
+        flags_e7 = misc_flags_e7;
       end
       default: begin
         data_e7 = round_data_e7;

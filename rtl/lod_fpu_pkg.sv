@@ -23,6 +23,73 @@ package lod_fpu_pkg;
 
   localparam logic [2:0] RM_RDN = 3'b010;
 
+  // Bits of the carry-save rows that can be set. Partial product i covers
+  // bits i to i+52, and each level of the tree widens a row only where its
+  // inputs reach, so E5 registers the span of each middle row and E6 the
+  // carry row from its lowest live bit up.
+  typedef logic [MANT_W-1:0][PROD_W-1:0] product_rows_t;
+
+  function automatic int unsigned tree_rows_after(int unsigned rows);
+    return 2 * (rows / 3) + rows % 3;
+  endfunction
+
+  function automatic product_rows_t tree_live_rows(product_rows_t rows_in, int unsigned rows,
+                                                   int unsigned target);
+    product_rows_t level;
+    product_rows_t next;
+    int unsigned   count;
+    level = rows_in;
+    count = rows;
+    while (count > target) begin
+      next = '0;
+      for (int unsigned g = 0; g < count / 3; g++) begin
+        next[2*g] = level[3*g] | level[3*g+1] | level[3*g+2];
+        next[2*g+1] = {(level[3*g][PROD_W-2:0] & level[3*g+1][PROD_W-2:0])
+                       | (level[3*g][PROD_W-2:0] & level[3*g+2][PROD_W-2:0])
+                       | (level[3*g+1][PROD_W-2:0] & level[3*g+2][PROD_W-2:0]), 1'b0};
+      end
+      for (int unsigned r = 3 * (count / 3); r < count; r++) begin
+        next[2*(count/3)+r-3*(count/3)] = level[r];
+      end
+      level = next;
+      count = tree_rows_after(count);
+    end
+    return level;
+  endfunction
+
+  function automatic product_rows_t partial_product_live();
+    product_rows_t rows;
+    for (int unsigned i = 0; i < MANT_W; i++) begin
+      rows[i] = PROD_W'({MANT_W{1'b1}}) << i;
+    end
+    return rows;
+  endfunction
+
+  localparam product_rows_t PRODUCT_MID_LIVE = tree_live_rows(
+    partial_product_live(), MANT_W, ROWS_MID
+  );
+  localparam product_rows_t PRODUCT_PAIR_LIVE = tree_live_rows(PRODUCT_MID_LIVE, ROWS_MID, 2);
+
+  function automatic int unsigned lowest_live(logic [PROD_W-1:0] live);
+    for (int unsigned b = 0; b < PROD_W; b++) begin
+      if (live[b]) begin
+        return b;
+      end
+    end
+    return PROD_W - 1;
+  endfunction
+
+  function automatic int unsigned highest_live(logic [PROD_W-1:0] live);
+    for (int unsigned b = PROD_W; b > 0; b--) begin
+      if (live[b-1]) begin
+        return b - 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  localparam int unsigned CARRY_LSB = lowest_live(PRODUCT_PAIR_LIVE[1]);
+
   // One unpacked operand: raw bits after the NaN-box check, unbiased
   // exponent, significand with its hidden bit, and class
   typedef struct packed {
@@ -57,7 +124,7 @@ package lod_fpu_pkg;
     logic [LZC_W-1:0]         align_shift;
     logic [63:0]              addend;
     logic [FLEN-1:0]          misc_data;
-    logic [4:0]               misc_flags;
+    logic                     misc_invalid;
     logic [6:0]               int_shift;
     logic                     int_small;
     logic                     int_big;
@@ -76,10 +143,10 @@ package lod_fpu_pkg;
     logic                     product_sticky;
     logic signed [13:0]       exp_lsb;
     logic [PROD_W-1:0]        product_sum;
-    logic [PROD_W-1:0]        product_carry;
-    logic [MAG_W-1:0]         addend;
+    logic [PROD_W-1:CARRY_LSB] product_carry;
+    logic [MAG_W-2:0]         addend;
     logic [FLEN-1:0]          misc_data;
-    logic [4:0]               misc_flags;
+    logic                     misc_invalid;
     logic [INT_W-1:0]         int_value;
     logic                     int_guard;
     logic                     int_sticky;
@@ -99,7 +166,8 @@ package lod_fpu_pkg;
     logic [LZC_W-1:0]         lzc;
     logic                     zero;
     logic [FLEN-1:0]          misc_data;
-    logic [4:0]               misc_flags;
+    logic                     misc_invalid;
+    logic                     misc_inexact;
     logic                     int_long;
   } stage_e7_t;
 

@@ -240,7 +240,7 @@ module lod_fpu_prepare
 
   // Compares, min/max, sign injection, class, moves
   logic [FLEN-1:0] misc_data_e4;
-  logic [4:0]      misc_flags_e4;
+  logic            misc_invalid_e4;
 
   lod_fpu_misc u_misc (
     .op          (op_e4),
@@ -260,7 +260,7 @@ module lod_fpu_prepare
     .b_nan       (b_e4.nan),
     .b_snan      (b_e4.snan),
     .result      (misc_data_e4),
-    .flags       (misc_flags_e4)
+    .invalid     (misc_invalid_e4)
   );
 
   // E5 register contents
@@ -273,12 +273,12 @@ module lod_fpu_prepare
     stage_e5_next.int_unsigned = issue_pipe_req_e4.uop.fp.int_unsigned;
     stage_e5_next.int_long = issue_pipe_req_e4.uop.fp.int_long;
     stage_e5_next.misc_data = misc_data_e4;
-    stage_e5_next.misc_flags = misc_flags_e4;
+    stage_e5_next.misc_invalid = misc_invalid_e4;
     stage_e5_next.sel = SEL_MISC;
     if (fma_e4) begin
       stage_e5_next.sel = fma_special_e4 ? SEL_MISC : SEL_ROUND;
       stage_e5_next.misc_data = fma_special_data_e4;
-      stage_e5_next.misc_flags = {fma_invalid_e4, 4'b0000};
+      stage_e5_next.misc_invalid = fma_invalid_e4;
       stage_e5_next.sign_product = sign_product_e4;
       stage_e5_next.sign_addend = sign_addend_e4;
       stage_e5_next.product_sticky = align_clamp_e4 & product_nonzero_e4;
@@ -288,7 +288,7 @@ module lod_fpu_prepare
     end else if (from_int_e4 | fp_to_fp_e4) begin
       stage_e5_next.sel = (fp_to_fp_e4 & cvt_special_e4) ? SEL_MISC : SEL_ROUND;
       stage_e5_next.misc_data = cvt_special_data_e4;
-      stage_e5_next.misc_flags = {a_e4.snan, 4'b0000};
+      stage_e5_next.misc_invalid = a_e4.snan;
       stage_e5_next.sign_product = convert_sign_e4;
       stage_e5_next.sign_addend = convert_sign_e4;
       stage_e5_next.exp_lsb = convert_exp_lsb_e4;

@@ -16,7 +16,7 @@ module lod_fpu_to_int
   output logic [INT_W-1:0] rounded,
   output logic             invalid,
   output logic [XLEN-1:0]  saturated,
-  output logic [4:0]       flags
+  output logic             inexact
 );
 
   logic increment;
@@ -62,7 +62,7 @@ module lod_fpu_to_int
     endcase
   end
 
-  // Flags {NV, DZ, OF, UF, NX}
-  assign flags = invalid ? 5'b10000 : {4'b0000, guard | sticky};
+  // An invalid conversion raises NV alone
+  assign inexact = ~invalid & (guard | sticky);
 
 endmodule
