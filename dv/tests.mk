@@ -112,6 +112,11 @@ TOP_FIGURE_TESTS += pf_runahead_chase
 TOP_SELF_TESTS += pf_runahead_chase_off
 TOP_CHECK_pf_runahead_chase := prefetch
 TOP_ARGS_pf_runahead_chase := $(PF_MEMORY_150)
+# The same list with no node cached before the walk: the stride is learnt
+# across the episodes' replays
+TOP_FIGURE_TESTS += pf_runahead_chase_cold
+TOP_CHECK_pf_runahead_chase_cold := prefetch
+TOP_ARGS_pf_runahead_chase_cold := $(PF_MEMORY_150)
 TOP_ARGS_pf_runahead_chase_off := $(PF_MEMORY_150)
 TOP_EXPECT_pf_runahead_chase_off := lines: [0-9]* refills of [0-9]* lines in the watched range, 0 in runahead
 
@@ -278,6 +283,9 @@ $(TOP_PROG)/pf_figure_%.elf: $(TOP_CASES)/prefetch_kernel.c $(TOP_CASES)/prefetc
 
 $(TOP_PROG)/pf_runahead_chase.elf: $(TOP_CASES)/prefetch_chase.S $(TOP_RUNTIME) | $(TOP_PROG)
 	$(RISCV_CC) $(RISCV_CFLAGS) -DPREFETCH=1 $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
+
+$(TOP_PROG)/pf_runahead_chase_cold.elf: $(TOP_CASES)/prefetch_chase.S $(TOP_RUNTIME) | $(TOP_PROG)
+	$(RISCV_CC) $(RISCV_CFLAGS) -DPREFETCH=1 -DWARM=0 $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
 
 $(TOP_PROG)/pf_runahead_chase_off.elf: $(TOP_CASES)/prefetch_chase.S $(TOP_RUNTIME) | $(TOP_PROG)
 	$(RISCV_CC) $(RISCV_CFLAGS) -DPREFETCH=0 $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)

@@ -578,6 +578,7 @@ module lod_lsu
     .rst_n                 (rst_n),
     .enable                (csr_cfg.prefetch_enable),
     .clear                 (commit_lsu_ctrl.prefetch_clear),
+    .runahead              (runahead_ctrl.active),
     .distance              (csr_cfg.prefetch_distance),
     .tc_base               (csr_cfg.tc_base),
     .tc_mask               (csr_cfg.tc_mask),

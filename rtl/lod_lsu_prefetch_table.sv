@@ -3,7 +3,9 @@
 // stride and count and writes them back in the same cycle; a confident entry
 // sends its page, stride and multiplier to T2. T2 forms the page offset of the
 // request, drops it when it leaves the page or the page is device memory, and
-// registers the line for the queue.
+// registers the line for the queue. A load that comes back to an address the
+// entry has already passed, as every load does that a runahead exit replays,
+// keeps the entry's stride and count.
 module lod_lsu_prefetch_table
   import lod_pkg::*;
   import lod_lsu_pkg::*;
@@ -16,6 +18,7 @@ module lod_lsu_prefetch_table
   input  logic                                 clk,
   input  logic                                 rst_n,
   input  logic                                 flush,
+  input  logic                                 runahead,
   input  logic [PF_DISTANCE_W-1:0]             distance,
   input  pf_event_t [NUM_LS-1:0]               event_e3,
   output pf_request_t [NUM_LS-1:0]             request_t3,
@@ -29,6 +32,7 @@ module lod_lsu_prefetch_table
   logic [ENTRIES-1:0][PPN_W-1:0]       page_q;
   logic [ENTRIES-1:0][PF_STRIDE_W-1:0] stride_q;
   logic [ENTRIES-1:0][PF_COUNT_W-1:0]  count_q;
+  logic [ENTRIES-1:0]                  ahead_q;
 
   // T1 events
   pf_event_t [NUM_LS-1:0] event_q;
@@ -53,6 +57,7 @@ module lod_lsu_prefetch_table
   logic [NUM_LS-1:0][PF_STRIDE_W-1:0] write_stride;
   logic [NUM_LS-1:0][PF_COUNT_W-1:0]  write_count;
   logic [NUM_LS-1:0]                  page_drop_t1;
+  logic [NUM_LS-1:0]                  trained;
 
   always_comb begin
     for (int p = 0; p < NUM_LS; p++) begin
@@ -65,6 +70,7 @@ module lod_lsu_prefetch_table
       logic [PF_LAST_W-1:0]   difference;
       logic                   in_range;
       logic                   repeats;
+      logic                   replay;
       logic                   confident;
       logic [1:0]             predicted_page;
       logic [PF_STRIDE_W-1:0] new_stride;
@@ -89,6 +95,11 @@ module lod_lsu_prefetch_table
       new_stride = repeats ? stride : (in_range ? difference[PF_STRIDE_W-1:0] : '0);
       new_count = repeats ? ((count == '1) ? count : count + PF_COUNT_W'(1)) : '0;
 
+      // Same address, or the first step against the stride after an episode
+      replay = difference == '0
+               || (ahead_q[index] && stride != '0
+                   && difference[PF_LAST_W-1] != stride[PF_STRIDE_W-1]);
+
       // a prediction stays inside the page of the entry
       predicted_page = 2'(({2'b00, last[OFFSET_W-1:0]} + (OFFSET_W+2)'($signed(stride))) >> OFFSET_W);
 
@@ -100,11 +111,16 @@ module lod_lsu_prefetch_table
       write_stride[p] = '0;
       write_count[p] = '0;
       page_drop_t1[p] = 1'b0;
+      trained[p] = 1'b0;
       t2_next[p] = '0;
 
       if (active && event_q[p].train) begin
         write[p] = 1'b1;
-        if (hit) begin
+        trained[p] = 1'b1;
+        if (hit && replay) begin
+          write_stride[p] = stride;
+          write_count[p] = count;
+        end else if (hit) begin
           write_stride[p] = new_stride;
           write_count[p] = new_count;
           if (new_count >= PF_COUNT_W'(2) && new_stride != '0) begin
@@ -146,6 +162,29 @@ module lod_lsu_prefetch_table
       for (int p = 0; p < NUM_LS; p++) begin
         if (write[p]) begin
           valid_q[write_index[p]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Every entry is marked while runahead runs and for one cycle after it, which
+  // covers the last runahead event in T1. The next training of the entry
+  // clears the mark.
+  logic runahead_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      runahead_q <= 1'b0;
+      ahead_q <= '0;
+    end else begin
+      runahead_q <= runahead;
+      if (runahead || runahead_q) begin
+        ahead_q <= '1;
+      end else begin
+        for (int p = 0; p < NUM_LS; p++) begin
+          if (trained[p]) begin
+            ahead_q[write_index[p]] <= 1'b0;
+          end
         end
       end
     end

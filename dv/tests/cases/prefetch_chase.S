@@ -3,14 +3,17 @@
 # after the missing one has an invalid address. Without the prefetcher
 # runahead drops them; with it (PREFETCH=1) each asks for its predicted line.
 #
-# The first four nodes are loaded before the walk, so the walk's load trains
-# on hits and is confident when it first misses. A list that misses from its
-# first node would never get there: the load that an episode replays trains
-# its own address a second time, and a step of 0 clears the stride.
+# With WARM=1 the first four nodes are loaded before the walk, so the walk's
+# load trains on hits and is confident when it first misses. With WARM=0 every
+# node misses, and the walk's load learns its stride from the loads that the
+# episodes replay, which must leave the stride as it is.
 #include "lib.h"
 
 #define NODES 256
 #define NODE_BYTES 256
+#ifndef WARM
+#define WARM 1
+#endif
 
   .text
   .globl main
@@ -23,10 +26,12 @@ main:
   csrw 0x7cd, t0
 #endif
   la a0, chase_list
+#if WARM
   ld t0, 0(a0)
   ld t0, NODE_BYTES(a0)
   ld t0, 2 * NODE_BYTES(a0)
   ld t0, 3 * NODE_BYTES(a0)
+#endif
   # runahead on, with a short miss timer
   li t0, 4
   csrs 0x7c0, t0
