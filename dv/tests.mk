@@ -1063,6 +1063,15 @@ NATIVE_ARGS_pf_drop_late = $(call pf_guards,pf_drop_late) +page_rule=1 \
 NATIVE_EXPECT_pf_drop_late := --expect "^console: pf_drop_late: done"
 $(NATIVE_PROG)/pf_drop_late.elf: $(PF_HEADERS)
 
+# A stream over the ends of four virtual pages in S-mode and then in U-mode
+# under Sv39, the pages mapped out of order: every request inside the page of
+# its load, and some of them used
+NATIVE_SPIKE_TESTS += pf_sv39_stream
+NATIVE_ARGS_pf_sv39_stream = $(call pf_guards,pf_sv39_stream) +page_rule=1 +prefetch_limit=4 \
+  +expect_prefetched_used=1
+NATIVE_EXPECT_pf_sv39_stream := --min-native-commits 0 --expect "^console: prefetch: issued [1-9]"
+$(NATIVE_PROG)/pf_sv39_stream.elf: $(PF_HEADERS) $(TOP_CASES)/supervisor.h
+
 native_program = $(or $(NATIVE_PROGRAM_$(1)),$(1))
 native_check = $(or $(NATIVE_CHECK_$(1)),$(if $(filter $(1),$(NATIVE_SELF_TESTS)),nself,nspike))
 native_sim_args = $(TOP_SIM_FILES) \

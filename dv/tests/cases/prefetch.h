@@ -92,6 +92,9 @@ static inline int prefetch_train(struct prefetch_entry *entry, uint64_t address,
     return 0;
   }
   difference = (int16_t)(uint16_t)((address & 0xffff) - entry->last);
+  if (difference == 0) {
+    return 0;
+  }
   if (difference >= -4096 && difference <= 4095 && difference == entry->stride) {
     entry->count += entry->count < 3;
   } else {
