@@ -1039,13 +1039,19 @@ NATIVE_SPIKE_TESTS += pf_stream_native
 NATIVE_ARGS_pf_stream_native = $(call pf_guards,pf_stream_native) $(PF_MEMORY_150)
 NATIVE_EXPECT_pf_stream_native := --expect "^console: prefetch: issued [1-9]"
 $(NATIVE_PROG)/pf_stream_native.elf: $(PF_HEADERS) $(TOP_CASES)/prefetch_native.h
-NATIVE_SELF_TESTS += pf_range_late pf_counter_write
+NATIVE_SELF_TESTS += pf_range_late pf_counter_write pf_range_wait
 NATIVE_MIN_COMMITS_pf_range_late := 0
 NATIVE_MIN_COMMITS_pf_counter_write := 0
 NATIVE_ARGS_pf_range_late = $(call pf_guards,pf_range_late) $(PF_MEMORY_300) \
   +expect_read0=$(call native_symbol,pf_range_late,pf_range_line)
 NATIVE_ARGS_pf_counter_write = $(call pf_guards,pf_counter_write)
 $(NATIVE_PROG)/pf_range_late.elf $(NATIVE_PROG)/pf_counter_write.elf: $(PF_HEADERS)
+# The same range written while the prefetch waits for the write response of
+# its line's writeback
+NATIVE_MIN_COMMITS_pf_range_wait := 0
+NATIVE_ARGS_pf_range_wait = $(call pf_guards,pf_range_wait) +l2_latency=1500 +dram_latency=40 \
+  +ready_percent=100 +valid_percent=100 +range_wait_line=$(call native_symbol,pf_range_wait,pf_wait_line)
+$(NATIVE_PROG)/pf_range_wait.elf: $(PF_HEADERS)
 
 # Tag checks may take a pipe's port from a held load only while W waits on a
 # refill: dense loads, a divide holding W, and the reference on every value

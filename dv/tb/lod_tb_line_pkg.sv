@@ -42,6 +42,7 @@ package lod_tb_line_pkg;
   int unsigned expect_runahead_joined = 0;
   int unsigned expect_pairs_at_limit = 0;
   bit          line_trace = 0;
+  logic [39:0] range_wait_line = '1;
 
   // Clock count, advanced by the bench on the falling edge so that every
   // process of a rising edge sees one value
@@ -57,6 +58,13 @@ package lod_tb_line_pkg;
   int unsigned raced_errors = 0;
   int unsigned runahead_joined = 0;
   int unsigned pairs_at_limit = 0;
+
+  // Writes of range_wait_line on the bus. Once one has been sent, every read
+  // of the line must wait for the responses of all of them and fall inside
+  // the translation cache range.
+  int unsigned range_wait_writes = 0;
+  int unsigned range_wait_open = 0;
+  bit          range_wait_seen = 0;
 
   function automatic void configure();
     for (int i = 0; i < NUM_FORBIDDEN; i++) begin
@@ -82,6 +90,7 @@ package lod_tb_line_pkg;
     void'($value$plusargs("expect_runahead_joined=%d", expect_runahead_joined));
     void'($value$plusargs("expect_pairs_at_limit=%d", expect_pairs_at_limit));
     line_trace = $test$plusargs("line_trace");
+    void'($value$plusargs("range_wait_line=%h", range_wait_line));
   endfunction
 
   function automatic void fail(string message);
@@ -116,8 +125,17 @@ package lod_tb_line_pkg;
   endfunction
 
   // A data refill (read IDs 2 to 9) accepted on AR
-  function automatic void refill_read(logic [39:0] address, bit runahead, int unsigned outstanding);
+  function automatic void refill_read(logic [39:0] address, bit runahead, int unsigned outstanding,
+                                     bit in_range);
     bit [33:0] line = address[39:6];
+    if (line == range_wait_line[39:6] && range_wait_writes != 0) begin
+      if (range_wait_open != 0 || !in_range) begin
+        fail($sformatf("cycle %0d: line %h read with %0d of its %0d writes unanswered, %s the range",
+                       now, address, range_wait_open, range_wait_writes, in_range ? "inside" : "outside"));
+      end else begin
+        range_wait_seen = 1;
+      end
+    end
     for (int i = 0; i < NUM_FORBIDDEN; i++) begin
       if (address <= forbid_high[i] && address + 40'd63 >= forbid_low[i]) begin
         forbidden_reads++;
@@ -155,6 +173,26 @@ package lod_tb_line_pkg;
     lines[line].read_errors += error;
     if (line_trace) begin
       $display("lines: cycle %0d response %h%s", now, address, error ? " with an error" : "");
+    end
+  endfunction
+
+  // A write accepted on AW and its response on B
+  function automatic void write_request(logic [39:0] address);
+    if (address[39:6] == range_wait_line[39:6]) begin
+      range_wait_writes++;
+      range_wait_open++;
+      if (line_trace) begin
+        $display("lines: cycle %0d write %h", now, address);
+      end
+    end
+  endfunction
+
+  function automatic void write_response(logic [39:0] address);
+    if (address[39:6] == range_wait_line[39:6] && range_wait_open != 0) begin
+      range_wait_open--;
+      if (line_trace) begin
+        $display("lines: cycle %0d write response %h", now, address);
+      end
     end
   endfunction
 
@@ -381,6 +419,9 @@ package lod_tb_line_pkg;
     if (page_rule) begin
       check_page_rule();
     end
+    if (range_wait_line != '1 && !range_wait_seen) begin
+      fail($sformatf("line %h was never read after its write response inside the range", range_wait_line));
+    end
     for (int i = 0; i < NUM_FORBIDDEN; i++) begin
       if (expect_read[i] != '1 && !(lines.exists(expect_read[i][39:6]) && lines[expect_read[i][39:6]].reads != 0)) begin
         fail($sformatf("line %h was never read", expect_read[i]));
@@ -422,6 +463,7 @@ package lod_tb_line_pkg;
 
   function automatic void reset();
     lines.delete();
+    range_wait_open = 0;
   endfunction
 
 endpackage

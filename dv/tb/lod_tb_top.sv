@@ -92,6 +92,7 @@ module lod_tb_top;
   logic         rst_n_previous = 1'b0;
   int unsigned  reset_pulse_refills = 0;
   logic [39:0]  refill_address [16][$];
+  logic [39:0]  write_address [16][$];
 
   // Core state that the bench follows, read at the commit unit's ports through
   // its bound monitor. A netlist keeps the unit with its port names, so the
@@ -281,12 +282,22 @@ module lod_tb_top;
     if (!rst_n) begin
       foreach (refill_address[i]) begin
         refill_address[i].delete();
+        write_address[i].delete();
       end
       lod_tb_line_pkg::reset();
     end else begin
       if (axi_arvalid && axi_arready && axi_arid >= 4'd2 && axi_arid <= 4'd9) begin
         refill_address[axi_arid].push_back(axi_araddr);
-        lod_tb_line_pkg::refill_read(axi_araddr, core_runahead_ctrl.active, data_reads_outstanding);
+        lod_tb_line_pkg::refill_read(axi_araddr, core_runahead_ctrl.active, data_reads_outstanding,
+                                     tc_overlaps({axi_araddr[39:6], 6'd0}, {axi_araddr[39:6], 6'h3f},
+                                                 core_csr_cfg.tc_base, core_csr_cfg.tc_mask));
+      end
+      if (axi_awvalid && axi_awready) begin
+        write_address[axi_awid].push_back(axi_awaddr);
+        lod_tb_line_pkg::write_request(axi_awaddr);
+      end
+      if (axi_bvalid && axi_bready && write_address[axi_bid].size() != 0) begin
+        lod_tb_line_pkg::write_response(write_address[axi_bid].pop_front());
       end
       if (axi_arvalid && axi_arready && is_device(axi_araddr)) begin
         lod_tb_line_pkg::device_read();
