@@ -1038,7 +1038,14 @@ $(NATIVE_PROG)/pf_drop_reasons.elf: $(PF_HEADERS)
 NATIVE_SPIKE_TESTS += pf_stream_native
 NATIVE_ARGS_pf_stream_native = $(call pf_guards,pf_stream_native) $(PF_MEMORY_150)
 NATIVE_EXPECT_pf_stream_native := --expect "^console: prefetch: issued [1-9]"
-$(NATIVE_PROG)/pf_stream_native.elf: $(PF_HEADERS) $(TOP_CASES)/prefetch_native.h
+$(NATIVE_PROG)/pf_stream_native.elf: $(PF_HEADERS) $(TOP_CASES)/prefetch_native.h $(TOP_CASES)/prefetch_triad.h
+# The same stream in native runahead episodes
+NATIVE_SPIKE_TESTS += pf_stream_native_runahead
+NATIVE_ARGS_pf_stream_native_runahead = $(call pf_guards,pf_stream_native_runahead) $(PF_MEMORY_150)
+NATIVE_EXPECT_pf_stream_native_runahead := --expect "runahead: native episodes [1-9]" \
+  --expect "^console: prefetch: issued [1-9]"
+$(NATIVE_PROG)/pf_stream_native_runahead.elf: $(PF_HEADERS) $(TOP_CASES)/prefetch_native.h \
+  $(TOP_CASES)/prefetch_triad.h
 NATIVE_SELF_TESTS += pf_range_late pf_counter_write pf_range_wait
 NATIVE_MIN_COMMITS_pf_range_late := 0
 NATIVE_MIN_COMMITS_pf_counter_write := 0
