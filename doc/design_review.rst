@@ -371,8 +371,9 @@ test is not yet in the suite says so.
        has not all arrived. The held load reads its row again in the next
        cycle, before the hold can end.
      - ``top.pf_stream_native``: the stream from 150-cycle memory with the
-       prefetcher on, ``dbtpfissued`` and ``dbtpfused`` growing with the loop.
-       The same loop in a native runahead episode is not tested.
+       prefetcher on, ``dbtpfissued`` and ``dbtpfused`` growing with the loop;
+       ``top.pf_stream_native_runahead``: the same loop with runahead on, in
+       native runahead episodes;
        ``top.pf_check_cost``: loads held in E2 by store drains, outside any
        refill wait, take as many cycles with the prefetcher on as off
    * - 26
@@ -386,8 +387,10 @@ test is not yet in the suite says so.
        allocates a line in the range in force in its allocation cycle.
      - ``top.pf_range_late``: a range written over the line of a prefetch
        whose read is in flight; the read must be seen on the bus, and the
-       line then faults for a guest load. A prefetch that waits for a write
-       response when the range is written is not tested
+       line then faults for a guest load; ``top.pf_range_wait``: the range
+       written while the prefetch waits for the write response of its line's
+       writeback, and the bench requires its read after that response with
+       the range in force
    * - 27
      - A counter write at W in cycle w meets prefetch grants in w-2 and w. The
        specification lost "an event of the same cycle", which the two-cycle

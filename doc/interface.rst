@@ -907,13 +907,17 @@ entry named by the load changes one cycle later as follows.
 1. If the entry is invalid or holds another tag, the load takes it over:
    ``last = VA[15:0]``, ``page = PA[39:12]``, ``stride = 0``, ``count = 0``.
    No request is made.
-2. Otherwise let ``d`` be ``VA[15:0] - last`` as a signed 16-bit number. If
-   ``d`` lies in -4096 to 4095 and equals ``stride``, ``count`` goes up by
-   one and saturates at 3. Otherwise ``count`` becomes 0 and ``stride``
-   becomes ``d`` when it lies in that range, else 0. In both cases ``last``
-   becomes ``VA[15:0]`` and ``page`` becomes ``PA[39:12]``.
-3. If the entry now has ``count >= 2`` and ``stride != 0``, the load makes one
-   request, for the line that holds byte offset
+2. Otherwise let ``d`` be ``VA[15:0] - last`` as a signed 16-bit number. The
+   load is a replay when ``d`` is 0, or when the entry is marked (see below),
+   ``stride`` is not 0 and ``d`` has the opposite sign of ``stride``. A
+   replay leaves ``stride`` and ``count`` as they are and makes no request.
+   Otherwise, if ``d`` lies in -4096 to 4095 and equals ``stride``, ``count``
+   goes up by one and saturates at 3, and if not, ``count`` becomes 0 and
+   ``stride`` becomes ``d`` when it lies in that range, else 0. In every case
+   ``last`` becomes ``VA[15:0]`` and ``page`` becomes ``PA[39:12]``.
+3. If the load is not a replay and the entry now has ``count >= 2`` and
+   ``stride != 0``, the load makes one request, for the line that holds byte
+   offset
    ``O = VA[11:0] + DISTANCE * stride`` of its own page. If ``O`` lies outside
    0 to 4095 the request is dropped (reason *page*). Otherwise the request is
    for the 64-byte line at physical address ``{PA[39:12], O[11:6], 6'b0}``,
@@ -928,6 +932,20 @@ iteration until ``O`` passes the end of the page at the iteration that reads
 the 4 KB page of the load that made it, so it needs no translation, and it
 keeps that load's virtual index bits 13:12, so the line can only be placed in
 the set where that load's own virtual page would place it.
+
+Every entry is marked while runahead is active and in the cycle after it
+ends, and a load that trains an entry outside those cycles clears its mark.
+The marks let the loads that a runahead exit replays go back over addresses
+that the entry has already passed. For example, a load stepping by +256 with
+``count = 3`` that missed at ``0x8001_0300`` may have moved ``last`` to
+``0x8001_0900`` in the episode, by training or by the predictions of the next
+section. The replay of the load at ``0x8001_0300`` then has ``d = -0x600``,
+keeps the stride of +256 and moves ``last`` back, and the next load at
+``0x8001_0400`` repeats the stride. A load that reads the address of the
+previous training load again, as a load retried after a fault does, changes
+only ``page``, marked or not. A stream that turns round, from
++256 to -256 say, is relearnt in the usual three loads, except that its first
+load after an episode counts as a replay.
 
 When both pipes train entries with the same index in one cycle, only the
 ``LS0`` load is used. The ``LS1`` load changes nothing and makes no request.

@@ -1315,7 +1315,11 @@ registered, so nothing of E3's late logic reaches the table.
 
 T1 reads the two entries with a 32:1 multiplexer per pipe, compares tags,
 forms the 16-bit difference, decides the new count and stride, and writes the
-entries back at the end of the cycle. Because the write lands before the next
+entries back at the end of the cycle. A replay (a difference of 0, or a
+marked entry whose difference has the other sign than its stride) writes back
+the entry's own stride and count, and makes no request. The zero test and
+the sign compare sit beside the stride compare and add no depth to the path
+into the entry. Because the write lands before the next
 T1 read, consecutive loads of one entry see each other's updates without a
 bypass. When both pipes name the same index, ``LS1``'s event is masked before
 the read, so one entry is never written twice in a cycle. A confident training
@@ -1330,9 +1334,23 @@ sums), adds the 12-bit offset, and drops a request whose sum leaves 0 to 4095
 (*device*). The stride and the multiply are kept out of T1 so that the table
 read, the compare and the write stay within one cycle at 400 MHz.
 
-The table holds 32 entries of 73 bits (valid, 13-bit tag, 16-bit ``last``,
-28-bit page, 13-bit stride, 2-bit count), 2,336 flops in all, below the RAM
-limit of 4,096 bits. ``ENABLE`` at 0 and a clear (``commit_lsu_ctrl.prefetch_clear``,
+Runahead moves ``last`` past the addresses that the exit will replay, by the
+loads that train in the episode and by the predictions, and the pipeline also
+holds younger loads that trained before the episode began. The replay of the
+missing load therefore finds a difference of some strides backwards, and
+before the marks it took that as a new stride and cleared the count. A linked
+list whose every node misses never became confident that way, because each
+node's load was replayed before the next node could repeat its stride. The
+marks are one flop per entry (``ahead_q``). All of them are set while
+``runahead_ctrl.active`` is high and in the cycle after, which covers a
+runahead load's event that reaches T1 one cycle after the exit. A training
+write clears its entry's mark at other times. Only the first load of each
+entry after an episode can be a replay against the stride, so a stream that
+changes direction outside runahead is learnt as before.
+
+The table holds 32 entries of 74 bits (valid, 13-bit tag, 16-bit ``last``,
+28-bit page, 13-bit stride, 2-bit count, mark), 2,368 flops in all, below the
+RAM limit of 4,096 bits. ``ENABLE`` at 0 and a clear (``commit_lsu_ctrl.prefetch_clear``,
 which commit raises for SFENCE.VMA and a ``satp`` write) reset every valid bit
 and keep T1 from writing in that cycle.
 

@@ -1353,6 +1353,9 @@ prefetch when runahead is off.
    * - device loads
      - none
      - every device read on AR is counted, and a test names the count it expects
+   * - write before read
+     - ``+range_wait_line=A``
+     - once a write of line A has been accepted on AW, every later read of A on AR must come after the responses of all its writes, with the translation cache range in force covering A, and A must be read that way at least once
 
 The programs read the counters themselves. Every request is counted once, as
 issued or dropped, so after the prefetcher is turned off, which drops what
@@ -1425,9 +1428,15 @@ reaches.
    * - ``pf_stream_native``
      - Spike, counters
      - design review row 25: ``c[i] = a[i] + b[i]`` over doublewords as a native loop, whose bundles keep both pipes' E2 busy, from 150-cycle memory; a run four times as long must issue and use more prefetches
+   * - ``pf_stream_native_runahead``
+     - Spike, counters
+     - row 25 in native runahead episodes: the same loop with runahead on and a miss timer of 16; at least one native episode, and the counters must grow as above
    * - ``pf_range_late``
      - self, bus
      - row 26: the translation cache range written over the line of a prefetch whose read is in flight; the read completes and is seen on the bus, a guest load of the line then faults, and without the range the line holds memory's data
+   * - ``pf_range_wait``
+     - self, bus
+     - row 26 with the read held back: line 7 is stored to, then evicted by eight loads of its set just before the stream's fourth load asks for it, so the prefetch allocates while the writeback of line 7 waits for its write response (1,500 cycles, with 40-cycle reads). The range is written over the line in that wait. The write-before-read check requires the prefetch's read after the response and inside the range, a guest load of the line then faults, and without the range the line holds the stored value
    * - ``pf_counter_write``
      - self
      - row 27: the three counters written with the prefetcher off, read back and counted on exactly; ``dbtpfdropped`` written in the middle of a stream with MSHRLIMIT 0, after which it must hold the written value plus the requests after the write and at most the ten still waiting
@@ -1446,9 +1455,15 @@ reaches.
    * - ``pf_runahead_chase``
      - figure
      - runahead over a list whose nodes lie 256 bytes apart, each load's address read by the one before, with ``DISTANCE`` 0 so that nothing is fetched ahead outside runahead: the episodes must request the predicted lines, at least 4 used in one episode (the runahead prefetch figure)
+   * - ``pf_runahead_chase_cold``
+     - figure
+     - the same list with no node cached before the walk, so every node misses and the load learns its stride from the loads that the episodes replay; at least 4 predicted lines used in one episode
    * - ``pf_runahead_chase_off``
      - self
      - the same without the prefetcher: no line of the list is read in runahead
+   * - ``pf_sv39_stream``
+     - Spike, counters, bus
+     - a load stepping 64 bytes over four virtual pages under Sv39, first in S-mode and then in U-mode, with the pages mapped to data pages 2, 0, 3, 1 and 6, 4, 7, 5; exact request count with the 4 page drops of each page, some used, page rule, guard pages untouched, at most four read ahead. A request that ran on past a virtual page's end would read the physically next page before any load reached it
    * - ``pf_reset``
      - self
      - reset of the core and the memory once 5 refills are outstanding, with the memory's readies high through reset and the interrupt lines raised after it; each start of the program finds ``dbtprefetch`` at 0x440 and the counters at 0, and the stream's sum is right
@@ -1466,15 +1481,18 @@ for the self-checked tests.
 
 Three things about training shaped the programs. A load trains in E3, before
 a bus error can reach it, so a load that faults and is retried trains its own
-address twice, and the step of 0 clears the stride. The bus-error tests
-therefore skip a faulting load of the stream (the trap routine records its
+address twice. The second training now leaves the entry as it is, but the
+bus-error tests were written when a step of 0 cleared the stride, and they
+still skip a faulting load of the stream (the trap routine records its
 address and clears its register, and the program leaves that word out of the
 sum) and retry only the loads that warm lines beforehand. The trap routine
-has no load, because any other load can take over the stream's entry. For the
-same reason a runahead episode's replay of its missing load clears the
-stride, so the list of ``pf_runahead_chase`` starts with four cached nodes,
-on which its load becomes confident before its first miss. A list that misses
-from its first node gets no prediction at all. Finally, a hitting load's
+has no load, because any other load can take over the stream's entry. A
+runahead episode's replay of its missing load used to clear the stride in the
+same way, so the list of ``pf_runahead_chase`` starts with four cached nodes,
+on which its load becomes confident before its first miss, and
+``pf_runahead_chase_cold`` is the list that misses from its first node. On
+the release RTL that test fails, with at most 1 used line in an episode and 2
+lines sent in runahead over 255 episodes. Finally, a hitting load's
 request needs some cycles to allocate, so the row 22 tests put thirty cycles
 of work between a hitting load and the missing load after it, or the demand
 miss allocates first and the request is dropped as in flight.
