@@ -1704,6 +1704,34 @@ row 25 in a native runahead episode, and any test of the prefetcher in S-mode
 or U-mode under translation, where requests use the physical page of the
 training load. The netlist runs were not repeated.
 
+Runs after the replay rule and the FPU register change
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The replay rule of the prefetcher was checked by ``make lint``, ``make elab``,
+``make formal-lsu_prefetch`` (proved by k-induction), every test whose name
+starts with ``pf_`` (62, the four new ones included, all pass),
+``make prefetch-figure``, ``make runahead-figure``, and ``make
+TOP_BUILD=build/top_prefetch PREFETCH=0x441 runahead-figure``. Every runahead
+figure holds at 8 refills in one episode. In the prefetch figure the row with
+both features on moved from 28.9 to 29.2 cycles per iteration, with 124
+demand misses instead of 108 and 335 prefetched lines used instead of 319.
+``pf_runahead_chase`` has 5 used lines in one episode and
+``pf_runahead_chase_cold`` 4. The four rows that were listed above as not run
+(rows 25 and 26, and S-mode and U-mode under translation) now have tests.
+The lost cycle of row 27 still has none.
+
+The FPU without constant register bits was checked by ``make lint``, ``make
+elab``, ``make test-unit-fpu`` (three seeds of 15,000 random cases against
+SoftFloat, the directed corners in the first), and ``fp``, ``random_1`` to
+``_4``, ``native_basic``, ``native_random_1`` and ``_2`` at the top level, all
+of which pass, and by ``make pnr-fpu`` and ``make equiv-fpu`` on the routed
+netlist in both modes (synthesis notes, sections "Layout" and "Equivalence
+with the RTL").
+
+These were not run after the two changes: ``make test`` as a whole, ``make
+coverage``, ``make mutants``, ``make synth`` of the full core, the layout and
+equivalence of the load/store unit, and ``make gate``.
+
 Runs of release 1.0
 ^^^^^^^^^^^^^^^^^^^
 
