@@ -1318,8 +1318,8 @@ forms the 16-bit difference, decides the new count and stride, and writes the
 entries back at the end of the cycle. A replay (a difference of 0, or a
 marked entry whose difference has the other sign than its stride) writes back
 the entry's own stride and count, and makes no request. The zero test and
-the sign compare sit beside the stride compare and add no depth to the path
-into the entry. Because the write lands before the next
+the sign compare run beside the stride compare, and the replay choice adds
+one multiplexer level in front of the entry's write data. Because the write lands before the next
 T1 read, consecutive loads of one entry see each other's updates without a
 bypass. When both pipes name the same index, ``LS1``'s event is masked before
 the read, so one entry is never written twice in a cycle. A confident training
