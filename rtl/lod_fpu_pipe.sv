@@ -120,6 +120,7 @@ module lod_fpu_pipe
     .int_sticky_e5    (int_sticky_e5)
   );
 
+  // The carry row is zero below CARRY_LSB
   logic [CARRY_LSB-1:0] unused_carry_e5;
 
   assign unused_carry_e5 = product_pair_e5[1][CARRY_LSB-1:0];
