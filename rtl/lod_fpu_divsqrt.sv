@@ -52,11 +52,11 @@ module lod_fpu_divsqrt
   logic [FLEN-1:0] a_raw;
   logic [FLEN-1:0] b_raw;
 
-  // Normalized operands
+  // Normalized operands, whose exponents fit in 12 bits
   logic               x_sign;
-  logic signed [13:0] x_exp;
+  logic signed [11:0] x_exp;
   logic [MANT_W-1:0]  x_mant;
-  logic signed [13:0] d_exp;
+  logic signed [11:0] d_exp;
   logic [MANT_W-1:0]  d_mant;
 
   // Recurrence
@@ -69,7 +69,9 @@ module lod_fpu_divsqrt
 
   // Rounding input and result
   logic [ROUND_W-1:0] round_mag;
-  logic [LZC_W-1:0]   round_lzc;
+  // The count of the 59-bit rounding input within 167 bits lies in 108 to
+  // 167, where bit 7 is the complement of bit 6, so bit 7 is not held
+  logic [LZC_W-2:0]   round_lzc;
   logic               round_zero;
   logic signed [13:0] round_exp_lsb;
   logic [FLEN-1:0]    result_data;
@@ -224,9 +226,9 @@ module lod_fpu_divsqrt
   assign exp_odd = (fmt == FMT_D) ? x_exp[0] : ~x_exp[0];
   assign double_radicand = exp_odd ? {x_mant, 1'b0} : {1'b0, x_mant};
   assign single_radicand = exp_odd ? {x_mant[MANT_W-1-:24], 1'b0} : {1'b0, x_mant[MANT_W-1-:24]};
-  assign root_exp = exp_odd ? (x_exp - 14'sd1) : x_exp;
+  assign root_exp = exp_odd ? (14'(x_exp) - 14'sd1) : 14'(x_exp);
 
-  assign div_exp_lsb = x_exp - d_exp - ((fmt == FMT_D) ? 14'sd57 : 14'sd27);
+  assign div_exp_lsb = 14'(x_exp) - 14'(d_exp) - ((fmt == FMT_D) ? 14'sd57 : 14'sd27);
   assign sqrt_exp_lsb = (fmt == FMT_D) ? ((root_exp - 14'sd52) >>> 1) - 14'sd29
                                        : ((root_exp - 14'sd23) >>> 1) - 14'sd15;
 
@@ -287,10 +289,13 @@ module lod_fpu_divsqrt
   logic               finish_tiny;
   logic [LZC_W-1:0]   finish_lzc;
   logic               finish_zero;
+  logic               unused_finish_lzc;
 
   assign finish_tiny = (15'(exp_lsb) + 15'sd166 - 15'(emin)) < 0;
   assign finish_mag = finish_tiny ? ROUND_W'(2) : {quotient, |remainder};
   assign finish_exp_lsb = finish_tiny ? (emin - 14'sd166) : exp_lsb;
+
+  assign unused_finish_lzc = finish_lzc[LZC_W-1];
 
   lod_fpu_lzc #(
     .WIDTH   (MAG_W),
@@ -309,7 +314,7 @@ module lod_fpu_divsqrt
     .COUNT_W (LZC_W)
   ) u_round (
     .mag     (MAG_W'(round_mag)),
-    .lzc     (round_lzc),
+    .lzc     ({~round_lzc[LZC_W-2], round_lzc}),
     .zero    (round_zero),
     .exp_lsb (round_exp_lsb),
     .sign    (x_sign),
@@ -389,9 +394,9 @@ module lod_fpu_divsqrt
   always_ff @(posedge clk) begin
     if (state == DIVSQRT_UNPACK) begin
       x_sign <= result_sign;
-      x_exp <= 14'(a_exp) - 14'(a_lzc);
+      x_exp <= 12'(14'(a_exp) - 14'(a_lzc));
       x_mant <= a_mant << a_lzc;
-      d_exp <= 14'(b_exp) - 14'(b_lzc);
+      d_exp <= 12'(14'(b_exp) - 14'(b_lzc));
       d_mant <= b_mant << b_lzc;
     end
   end
@@ -429,7 +434,7 @@ module lod_fpu_divsqrt
   always_ff @(posedge clk) begin
     if (state == DIVSQRT_FINISH) begin
       round_mag <= finish_mag;
-      round_lzc <= finish_lzc;
+      round_lzc <= finish_lzc[LZC_W-2:0];
       round_zero <= finish_zero;
       round_exp_lsb <= finish_exp_lsb;
     end

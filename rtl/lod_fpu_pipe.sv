@@ -217,7 +217,7 @@ module lod_fpu_pipe
     .mag     (stage_e7.mag),
     .lzc     (stage_e7.lzc),
     .zero    (stage_e7.zero),
-    .exp_lsb (stage_e7.exp_lsb),
+    .exp_lsb (14'(stage_e7.exp_lsb)),
     .sign    (stage_e7.sign),
     .fmt     (stage_e7.fmt),
     .rm      (stage_e7.rm),

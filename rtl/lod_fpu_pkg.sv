@@ -23,6 +23,9 @@ package lod_fpu_pkg;
 
   localparam logic [2:0] RM_RDN = 3'b010;
 
+  // Every LSB exponent of the FMA pipes lies in -4096 to 4095, so the stage
+  // registers hold 13 bits and the rounder takes them sign-extended
+
   // Bits of the carry-save rows that can be set. Partial product i covers
   // bits i to i+52, and each level of the tree widens a row only where its
   // inputs reach, so E5 registers the span of each middle row and E6 the
@@ -120,7 +123,7 @@ package lod_fpu_pkg;
     logic                     sign_product;
     logic                     sign_addend;
     logic                     product_sticky;
-    logic signed [13:0]       exp_lsb;
+    logic signed [12:0]       exp_lsb;
     logic [LZC_W-1:0]         align_shift;
     logic [63:0]              addend;
     logic [FLEN-1:0]          misc_data;
@@ -141,7 +144,7 @@ package lod_fpu_pkg;
     logic                     sign_product;
     logic                     sign_addend;
     logic                     product_sticky;
-    logic signed [13:0]       exp_lsb;
+    logic signed [12:0]       exp_lsb;
     logic [PROD_W-1:0]        product_sum;
     logic [PROD_W-1:CARRY_LSB] product_carry;
     logic [MAG_W-2:0]         addend;
@@ -161,7 +164,7 @@ package lod_fpu_pkg;
     logic [2:0]               rm;
     result_sel_e              sel;
     logic                     sign;
-    logic signed [13:0]       exp_lsb;
+    logic signed [12:0]       exp_lsb;
     logic [MAG_W-1:0]         mag;
     logic [LZC_W-1:0]         lzc;
     logic                     zero;

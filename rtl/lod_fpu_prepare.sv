@@ -124,7 +124,7 @@ module lod_fpu_prepare
   logic signed [14:0] align_raw_e4;
   logic               align_clamp_e4;
   logic [LZC_W-1:0]   align_shift_e4;
-  logic signed [13:0] fma_exp_lsb_e4;
+  logic signed [12:0] fma_exp_lsb_e4;
   logic               product_nonzero_e4;
 
   assign exp_product_e4 = 14'(a_e4.exponent) + 14'(mul_b_e4.exponent);
@@ -133,8 +133,8 @@ module lod_fpu_prepare
   assign align_shift_e4 = align_clamp_e4 ? '0
                         : (align_raw_e4 > 15'sd165) ? LZC_W'(WINDOW_W)
                         : LZC_W'(align_raw_e4);
-  assign fma_exp_lsb_e4 = align_clamp_e4 ? 14'(addend_e4.exponent) - 14'(WINDOW_LSB_ADDEND) - 14'sd1
-                                         : exp_product_e4 - 14'(WINDOW_LSB_PRODUCT) - 14'sd1;
+  assign fma_exp_lsb_e4 = 13'(align_clamp_e4 ? 14'(addend_e4.exponent) - 14'(WINDOW_LSB_ADDEND) - 14'sd1
+                                             : exp_product_e4 - 14'(WINDOW_LSB_PRODUCT) - 14'sd1);
   assign product_nonzero_e4 = |a_e4.mantissa & |mul_b_e4.mantissa;
 
   // Partial products, gated off when the product is only a sticky bit
@@ -163,7 +163,7 @@ module lod_fpu_prepare
   logic               int_negative_e4;
   logic [63:0]        convert_mag_e4;
   logic               convert_sign_e4;
-  logic signed [13:0] convert_exp_lsb_e4;
+  logic signed [12:0] convert_exp_lsb_e4;
   logic signed [12:0] emin_dest_e4;
   logic               fp_tiny_e4;
 
@@ -188,15 +188,15 @@ module lod_fpu_prepare
     if (from_int_e4) begin
       convert_mag_e4 = int_negative_e4 ? (64'h0 - int_value_e4) : int_value_e4;
       convert_sign_e4 = int_negative_e4;
-      convert_exp_lsb_e4 = -14'sd1;
+      convert_exp_lsb_e4 = -13'sd1;
     end else if (fp_tiny_e4) begin
       convert_mag_e4 = 64'h1;
       convert_sign_e4 = a_e4.sign;
-      convert_exp_lsb_e4 = 14'(emin_dest_e4) - 14'sd166;
+      convert_exp_lsb_e4 = emin_dest_e4 - 13'sd166;
     end else begin
       convert_mag_e4 = {11'h0, a_e4.mantissa};
       convert_sign_e4 = a_e4.sign;
-      convert_exp_lsb_e4 = 14'(a_e4.exponent) - 14'sd53;
+      convert_exp_lsb_e4 = a_e4.exponent - 13'sd53;
     end
   end
 
