@@ -1720,13 +1720,14 @@ demand misses instead of 108 and 335 prefetched lines used instead of 319.
 (rows 25 and 26, and S-mode and U-mode under translation) now have tests.
 The lost cycle of row 27 still has none.
 
-The FPU without constant register bits was checked by ``make lint``, ``make
-elab``, ``make test-unit-fpu`` (three seeds of 15,000 random cases against
-SoftFloat, the directed corners in the first), and ``fp``, ``random_1`` to
-``_4``, ``native_basic``, ``native_random_1`` and ``_2`` at the top level, all
-of which pass, and by ``make pnr-fpu`` and ``make equiv-fpu`` on the routed
-netlist in both modes (synthesis notes, sections "Layout" and "Equivalence
-with the RTL").
+The FPU without constant or duplicated register bits was checked by ``make
+lint``, ``make elab``, ``make test-unit-fpu`` (three seeds of 15,000 random
+cases against SoftFloat, the directed corners in the first), and ``fp``,
+``random_1`` to ``_4``, ``native_basic``, ``native_random_1`` and ``_2`` at
+the top level, all of which pass, and by ``make pnr-fpu``, which meets every
+figure at both corners, and ``make equiv-fpu`` on the routed netlist, which
+proves it in ``replace`` and in ``reset`` mode (synthesis notes, sections
+"Layout" and "Equivalence with the RTL").
 
 These were not run after the two changes: ``make test`` as a whole, ``make
 coverage``, ``make mutants``, ``make synth`` of the full core, the layout and
