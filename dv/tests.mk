@@ -112,6 +112,11 @@ TOP_FIGURE_TESTS += pf_runahead_chase
 TOP_SELF_TESTS += pf_runahead_chase_off
 TOP_CHECK_pf_runahead_chase := prefetch
 TOP_ARGS_pf_runahead_chase := $(PF_MEMORY_150)
+# The same list with no node cached before the walk: the stride is learnt
+# across the episodes' replays
+TOP_FIGURE_TESTS += pf_runahead_chase_cold
+TOP_CHECK_pf_runahead_chase_cold := prefetch
+TOP_ARGS_pf_runahead_chase_cold := $(PF_MEMORY_150)
 TOP_ARGS_pf_runahead_chase_off := $(PF_MEMORY_150)
 TOP_EXPECT_pf_runahead_chase_off := lines: [0-9]* refills of [0-9]* lines in the watched range, 0 in runahead
 
@@ -278,6 +283,9 @@ $(TOP_PROG)/pf_figure_%.elf: $(TOP_CASES)/prefetch_kernel.c $(TOP_CASES)/prefetc
 
 $(TOP_PROG)/pf_runahead_chase.elf: $(TOP_CASES)/prefetch_chase.S $(TOP_RUNTIME) | $(TOP_PROG)
 	$(RISCV_CC) $(RISCV_CFLAGS) -DPREFETCH=1 $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
+
+$(TOP_PROG)/pf_runahead_chase_cold.elf: $(TOP_CASES)/prefetch_chase.S $(TOP_RUNTIME) | $(TOP_PROG)
+	$(RISCV_CC) $(RISCV_CFLAGS) -DPREFETCH=1 -DWARM=0 $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
 
 $(TOP_PROG)/pf_runahead_chase_off.elf: $(TOP_CASES)/prefetch_chase.S $(TOP_RUNTIME) | $(TOP_PROG)
 	$(RISCV_CC) $(RISCV_CFLAGS) -DPREFETCH=0 $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
@@ -1126,14 +1134,27 @@ $(NATIVE_PROG)/pf_drop_reasons.elf: $(PF_HEADERS)
 NATIVE_SPIKE_TESTS += pf_stream_native
 NATIVE_ARGS_pf_stream_native = $(call pf_guards,pf_stream_native) $(PF_MEMORY_150)
 NATIVE_EXPECT_pf_stream_native := --expect "^console: prefetch: issued [1-9]"
-$(NATIVE_PROG)/pf_stream_native.elf: $(PF_HEADERS) $(TOP_CASES)/prefetch_native.h
-NATIVE_SELF_TESTS += pf_range_late pf_counter_write
+$(NATIVE_PROG)/pf_stream_native.elf: $(PF_HEADERS) $(TOP_CASES)/prefetch_native.h $(TOP_CASES)/prefetch_triad.h
+# The same stream in native runahead episodes
+NATIVE_SPIKE_TESTS += pf_stream_native_runahead
+NATIVE_ARGS_pf_stream_native_runahead = $(call pf_guards,pf_stream_native_runahead) $(PF_MEMORY_150)
+NATIVE_EXPECT_pf_stream_native_runahead := --expect "runahead: native episodes [1-9]" \
+  --expect "^console: prefetch: issued [1-9]"
+$(NATIVE_PROG)/pf_stream_native_runahead.elf: $(PF_HEADERS) $(TOP_CASES)/prefetch_native.h \
+  $(TOP_CASES)/prefetch_triad.h
+NATIVE_SELF_TESTS += pf_range_late pf_counter_write pf_range_wait
 NATIVE_MIN_COMMITS_pf_range_late := 0
 NATIVE_MIN_COMMITS_pf_counter_write := 0
 NATIVE_ARGS_pf_range_late = $(call pf_guards,pf_range_late) $(PF_MEMORY_300) \
   +expect_read0=$(call native_symbol,pf_range_late,pf_range_line)
 NATIVE_ARGS_pf_counter_write = $(call pf_guards,pf_counter_write)
 $(NATIVE_PROG)/pf_range_late.elf $(NATIVE_PROG)/pf_counter_write.elf: $(PF_HEADERS)
+# The same range written while the prefetch waits for the write response of
+# its line's writeback
+NATIVE_MIN_COMMITS_pf_range_wait := 0
+NATIVE_ARGS_pf_range_wait = $(call pf_guards,pf_range_wait) +l2_latency=1500 +dram_latency=40 \
+  +ready_percent=100 +valid_percent=100 +range_wait_line=$(call native_symbol,pf_range_wait,pf_wait_line)
+$(NATIVE_PROG)/pf_range_wait.elf: $(PF_HEADERS)
 
 # Tag checks may take a pipe's port from a held load only while W waits on a
 # refill: dense loads, a divide holding W, and the reference on every value
@@ -1179,6 +1200,15 @@ $(foreach t,$(LOOKUP_FLUSH_TESTS),$(eval $(NATIVE_PROG)/$(t).tc.hex: $(TOP_CASES
 $(foreach t,$(LOOKUP_FLUSH_TESTS),$(eval $(NATIVE_PROG)/$(t).elf: $(TOP_CASES)/lookup_queue_flush.h))
 NATIVE_EXPECT_lookup_queue_invalidate := --expect "^lookup: [0-9]+ flushes, ([2-9]|[1-9][0-9]+) with the queue full, ([2-9]|[1-9][0-9]+) with reads in flight"
 NATIVE_EXPECT_lookup_queue_sfence := --expect "^lookup: [0-9]+ flushes, [1-9][0-9]* with the queue full, [1-9][0-9]* with reads in flight"
+
+# A stream over the ends of four virtual pages in S-mode and then in U-mode
+# under Sv39, the pages mapped out of order: every request inside the page of
+# its load, and some of them used
+NATIVE_SPIKE_TESTS += pf_sv39_stream
+NATIVE_ARGS_pf_sv39_stream = $(call pf_guards,pf_sv39_stream) +page_rule=1 +prefetch_limit=4 \
+  +expect_prefetched_used=1
+NATIVE_EXPECT_pf_sv39_stream := --min-native-commits 0 --expect "^console: prefetch: issued [1-9]"
+$(NATIVE_PROG)/pf_sv39_stream.elf: $(PF_HEADERS) $(TOP_CASES)/supervisor.h
 
 native_program = $(or $(NATIVE_PROGRAM_$(1)),$(1))
 native_check = $(or $(NATIVE_CHECK_$(1)),$(if $(filter $(1),$(NATIVE_SELF_TESTS)),nself,nspike))

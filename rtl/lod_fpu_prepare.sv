@@ -124,7 +124,7 @@ module lod_fpu_prepare
   logic signed [14:0] align_raw_e4;
   logic               align_clamp_e4;
   logic [LZC_W-1:0]   align_shift_e4;
-  logic signed [13:0] fma_exp_lsb_e4;
+  logic signed [12:0] fma_exp_lsb_e4;
   logic               product_nonzero_e4;
 
   assign exp_product_e4 = 14'(a_e4.exponent) + 14'(mul_b_e4.exponent);
@@ -133,8 +133,8 @@ module lod_fpu_prepare
   assign align_shift_e4 = align_clamp_e4 ? '0
                         : (align_raw_e4 > 15'sd165) ? LZC_W'(WINDOW_W)
                         : LZC_W'(align_raw_e4);
-  assign fma_exp_lsb_e4 = align_clamp_e4 ? 14'(addend_e4.exponent) - 14'(WINDOW_LSB_ADDEND) - 14'sd1
-                                         : exp_product_e4 - 14'(WINDOW_LSB_PRODUCT) - 14'sd1;
+  assign fma_exp_lsb_e4 = 13'(align_clamp_e4 ? 14'(addend_e4.exponent) - 14'(WINDOW_LSB_ADDEND) - 14'sd1
+                                             : exp_product_e4 - 14'(WINDOW_LSB_PRODUCT) - 14'sd1);
   assign product_nonzero_e4 = |a_e4.mantissa & |mul_b_e4.mantissa;
 
   // Partial products, gated off when the product is only a sticky bit
@@ -163,7 +163,7 @@ module lod_fpu_prepare
   logic               int_negative_e4;
   logic [63:0]        convert_mag_e4;
   logic               convert_sign_e4;
-  logic signed [13:0] convert_exp_lsb_e4;
+  logic signed [12:0] convert_exp_lsb_e4;
   logic signed [12:0] emin_dest_e4;
   logic               fp_tiny_e4;
 
@@ -188,15 +188,15 @@ module lod_fpu_prepare
     if (from_int_e4) begin
       convert_mag_e4 = int_negative_e4 ? (64'h0 - int_value_e4) : int_value_e4;
       convert_sign_e4 = int_negative_e4;
-      convert_exp_lsb_e4 = -14'sd1;
+      convert_exp_lsb_e4 = -13'sd1;
     end else if (fp_tiny_e4) begin
       convert_mag_e4 = 64'h1;
       convert_sign_e4 = a_e4.sign;
-      convert_exp_lsb_e4 = 14'(emin_dest_e4) - 14'sd166;
+      convert_exp_lsb_e4 = emin_dest_e4 - 13'sd166;
     end else begin
       convert_mag_e4 = {11'h0, a_e4.mantissa};
       convert_sign_e4 = a_e4.sign;
-      convert_exp_lsb_e4 = 14'(a_e4.exponent) - 14'sd53;
+      convert_exp_lsb_e4 = a_e4.exponent - 13'sd53;
     end
   end
 
@@ -240,7 +240,7 @@ module lod_fpu_prepare
 
   // Compares, min/max, sign injection, class, moves
   logic [FLEN-1:0] misc_data_e4;
-  logic [4:0]      misc_flags_e4;
+  logic            misc_invalid_e4;
 
   lod_fpu_misc u_misc (
     .op          (op_e4),
@@ -260,7 +260,7 @@ module lod_fpu_prepare
     .b_nan       (b_e4.nan),
     .b_snan      (b_e4.snan),
     .result      (misc_data_e4),
-    .flags       (misc_flags_e4)
+    .invalid     (misc_invalid_e4)
   );
 
   // E5 register contents
@@ -273,12 +273,12 @@ module lod_fpu_prepare
     stage_e5_next.int_unsigned = issue_pipe_req_e4.uop.fp.int_unsigned;
     stage_e5_next.int_long = issue_pipe_req_e4.uop.fp.int_long;
     stage_e5_next.misc_data = misc_data_e4;
-    stage_e5_next.misc_flags = misc_flags_e4;
+    stage_e5_next.misc_invalid = misc_invalid_e4;
     stage_e5_next.sel = SEL_MISC;
     if (fma_e4) begin
       stage_e5_next.sel = fma_special_e4 ? SEL_MISC : SEL_ROUND;
       stage_e5_next.misc_data = fma_special_data_e4;
-      stage_e5_next.misc_flags = {fma_invalid_e4, 4'b0000};
+      stage_e5_next.misc_invalid = fma_invalid_e4;
       stage_e5_next.sign_product = sign_product_e4;
       stage_e5_next.sign_addend = sign_addend_e4;
       stage_e5_next.product_sticky = align_clamp_e4 & product_nonzero_e4;
@@ -288,7 +288,7 @@ module lod_fpu_prepare
     end else if (from_int_e4 | fp_to_fp_e4) begin
       stage_e5_next.sel = (fp_to_fp_e4 & cvt_special_e4) ? SEL_MISC : SEL_ROUND;
       stage_e5_next.misc_data = cvt_special_data_e4;
-      stage_e5_next.misc_flags = {a_e4.snan, 4'b0000};
+      stage_e5_next.misc_invalid = a_e4.snan;
       stage_e5_next.sign_product = convert_sign_e4;
       stage_e5_next.sign_addend = convert_sign_e4;
       stage_e5_next.exp_lsb = convert_exp_lsb_e4;
