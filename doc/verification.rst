@@ -1723,8 +1723,9 @@ The lost cycle of row 27 still has none.
 The FPU without constant or duplicated register bits was checked by ``make
 lint``, ``make elab``, ``make test-unit-fpu`` (three seeds of 15,000 random
 cases against SoftFloat, the directed corners in the first), and ``fp``,
-``random_1`` to ``_4``, ``native_basic``, ``native_random_1`` and ``_2`` at
-the top level, all of which pass, and by ``make pnr-fpu``, which meets every
+``random_1`` to ``_4``, ``random_1_random_start``, ``native_basic``,
+``native_random_1`` to ``_4`` and ``native_random_irq_1`` and ``_2`` at the
+top level, all of which pass, and by ``make pnr-fpu``, which meets every
 figure at both corners, and ``make equiv-fpu`` on the routed netlist, which
 proves it in ``replace`` and in ``reset`` mode (synthesis notes, sections
 "Layout" and "Equivalence with the RTL").
