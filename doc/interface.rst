@@ -943,9 +943,9 @@ section. The replay of the load at ``0x8001_0300`` then has ``d = -0x600``,
 keeps the stride of +256 and moves ``last`` back, and the next load at
 ``0x8001_0400`` repeats the stride. A load that reads the address of the
 previous training load again, as a load retried after a fault does, changes
-only ``page``, marked or not. A stream that turns round, from
-+256 to -256 say, is relearnt in the usual three loads, except that its first
-load after an episode counts as a replay.
+only ``page``, marked or not. A stream that turns round, say from a stride of
++256 to one of -256, is relearnt in the usual three loads, except that its
+first load after an episode counts as a replay.
 
 When both pipes train entries with the same index in one cycle, only the
 ``LS0`` load is used. The ``LS1`` load changes nothing and makes no request.

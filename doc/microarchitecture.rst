@@ -1315,18 +1315,18 @@ registered, so nothing of E3's late logic reaches the table.
 
 T1 reads the two entries with a 32:1 multiplexer per pipe, compares tags,
 forms the 16-bit difference, decides the new count and stride, and writes the
-entries back at the end of the cycle. A replay (a difference of 0, or a
-marked entry whose difference has the other sign than its stride) writes back
-the entry's own stride and count, and makes no request. The zero test and
-the sign compare run beside the stride compare, and the replay choice adds
-one multiplexer level in front of the entry's write data. Because the write lands before the next
-T1 read, consecutive loads of one entry see each other's updates without a
-bypass. When both pipes name the same index, ``LS1``'s event is masked before
-the read, so one entry is never written twice in a cycle. A confident training
-load registers into T2 its page offset, its stride and ``DISTANCE``. A
-prediction registers ``last``, its stride and a multiplier of 1, and T1 itself
-advances ``last``, which needs only the 12-bit page-offset sum that T1 also
-uses for the page check of a prediction.
+entries back at the end of the cycle. A replay (a difference of 0, or a marked
+entry whose difference has the other sign than its stride) writes back the
+entry's own stride and count, and makes no request. The zero test and the sign
+compare run beside the stride compare, and the replay choice adds one
+multiplexer level in front of the entry's write data. Because the write lands
+before the next T1 read, consecutive loads of one entry see each other's
+updates without a bypass. When both pipes name the same index, ``LS1``'s event
+is masked before the read, so one entry is never written twice in a cycle. A
+confident training load registers into T2 its page offset, its stride and
+``DISTANCE``. A prediction registers ``last``, its stride and a multiplier of
+1, and T1 itself advances ``last``, which needs only the 12-bit page-offset
+sum that T1 also uses for the page check of a prediction.
 
 T2 multiplies the 13-bit stride by the 4-bit multiplier (four shifted partial
 sums), adds the 12-bit offset, and drops a request whose sum leaves 0 to 4095
