@@ -1582,6 +1582,15 @@ in every simulation.
 Vector unit
 -----------
 
+This section specifies the vector unit ahead of its integration. The integer
+and FP lanes and the guest decoder's vector front exist as modules with their
+own unit benches (sections "Vector integer lanes", "Vector FP lanes" and
+"Vector front of the guest decoder"), and ``lod_pkg`` holds the standalone
+vector types. The register file, the vector paths of issue, commit and the
+load/store unit and the ``vec`` fields of ``uop_t``, ``bundle_t`` and
+``w_bundle_t`` are not built yet, so ``lod_core`` still implements RV64GC
+without V.
+
 The vector extension adds one unit, ``lod_vpu``, and work in five others. The
 FP slots become FP/vector slots: ``FP0`` and ``FP1`` each hold a scalar FP
 micro-op for ``lod_fpu`` or a vector arithmetic micro-op for ``lod_vpu``, whose
