@@ -486,14 +486,14 @@ fixes are in its specification, follow in a section of their own.
 Vector extension
 ----------------
 
-Rows V1 to V8 come from a review of the vector extension plan by one reviewer
-who had no part in it. The strip-mined SAXPY loop, a masked add, a widening FMA
+Rows V1 to V8 come from a reading of the vector extension plan by a reader who
+had no part in it. The strip-mined SAXPY loop, a masked add, a widening FMA
 and a unit-stride page fault held when worked through the plan, and the eight
 cases below did not. Rows V9 to V13 were found while the specification was
 written, by working cases through the plan in the same way. Rows V14 to V27
-come from a review of the written specification by a reviewer who had no part
-in it, who worked each case through the text and ran it on the reference
-simulator where the reference decides. The vector unit is not built yet, so
+come from a reading of the written specification by another reader who had no
+part in it, who worked each case through the text and ran it on the reference
+simulator where the reference decides. The vector unit is not integrated yet, so
 every test in the last column is planned and none is in the suite.
 
 .. list-table::

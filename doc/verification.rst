@@ -2062,8 +2062,8 @@ refill checker's cover points have not been collected, ``make mutants``,
 equivalence and netlist runs. The 400 MHz clock of ``lod_fetch`` rests on the
 structure (a registered miss, an eight-entry compare of flops in a cycle of
 its own, and one more flop input on the F1 fire) and was not timed. The
-lookup tests and the refill bench were written by the designer of the queue,
-not independently of the RTL.
+lookup tests and the refill bench were written with the RTL in view, so they
+are not an independent check.
 
 Runs after the replay rule and the FPU register change
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -3517,9 +3517,9 @@ and against the part counts of the cracking table for ``vrgather.vv`` at
 
 The parts of a legal instruction come from a small reference model
 (``vcrack_model.py``) written from the cracking table of the microarchitecture
-description and the part rules of the native code contract. The designer of
-the RTL wrote this model, so it is not an independent check of the cracking,
-only of the RTL against the tables. The model also decides legality, and the
+description and the part rules of the native code contract. The model was
+written with the RTL in view, so it is not an independent check of the
+cracking, only of the RTL against the tables. The model also decides legality, and the
 script reports every case where it differs from the reference simulator.
 
 The bench offers the cases back to back and takes bundles with random
