@@ -9,10 +9,16 @@ execution. It targets 400 MHz on ASAP7.
 
 This is release 1.0 with the first feature of the later work, a stride
 prefetcher trained during runahead, and an issue unit that reads its registers
-late and now routes at 400 MHz, so every one of the twelve units meets timing
-after layout at both corners. The sign-off runs are listed under "Measured
-results", and what was not run is listed under "Known issues" and in the
-verification plan (`doc/verification.rst`).
+late and routes at 400 MHz. Runahead now also starts from a native bundle that
+holds in E3 to E5 on its own missing load, an EXIT return into another
+translation costs at most two bubbles, and the lookup refill engine queues
+eight misses. The second feature of the later work, the RISC-V vector
+extension, is specified (`doc/`), and its integer lanes, FP lanes, the guest
+decoder's vector front and the vector register file are built as modules with
+unit benches of their own. They are not yet part of `lod_core`, so the core
+still implements RV64GC without V. The sign-off runs are listed under
+"Measured results", and what was not run is listed under "Known issues" and in
+the verification plan (`doc/verification.rst`).
 
 ```
             +-----------+   +-----------+
@@ -68,10 +74,15 @@ verification plan (`doc/verification.rst`).
   translated-page bitmap with the code-modification micro-interrupt
 - hot-target counters and prediction-flip events, firmware context with its
   own vectors and CSRs
-- runahead on long data misses, in guest and native mode
+- runahead on long data misses, in guest and native mode, entered from the
+  oldest bundle held in E3 to W on its own miss
 - stride prefetcher in the load/store unit, trained in normal mode and in
   runahead, off after reset (`dbtprefetch`)
 - AXI4 master with 128-bit data and fixed IDs per requester
+- vector extension (V 1.0, VLEN 128, ELEN 64), not yet integrated: the
+  specification, the integer and fixed-point lanes of pipes V0 and V1, the FP
+  lanes, the guest decoder's vector decode and cracking, and the vector
+  register file, each with its unit bench
 
 ## Using it
 
@@ -112,9 +123,9 @@ bundle fields).
 ## Measured results
 
 Every figure below was measured by the make target named with it, on the RTL
-with the late register read, the decoder hand-over at a predicted EXIT, the
-stride prefetcher and the FPU operand and page walker changes, except where a
-row says otherwise. The top-level figures come from gcc-built programs, in
+with runahead entry from a held bundle, the return-address probe of the
+translation lookup, the lookup refill queue, the prefetcher's replay rule and
+the FPU without constant register bits, except where a row says otherwise. The top-level figures come from gcc-built programs, in
 guest mode or through their translations in native mode, checked against
 Spike where Spike models the program.
 
@@ -124,18 +135,20 @@ Spike where Spike models the program.
 | bubbles per taken branch, next-fetch predictor hit | 0 | 0.05 | `make ipc` (`top.branch_nfp`) |
 | bubbles per taken branch, BTB hit only | 1 | 1.03 | `make ipc` (`top.branch_btb`) |
 | data refills outstanding in one runahead episode, 150-cycle memory, 64 B and 4 KB stride | at least 4 | 8 and 8 in guest mode, 8 and 8 in native mode | `make runahead-figure` (`top.runahead_64`, `_4k`, `top.runahead_native_64`, `_4k`) |
+| the same, native strided sum and copy loop whose consumer reads the missing load in its own bundle (the bundle holds in E4 or E5) | at least 4 | 8 and 8 | `make runahead-figure` (`top.runahead_native_same_bundle`, `_copy`) |
+| the same, consumers of the missing load in its own bundle (FMA operand, store data, the second of two misses) and a younger bundle's miss | at least 4 | 8 in each | `make runahead-entry-figure` (`top.runahead_entry_fma`, `_store`, `_two_misses`, `_younger_miss`) |
 | micro-ops per cycle, seven-slot bundle loop, 0 to 7 words of padding ahead of the loop (the loop head starts its fetch block, as the native code contract requires of a branch target) | at least 6.0 | 6.58 in every variant | `make native-figure` (`top.native_loop_a0` to `_a7`) |
 | bubbles on a translation lookup hit | at most 2 | 2.00 | `make lookup-figure` (`top.native_lookup`) |
 | the four targets with the stride prefetcher on (distance 4, four MSHRs, set by a CSR write at the start of each program) | as above | guest IPC 1.99; 6.58 micro-ops per cycle in every variant; 2.00 bubbles on a lookup hit; 8 and 8 refills in one runahead episode in guest mode, 8 and 8 in native mode | `make ipc` (`top.pf_ipc`), `make native-figure` (`top.pf_native_loop_a0` to `_a7`), `make lookup-figure` (`top.pf_native_lookup`), `make runahead-figure` (`top.pf_runahead_64`, `_4k`, `top.pf_runahead_native_64`, `_4k`) |
 | prefetch figure: strided kernel, 512 loads 64 bytes apart that all miss, 150-cycle memory | none; prefetched lines must be used by demand loads | table below | `make prefetch-figure` (`top.pf_figure_base`, `_prefetch`, `_runahead`, `_both`) |
-| lines sent in one runahead episode for a linked list at a 256-byte stride, each address loaded from the node before, and then used by the program | none; at least 4 checked | 5 | `make build/top/run/pf_runahead_chase.result` (`top.pf_runahead_chase`) |
-| bubbles on a predicted EXIT into another translation | at most 2 | 1.00 with a next-fetch hit, 1.50 with the BTB only (both 0.00 in release 1.0, whose two bubbles at the exit back to guest code let the fetch queue fill; a round of either loop now takes one cycle less) | `make exit-native-figure` (`top.exit_to_native`), `make exit-btb-figure` (`top.exit_to_native_btb`) |
-| bubbles on a predicted EXIT into another translation, BTB only, fetch queue empty | at most 2 | 3.00 (missed, design review row D1; the microarchitecture description gives 3) | `make exit-btb-empty-figure` (`top.exit_to_native_btb_empty`) |
+| lines sent in one runahead episode for a linked list at a 256-byte stride, each address loaded from the node before, and then used by the program | none; at least 4 checked | 5 with the first four nodes cached, 4 with no node cached | `make build/top/run/pf_runahead_chase.result`, `make build/top/run/pf_runahead_chase_cold.result` (`top.pf_runahead_chase`, `_cold`) |
+| bubbles on a predicted EXIT into another translation | at most 2 | 1.00 with a next-fetch hit, 0.00 with the BTB only | `make exit-native-figure` (`top.exit_to_native`), `make exit-btb-figure` (`top.exit_to_native_btb`) |
+| bubbles on a predicted EXIT into another translation, BTB only, fetch queue empty | at most 2 | 1.00 (3.00 before the return-address probe, design review row D1) | `make exit-btb-empty-figure` (`top.exit_to_native_btb_empty`) |
 | bubbles on a predicted `EXIT x1` back to guest code | 0, as a predicted guest return | 0.00 | `make exit-guest-figure` (`top.exit_to_guest`) |
 | line and branch coverage of the RTL (procedural code) over every top-level test that runs the core, guest and native, and the FPU, native-decoder and page walker benches | 90 %, every cover point | 98.4 % of lines and 97.4 % of branches over 223 runs, every line and branch arm that the late register read and the prefetcher added included; every cover point hit but `c_r_stalled`, excluded with its reason (Lodi-DBT verification, section "Runs of the merged tree") | `make coverage` |
 | mutants: 30 one-line faults drawn across the units, and 6 more on the prefetcher's lines, each killed by its test or proved equivalent, at most two waived | 36 | 31 killed, 4 proved equivalent (M15, M16, M17, M38), 1 waived by reading (M31) | `make mutants`, `make mutants-prove` |
 | formal proofs (SymbiYosys) | every run passes | 9 runs pass: 6 full proofs, 3 bounded at 15, 7 and 6 cycles (`formal/README.rst`), on the RTL with the stride prefetcher | `make formal` |
-| clock at the slow corner of ASAP7, full core, synthesis estimate | 400 MHz | met by the estimate with 57 ps to spare; 801,543 cells, 127,781 flops, 128 macros (netlist without buffering: -374 ps) | `make synth` |
+| clock at the slow corner of ASAP7, full core, synthesis estimate | 400 MHz | met by the estimate with 27 ps to spare; 819,378 cells, 128,948 flops, 128 macros (netlist without buffering: -569 ps, on a path from the issue unit's operand selects through runahead entry) | `make synth` |
 | layout of each unit at 400 MHz, full size with its SRAM macros: every net routed, no router DRC violation, no negative setup slack at the slow corner (WC) or hold slack at the fast one (BC) | 12 units | 12 of 12 units meet every figure at both corners (below) | `make pnr`, `make pnr-report`, `make pnr-UNIT` for the rows run again |
 | routed netlist of each unit proved equal to its RTL | 12 units | 12 routed netlists proved for any power-up of the RTL (`replace` mode), the MMU's also from reset | `make equiv`, `make equiv-UNIT` for the rows run again |
 | full-core netlist from unknown values: top-level tests against Spike, AXI control outputs known after reset | both pass | both pass, with commit logs equal to the RTL runs; no unknown control output in 9,356 and 36,169 cycles after reset | `make gate` |
@@ -184,7 +197,7 @@ and issued columns are the program's readings of `dbtpfused` and
 | off | off | 180.1 | 512 of 512 | - | - |
 | on | off | 52.1 | 130 of 512 | 477 | 477 |
 | off | on | 32.1 | 1 of 512 | - | - |
-| on | on | 28.9 | 108 of 512 | 319 | 319 |
+| on | on | 29.2 | 124 of 512 | 335 | 335 |
 
 The first four lines of each page are never prefetched, because a request
 never leaves the page of the load that made it.
@@ -199,47 +212,55 @@ profiling counters).
 
 ## Known issues
 
-Every feature of the specification is built and runs at the top level, and no
-test shows data corruption or a hang. What still fails is listed, a line each
-with its reason, in `dv/known_failures.txt`, and the other limits of this
-release are below.
+Every feature of release 1.0 and of the stride prefetcher is built and runs at
+the top level, and no test shows data corruption or a hang. What still fails
+is listed, a line each with its reason, in `dv/known_failures.txt`, and the
+other limits are below.
 
-- An EXIT into another translation that only the BTB predicts costs three
-  bubbles when the fetch queue is empty ahead of it, one more than the
-  lookup-hit target (design review row D1, `top.exit_to_native_btb_empty`).
-  In a loop the queue hides part of them, and `top.exit_to_native_btb`
-  measures 1.50.
-- Runahead starts only on a bundle that waits in W, so a native bundle whose
-  own ALU, FP or store-data micro-op reads its missing load never starts an
-  episode. The strided sum translated that way (`top.runahead_native_same_bundle`)
-  and the copy loop (`top.runahead_native_same_bundle_copy`) have no native
-  episode and miss the runahead target of four refills, while the same sum with
-  the add one bundle later (`top.runahead_native_next_bundle`) reaches 8.
+- The vector extension is not in the core. Its specification, lanes, guest
+  decoder front and register file exist with unit benches only. Not built
+  yet: the rest of `lod_vpu` (its pipes around the lanes, mask operations,
+  reductions, permutations and moves), the vector paths of `lod_gdec`,
+  `lod_ndec`, `lod_issue`, `lod_commit` and `lod_lsu`, the vector CSRs, and
+  every vector load and store (unit-stride, strided, indexed, segment,
+  whole-register, mask and fault-only-first). No vector code runs at the top
+  level, and no test compares vector state with Spike.
+- The vector specification orders the stores of an indexed segment store
+  field by field, where V 1.0 orders them segment by segment, so the bytes
+  left where two segments overlap can differ from the reference (design
+  review row V22).
+- The vector FP lanes meet 400 MHz in their synthesis estimate with only
+  4 ps to spare, and no vector module has been through layout or an
+  equivalence proof.
+- The return-address probe that takes an `EXIT x1` or `EXIT x5` into another
+  translation in one bubble does not cover other transfers: an EXIT through
+  another register, or a guest jump or return, into a translation that only
+  the BTB predicts still costs three bubbles with an empty fetch queue.
+  No test measures that case.
 - Mutant M31 survives its test and is waived as equivalent by reading, the
   only waived row (`dv/mutants/README.rst`).
-- The prefetcher's training treats the repeated address of a load replayed
-  after a runahead exit as a stride of zero, which clears the entry's
-  confidence. A linked list in which every node misses therefore never gets a
-  prediction in runahead. With its first four nodes cached the walk becomes
-  confident and each episode sends 4 to 5 predicted lines
-  (`top.pf_runahead_chase`).
-- The lookup refill engine serves one refill and one pending miss at a time,
-  so a translated routine that is called late in a loop of several
-  untranslated call sites can take several visits before its entry arrives.
-- The load/store unit meets setup at WC after layout with 29.9 ps, and its
-  synthesis estimate is 36 ps, under the 50 ps that the synthesis notes call
-  safe for a unit run alone. Its worst path is the E3 load result, which now
-  also drives the prefetcher's check of marked lines.
+- Runahead loads that return invalid are checked for their invalid bit, but
+  no test checks the value of a runahead load that reads valid store data.
+- The lookup refill engine sends at most one bucket read every second cycle,
+  and after a flush its stale reads keep their slots until they return, so
+  new misses are dropped until then. It keeps up to eight bucket reads in
+  flight on read ID 12, which the interconnect must accept.
+- The prefetcher's counter write in the exact cycle whose events it loses
+  (project review row 27) is not tested.
+- The full core meets 400 MHz by the synthesis estimate with 27 ps to spare,
+  down from 57 ps, and its worst path is now the FPU divider. Runahead entry
+  from a held bundle is decided in the cycle it acts, from the issue unit's
+  stall of E4 and E5, so the entry pulse reaches commit's kills and the
+  load/store unit's entry marks through four units in one cycle. The estimate
+  meets it, but it is the worst endpoint of the unbuffered netlist (-569 ps),
+  and the units' layouts time it only against their port budgets.
+- The load/store unit meets setup at WC after layout with little margin
+  (below), and its worst path is the E3 load result.
 - Layout runs unit by unit and the units are not joined, so the paths between
   units, among them the D-cache address path from the W flush decision through
   the issue unit, are timed only by the synthesis estimate of the full core.
   No DRC or LVS deck beyond the router's own DRC was run, and no routed
   netlist was simulated.
-- The routed FPU netlist is proved equal to its RTL only for some power-up of
-  the RTL (`replace` mode). From reset alone the checker finds
-  `fpu_issue_e7[3]` different, because synthesis ties 872 register bits of
-  the FMA pipes to constants and some have no reset (`syn/README.rst`,
-  section "Constant register bits").
 - The netlist runs leave out eight of the fourteen bound checkers, the formal
   checkers and the store scoreboard's drain, D-cache and bus checks, which
   read signals inside the units (Lodi-DBT verification, section "Netlist
