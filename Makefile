@@ -10,11 +10,12 @@ JOBS ?= $(shell nproc)
 include tools/tools.mk
 
 .PHONY: lint-vpu-fp elab-vpu-fp lint-vpu-int elab-vpu-int lint-gdec-vector elab-gdec-vector
+.PHONY: lint-vpu-regs elab-vpu-regs
 .PHONY: all lint lint-verilator lint-verilator-core lint-verilator-checkers lint-slang lint-format format test elab model clean coverage
 
 all: lint test elab
 
-lint: lint-verilator lint-slang lint-format lint-vpu-fp lint-vpu-int lint-gdec-vector
+lint: lint-verilator lint-slang lint-format lint-vpu-fp lint-vpu-int lint-gdec-vector lint-vpu-regs
 
 # The design alone and with its checkers, as separate targets so that make -j
 # runs them side by side
@@ -64,6 +65,17 @@ lint-gdec-vector:
 	slang --quiet $(GDEC_VECTOR_FILES) --top lod_gdec_vector
 	slang --quiet $(GDEC_VECTOR_FILES) rtl/lod_gdec_vector_checker.sv --top lod_gdec_vector
 
+# Vector register file, write register, shadow copy and bypass, until lod_vpu
+# instantiates them
+VPU_REGS_FILES := rtl/lod_pkg.sv -f rtl/lod_vpu_regs.f
+
+lint-vpu-regs:
+	verilator --lint-only -Wall rtl/lint_waivers.vlt $(VPU_REGS_FILES) --top-module lod_vpu_regs
+	verilator --lint-only -Wall rtl/lint_waivers.vlt $(VPU_REGS_FILES) rtl/lod_vpu_regs_checker.sv \
+	  --top-module lod_vpu_regs
+	slang --quiet $(VPU_REGS_FILES) --top lod_vpu_regs
+	slang --quiet $(VPU_REGS_FILES) rtl/lod_vpu_regs_checker.sv --top lod_vpu_regs
+
 # Verible layout of every RTL file, with the options in rtl/verible.flags
 RTL_SOURCES := $(wildcard rtl/*.sv)
 
@@ -76,7 +88,7 @@ lint-format:
 format:
 	verible-verilog-format --flagfile=rtl/verible.flags --inplace $(RTL_SOURCES)
 
-elab: elab-vpu-fp elab-vpu-int elab-gdec-vector
+elab: elab-vpu-fp elab-vpu-int elab-gdec-vector elab-vpu-regs
 	$(call elab_check,lod_core,$(CORE_FILES))
 
 elab-vpu-fp:
@@ -93,6 +105,11 @@ elab-gdec-vector:
 	@mkdir -p $(BUILD)
 	@printf '%s\n' rtl/lod_pkg.sv $$(cat rtl/lod_gdec_vector.f) > $(BUILD)/lod_gdec_vector_all.f
 	$(call elab_check,lod_gdec_vector,$(BUILD)/lod_gdec_vector_all.f)
+
+elab-vpu-regs:
+	@mkdir -p $(BUILD)
+	@printf '%s\n' rtl/lod_pkg.sv $$(cat rtl/lod_vpu_regs.f) > $(BUILD)/lod_vpu_regs_all.f
+	$(call elab_check,lod_vpu_regs,$(BUILD)/lod_vpu_regs_all.f)
 
 include dv/tests.mk
 include dv/unit/unit.mk

@@ -8,6 +8,7 @@ lint_off -rule SYNCASYNCNET -file "*/lod_core.sv" -match "*rst_n*"
 // their own with their checkers.
 lint_off -rule SYNCASYNCNET -file "*/lod_vpu_int_pipe.sv" -match "*rst_n*"
 lint_off -rule SYNCASYNCNET -file "*/lod_gdec_vector.sv" -match "*rst_n*"
+lint_off -rule SYNCASYNCNET -file "*/lod_vpu_regs.sv" -match "*rst_n*"
 // issue_pipe is one packed struct: the load/store unit's E3 stall reads its
 // kill field, which comes from registered sources only, while issue builds
 // the hold field from that stall. The loop exists only at struct granularity;
