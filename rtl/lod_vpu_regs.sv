@@ -170,7 +170,8 @@ module lod_vpu_regs
 
   // Result registers, E4 to W. Each is loaded from the stage before it when
   // the bundle moves and from its own stage when it holds, with the result
-  // computed in the stage or arriving late for that bundle.
+  // computed in the stage or arriving late for that bundle. A stage that moves
+  // on while the one before it holds takes a bubble.
   result_bits_t result_ready_q;
   result_bits_t result_invalid_q;
   result_data_t result_data_q;
@@ -218,7 +219,7 @@ module lod_vpu_regs
         assign invalid_in = 1'b0;
         assign data_in = carried_data[s][m];
       end else begin : g_later
-        assign ready_in = carried_ready[s-1][m] & ~issue_pipe.kill[s-1];
+        assign ready_in = carried_ready[s-1][m] & ~issue_pipe.kill[s-1] & ~issue_pipe.hold[s-1];
         assign invalid_in = carried_invalid[s-1][m];
         assign data_in = carried_data[s-1][m];
       end

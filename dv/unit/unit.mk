@@ -185,3 +185,22 @@ $(UNIT_VCRACK_RUNS): unit-vcrack-s%:
 	  $(call sim_run,$(VCRACK_RTL_FILES) dv/unit/vcrack/lod_gdec_vector_tb.sv \
 	    +vectors=$(UNIT_BUILD)/vcrack/seed$*.vec +seed=$*,lod_gdec_vector_tb,$*); \
 	} > $(UNIT_RESULTS)/$@.log 2>&1; $(call unit_verdict,$@)
+
+# Vector register file, write register, shadow copy and bypass against the
+# bench's own model; the last seed starts the file from a random state
+VPU_REGS_RTL_FILES ?= rtl/lod_pkg.sv -f rtl/lod_vpu_regs.f rtl/lod_vpu_regs_checker.sv
+UNIT_VPU_REGS_SEEDS ?= 1 2 3
+UNIT_VPU_REGS_CYCLES ?= 20000
+UNIT_VPU_REGS_RUNS := $(addprefix unit-vpu-regs-s,$(UNIT_VPU_REGS_SEEDS))
+.PHONY: test-unit-vpu-regs $(UNIT_VPU_REGS_RUNS)
+test-unit: test-unit-vpu-regs
+test-unit-vpu-regs: $(UNIT_VPU_REGS_RUNS)
+
+$(UNIT_VPU_REGS_RUNS): unit-vpu-regs-s%:
+	@mkdir -p $(UNIT_RESULTS)
+	@{ $(if $(filter $(lastword $(UNIT_VPU_REGS_SEEDS)),$*), \
+	  $(call sim_run_random,$(VPU_REGS_RTL_FILES) dv/unit/vpu_regs/lod_vpu_regs_tb.sv +seed=$* \
+	    +cycles=$(UNIT_VPU_REGS_CYCLES),lod_vpu_regs_tb,$*,lod_vpu_regs), \
+	  $(call sim_run,$(VPU_REGS_RTL_FILES) dv/unit/vpu_regs/lod_vpu_regs_tb.sv +seed=$* \
+	    +cycles=$(UNIT_VPU_REGS_CYCLES),lod_vpu_regs_tb,$*)); \
+	} > $(UNIT_RESULTS)/$@.log 2>&1; $(call unit_verdict,$@)
