@@ -95,6 +95,14 @@ synth-vpu-int:
 	$(call syn_run,lod_vpu_int_pipe,$(SYN_BUILD)/vpu_int,$(ROOT)/syn/lod_unit.sdc,rtl/lod_pkg.sv $(shell cat rtl/lod_vpu_int.f))
 	@cat $(SYN_BUILD)/vpu_int/summary.txt
 
+# Vector register file, write register, shadow copy and bypass, which the
+# core does not instantiate yet
+.PHONY: synth-vpu-regs
+synth-vpu-regs:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(call syn_run,lod_vpu_regs,$(SYN_BUILD)/vpu_regs,$(ROOT)/syn/lod_unit.sdc,rtl/lod_pkg.sv $(shell cat rtl/lod_vpu_regs.f))
+	@cat $(SYN_BUILD)/vpu_regs/summary.txt
+
 # The guest decoder's vector front alone, until lod_gdec instantiates it
 .PHONY: synth-gdec-vector
 synth-gdec-vector:
