@@ -2412,6 +2412,106 @@ The testbench reads the file merged with the write register
 (``vpu_commit_regs``, ``v0`` to ``v31``) at each commit point to compare it
 with the reference.
 
+Register file module
+^^^^^^^^^^^^^^^^^^^^
+
+``lod_vpu_regs`` is the storage half of ``lod_vpu``: the file, the ``v0``
+copy, the 12 read ports with their operand flops, the result registers of E4
+to W, the bypass, the write register and the shadow copy. It is built and
+tested on its own (``make lint-vpu-regs``, ``make elab-vpu-regs``), and
+``lod_vpu`` will instantiate it beside the lanes. Its types are in
+``lod_vpu_regs_pkg``. The reduction carry, the merge of a load row with its
+old destination and the runahead entry marks are not part of it.
+
+The module counts the four vector slots in write register order: ``LS0``,
+``LS1``, ``FP0``, ``FP1``. Its read ports are one flat array in the order
+V0 ``vs1``, ``vs2``, old ``vd``, then V1 likewise, the old ``vd`` of the two
+load parts, the two index registers and the two store data registers. Each
+port takes its register number in the port stage and gives its operand in the
+read stage, with the select that ``lod_issue`` keeps for it there. The selects
+are moved by ``lod_issue`` as for the scalar files. The module only decodes
+them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 68
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``issue_pipe``
+     - in
+     - ``valid``, ``hold`` and ``kill`` of IS to W
+   * - ``issue_vpu_read_is``, ``issue_vpu_read_e3``, ``issue_vpu_read_e4``
+     - in
+     - register numbers of the ports, as in the port table above
+   * - ``port_select``, ``pipe_mask_select_e4``, ``access_mask_select_e1``
+     - in
+     - selects of the 12 ports and of the four masks in their read stages
+   * - ``port_operand``, ``pipe_mask_e4``, ``access_mask_e1``
+     - out
+     - operands with their invalid bit, and ``ready`` clear while the select
+       names a result that has not arrived
+   * - ``load_result_e4``
+     - in
+     - a load part's merged destination, in E4
+   * - ``pipe_result_e7``
+     - in
+     - a V0 or V1 part's destination, in E7
+   * - ``late_result``
+     - in
+     - a missed load's or an iterative part's destination, for the bundle in
+       the stage given
+   * - ``write_w``
+     - in
+     - the vector destination of each vector slot of the W bundle
+   * - ``commit_issue_ctrl``, ``commit_vpu``
+     - in
+     - ``write_mask`` and ``restore``, and ``copy``
+   * - ``write_wr``
+     - out
+     - the write register
+   * - ``vpu_commit_regs``
+     - out
+     - the file merged with the write register
+
+A port reads the file through a 32-to-1 multiplexer in the port stage, and a
+match with one of the four write register entries replaces the value. The
+operand flop loads every cycle in which its read stage does not hold. While
+the read stage holds, the flop keeps its register number and takes any write
+register entry of that register. The read stage then has one AND-OR level of
+128 bits: the flop when the select is zero, otherwise the one result register
+or write register entry that it names. Only the sources of the bypass table
+are wired, so a select of another stage reads as not ready. A mask reads the
+``v0`` copy in its read stage directly, because a select covers every
+producer until the copy holds its value.
+
+The result registers exist for every vector slot from E4 to W. Each takes the
+result computed in its stage, or arriving late for its bundle, when the stage
+holds. When the bundle moves on, the next stage's register takes the value
+with the result of that cycle, and a stage that moves while the stage before
+it holds takes a bubble. A kill clears the
+ready bit. For example, a load part that hits and holds in E4 for two cycles
+has its destination in E4's register in the second cycle, and an index read
+in E1 three bundles behind it takes it there.
+
+When the W bundle leaves, each vector slot with a destination and its bit in
+``write_mask`` loads its entry of the write register with the whole 128 bits,
+because every part writes its destination whole. If two slots name one
+register, the later slot keeps its entry. In WR the entries write the file and
+the ``v0`` copy. A restore writes all 32 registers from the shadow copy
+instead, or from the merged view when ``copy`` is asserted in the same cycle,
+and clears every invalid bit. The shadow copy loads the merged view on
+``copy``. The ready, valid and invalid bits have an asynchronous reset, and
+the data flops have none.
+
+Synthesized alone at the slow corner with the unit constraints (``make
+synth-vpu-regs``), the module has 126,084 cells and 12,984 flops and meets
+400 MHz with 16 ps of slack in the synthesis estimate (418 ps on the mapped
+netlist). Its longest path runs from a select input through the bypass to
+its operand output, and the port reads into the operand flops have more
+slack than that.
+
 Translation
 -----------
 

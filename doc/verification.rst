@@ -3571,6 +3571,53 @@ to the model were needed for that, and both are now in the interface
 specification: a masked ``vmsbf``, ``vmsif`` or ``vmsof`` into ``v0`` is
 reserved, and whole-register loads and stores are legal while ``vill`` is set.
 
+Vector register file bench
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``lod_vpu_regs_tb`` (``dv/unit/vpu_regs``) drives ``lod_vpu_regs`` with its
+bound checker in place of ``lod_issue`` and ``lod_commit``, and checks it
+against a model written from the microarchitecture description (sections
+"Register file and ports", "Bypass distances" and "Shadow copy and restore").
+The model keeps the bundles of IS to W, the bundle in WR, the file as it stands
+after every bundle that has left W, and the shadow copy.
+
+Each cycle a new bundle enters IS with a probability of 85 %. It writes a
+random register from each vector slot with a probability of 45 %, mostly
+``v0`` to ``v7`` so that bundles depend on each other, and about two bundles
+in a thousand name one register from two slots. Each of its 12 port operands and
+four masks is read with a probability of 60 %. When the bundle enters IS the
+model finds each operand's producer, the youngest older bundle in E1 to W
+that writes the register, and takes the expected value from it or from the
+model's file. A load part's result arrives in E4 and a pipe part's in E7, and
+a quarter of the load parts and a fifth of the V0 parts return theirs late
+instead, through ``late_result``, while their bundle is in E5 to W. The select
+of an operand is the place of its producer in that cycle, so it follows the
+producer through holds.
+
+The bench holds a read stage while an operand's producer has no result
+yet, holds W until every result of its bundle has arrived, and adds a random
+hold of one stage in about one cycle of eight, with every younger stage held
+behind it. It kills IS up to a random stage in one cycle of 50, and in one of
+100 it lets the W bundle trap with a random ``write_mask`` and kills every
+younger stage. Three bundles in ten are commit points, and ``copy`` follows
+each of them one cycle after its W. A rollback restores at W in one cycle of
+100, and in 15 % of the copy cycles, so that the copy and the restore meet.
+Runahead episodes of 20 to 80 cycles begin in one cycle of 100. Results in
+them are invalid with a probability of 30 %, no copy is taken, and each ends
+in a restore. Reset is asserted twice in mid-traffic, and a bundle enters IS
+in the first cycle after each.
+
+In every cycle the bench checks each operand in its read stage for ``ready``
+against the model and, when ready, for its data and invalid bit. It also
+checks the merged view against the model's file. After a reset, or a restore
+from a copy that was never taken, the model marks the registers unknown until
+they are written. The run fails unless it has read from every listed stage at
+each read stage, read a load held in E4 from E1, followed a write register
+entry in a held read stage, and met a copy, a restore in the copy cycle, a
+runahead exit, a trap, a kill, a late result, a register written from two
+slots and an invalid operand. Each seed runs 20,000 cycles, and the last seed
+starts from a random state of the module.
+
 Running the tests
 ^^^^^^^^^^^^^^^^^
 
@@ -3612,6 +3659,9 @@ the log is ``TEST PASSED``.
    * - ``test-unit-vcrack``
      - ``unit-vcrack-s1`` to ``unit-vcrack-s3``
      - 1 (with the directed cases), 2, 3, 4,000 random cases each
+   * - ``test-unit-vpu-regs``
+     - ``unit-vpu-regs-s1`` to ``unit-vpu-regs-s3``
+     - 1, 2, 3 (from a random state), 20,000 cycles each
 
 Each bench compiles ``lod_pkg.sv``, its unit's files and the unit's bound
 checker, taken in order from ``rtl/lod_core.f`` and ``rtl/lod_checkers.f``, so
