@@ -2165,6 +2165,10 @@ reduction carry's scoreboard entry are reset or restored by ``lod_commit`` and
 restore never returns into the middle of a reduction: runahead starts only at a
 load, and native commit points lie between guest instructions.
 
+Neither the file nor the shadow copy is reset, because the architecture gives
+the vector registers no reset value. A register holds no defined value until it is
+written, and a restore before the first copy leaves the whole file undefined.
+
 In guest mode every part is a commit point (except the field parts of a segment
 store range, see below), so the copy follows each part and a runahead episode
 entered on a part resumes at that part. In runahead each vector register has an
