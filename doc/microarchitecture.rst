@@ -1583,13 +1583,13 @@ Vector unit
 -----------
 
 This section specifies the vector unit ahead of its integration. The integer
-and FP lanes and the guest decoder's vector front exist as modules with their
-own unit benches (sections "Vector integer lanes", "Vector FP lanes" and
-"Vector front of the guest decoder"), and ``lod_pkg`` holds the standalone
-vector types. The register file, the vector paths of issue, commit and the
-load/store unit and the ``vec`` fields of ``uop_t``, ``bundle_t`` and
-``w_bundle_t`` are not built yet, so ``lod_core`` still implements RV64GC
-without V.
+and FP lanes, the guest decoder's vector front and the register file exist as
+modules with their own unit benches (sections "Vector integer lanes", "Vector
+FP lanes", "Vector front of the guest decoder" and "Register file module"),
+and ``lod_pkg`` holds the standalone vector types. The rest of ``lod_vpu``,
+the vector paths of issue, commit and the load/store unit and the ``vec``
+fields of ``uop_t``, ``bundle_t`` and ``w_bundle_t`` are not built yet, so
+``lod_core`` still implements RV64GC without V.
 
 The vector extension adds one unit, ``lod_vpu``, and work in five others. The
 FP slots become FP/vector slots: ``FP0`` and ``FP1`` each hold a scalar FP

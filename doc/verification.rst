@@ -3705,6 +3705,11 @@ The benches leave some behaviour to the top-level tests or to later work.
 * The reference model has no address translation, no FP flags and no FP
   operations beyond those listed above, and it does not run firmware
   operations or runahead.
+* The vector register file bench makes the selects itself from the place of
+  each producer, so the select movement of ``lod_issue`` for vector operands
+  is left to the top-level tests. It sends no load part whose result arrives
+  in E4 of a later cycle than its first, and no result for a bundle in E4
+  through ``late_result``.
 * The vector front bench feeds no ``vtype_write`` back into the next case's
   ``vtype``, so a set-length instruction followed by a dependent one is left
   to the top-level tests once the front is integrated.
