@@ -2490,11 +2490,11 @@ are wired, so a select of another stage reads as not ready. A mask reads the
 ``v0`` copy in its read stage directly, because a select covers every
 producer until the copy holds its value.
 
-The result registers exist for every vector slot from E4 to W. Each takes the
-result computed in its stage, or arriving late for its bundle, when the stage
-holds. When the bundle moves on, the next stage's register takes the value
-with the result of that cycle, and a stage that moves while the stage before
-it holds takes a bubble. A kill clears the
+The result registers of the load slots run from E4 to W, those of the pipe
+slots from E5 to W. Each takes the result computed in its stage, or arriving
+late for its bundle, when the stage holds. When the bundle moves on, the next
+stage's register takes the value with the result of that cycle, and a stage
+that moves while the stage before it holds takes a bubble. A kill clears the
 ready bit. For example, a load part that hits and holds in E4 for two cycles
 has its destination in E4's register in the second cycle, and an index read
 in E1 three bundles behind it takes it there.

@@ -206,49 +206,56 @@ module lod_vpu_regs
 
   for (genvar s = FIRST_RESULT; s <= LAST_RESULT; s++) begin : g_result_stage
     for (genvar m = 0; m < NUM_VSLOTS; m++) begin : g_result_slot
-      logic  ready_next;
-      logic  invalid_next;
-      vreg_t data_next;
+      // Pipe parts have no result in E4, where only a load part computes one
+      if (s == FIRST_RESULT && !load_slot(m)) begin : g_none
+        assign result_ready_q[s][m] = 1'b0;
+        assign result_invalid_q[s][m] = 1'b0;
+        assign result_data_q[s][m] = '0;
+      end else begin : g_register
+        logic  ready_next;
+        logic  invalid_next;
+        vreg_t data_next;
 
-      logic  ready_in;
-      logic  invalid_in;
-      vreg_t data_in;
+        logic  ready_in;
+        logic  invalid_in;
+        vreg_t data_in;
 
-      if (s == FIRST_RESULT) begin : g_first
-        assign ready_in = 1'b0;
-        assign invalid_in = 1'b0;
-        assign data_in = carried_data[s][m];
-      end else begin : g_later
-        assign ready_in = carried_ready[s-1][m] & ~issue_pipe.kill[s-1] & ~issue_pipe.hold[s-1];
-        assign invalid_in = carried_invalid[s-1][m];
-        assign data_in = carried_data[s-1][m];
-      end
-
-      always_comb begin
-        if (issue_pipe.hold[s]) begin
-          ready_next = carried_ready[s][m] & ~issue_pipe.kill[s];
-          invalid_next = carried_invalid[s][m];
-          data_next = carried_data[s][m];
-        end else begin
-          ready_next = ready_in;
-          invalid_next = invalid_in;
-          data_next = data_in;
+        if (s == FIRST_RESULT) begin : g_first
+          assign ready_in = 1'b0;
+          assign invalid_in = 1'b0;
+          assign data_in = carried_data[s][m];
+        end else begin : g_later
+          assign ready_in = carried_ready[s-1][m] & ~issue_pipe.kill[s-1] & ~issue_pipe.hold[s-1];
+          assign invalid_in = carried_invalid[s-1][m];
+          assign data_in = carried_data[s-1][m];
         end
-      end
 
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          result_ready_q[s][m] <= 1'b0;
-          result_invalid_q[s][m] <= 1'b0;
-        end else begin
-          result_ready_q[s][m] <= ready_next;
-          result_invalid_q[s][m] <= invalid_next;
+        always_comb begin
+          if (issue_pipe.hold[s]) begin
+            ready_next = carried_ready[s][m] & ~issue_pipe.kill[s];
+            invalid_next = carried_invalid[s][m];
+            data_next = carried_data[s][m];
+          end else begin
+            ready_next = ready_in;
+            invalid_next = invalid_in;
+            data_next = data_in;
+          end
         end
-      end
 
-      always_ff @(posedge clk) begin
-        if (ready_next) begin
-          result_data_q[s][m] <= data_next;
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            result_ready_q[s][m] <= 1'b0;
+            result_invalid_q[s][m] <= 1'b0;
+          end else begin
+            result_ready_q[s][m] <= ready_next;
+            result_invalid_q[s][m] <= invalid_next;
+          end
+        end
+
+        always_ff @(posedge clk) begin
+          if (ready_next) begin
+            result_data_q[s][m] <= data_next;
+          end
         end
       end
     end
