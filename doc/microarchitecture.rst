@@ -2510,8 +2510,8 @@ and clears every invalid bit. The shadow copy loads the merged view on
 the data flops have none.
 
 Synthesized alone at the slow corner with the unit constraints (``make
-synth-vpu-regs``), the module has 126,084 cells and 12,984 flops and meets
-400 MHz with 16 ps of slack in the synthesis estimate (418 ps on the mapped
+synth-vpu-regs``), the module has 123,728 cells and 12,724 flops and meets
+400 MHz with 33 ps of slack in the synthesis estimate (327 ps on the mapped
 netlist). Its longest path runs from a select input through the bypass to
 its operand output, and the port reads into the operand flops have more
 slack than that.
