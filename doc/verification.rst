@@ -2534,11 +2534,12 @@ Results
 ^^^^^^^
 
 The figures below come from one run of ``make gate`` on the netlist of the RTL
-with the late register read, the decoder hand-over, the stride prefetcher and
-the FPU operand and page walker changes (801,543 cells, 127,781 flops, 128
-macros), with the six checkers above and one simulator thread. The host was
-shared with other jobs, and CPU time is the better guide to what a run costs.
-Peak memory is that of the whole run.
+with runahead entry from a held bundle, the return-address probe of the
+lookup, the lookup refill queue, the prefetcher's replay rule and the FPU
+without constant register bits (819,378 cells, 128,948 flops, 128 macros),
+with the six checkers above and one simulator thread. The host was shared
+with other jobs, and CPU time is the better guide to what a run costs. Peak
+memory is that of the whole run.
 
 .. list-table::
    :header-rows: 1
@@ -2552,23 +2553,24 @@ Peak memory is that of the whole run.
      - Peak memory
    * - ``hello``
      - 9,366
-     - pass: 2,395 instructions and 555 stores match Spike
+     - pass: 555 stores match Spike
      - none in 9,356 cycles
-     - 2 min 5 s
-     - 3 min 21 s
-     - 2.6 GB
+     - 3 min 22 s
+     - 2 min 44 s
+     - 2.8 GB
    * - ``native_basic``
-     - 36,179
-     - pass: 7,154 guest records and 1,672 native commits match Spike, 10,605 bundles match the reference model
-     - none in 36,169 cycles
-     - 8 min 2 s
-     - 7 min 11 s
-     - 2.4 GB
+     - 36,282
+     - pass: 6,857 guest records and 1,711 native commits match Spike
+     - none in 36,272 cycles
+     - 6 min 13 s
+     - 7 min 7 s
+     - 2.6 GB
 
 The commit logs of both runs are equal, byte for byte, to those of the RTL
-runs of the same tree. With the late register read alone (785,527 cells,
-123,648 flops) both tests passed too, in 9,366 and 36,493 cycles, with no
-unknown control output and commit logs equal to the RTL runs.
+runs of the same tree. On the RTL before these changes (801,543 cells,
+127,781 flops) both tests passed in 9,366 and 36,179 cycles, and with the late
+register read alone (785,527 cells, 123,648 flops) in 9,366 and 36,493 cycles,
+each time with no unknown control output and commit logs equal to the RTL runs.
 
 The commit logs of both runs are equal, byte for byte, to those of the RTL
 runs of the same tree. The release RTL's netlist (829,258 cells, 126,046

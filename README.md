@@ -151,7 +151,7 @@ Spike where Spike models the program.
 | clock at the slow corner of ASAP7, full core, synthesis estimate | 400 MHz | met by the estimate with 27 ps to spare; 819,378 cells, 128,948 flops, 128 macros (netlist without buffering: -569 ps, on a path from the issue unit's operand selects through runahead entry) | `make synth` |
 | layout of each unit at 400 MHz, full size with its SRAM macros: every net routed, no router DRC violation, no negative setup slack at the slow corner (WC) or hold slack at the fast one (BC) | 12 units | 12 of 12 units meet every figure at both corners (below) | `make pnr`, `make pnr-report`, `make pnr-UNIT` for the rows run again |
 | routed netlist of each unit proved equal to its RTL | 12 units | 12 routed netlists proved for any power-up of the RTL (`replace` mode), the MMU's also from reset | `make equiv`, `make equiv-UNIT` for the rows run again |
-| full-core netlist from unknown values: top-level tests against Spike, AXI control outputs known after reset | both pass | both pass, with commit logs equal to the RTL runs; no unknown control output in 9,356 and 36,169 cycles after reset | `make gate` |
+| full-core netlist from unknown values: top-level tests against Spike, AXI control outputs known after reset | both pass | both pass, with commit logs equal to the RTL runs; no unknown control output in 9,356 and 36,272 cycles after reset | `make gate` |
 
 The layout runs unit by unit because the core, at about 835,000 cells, is far
 past what one layout run can take. The units are not joined into one layout.
