@@ -2038,6 +2038,14 @@ training load. The netlist runs were not repeated.
 Lookup refill queue runs
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
+The distance check of ``late_read_rewrite_native`` failed on the RTL with the
+queue: with two warm-up calls of each routine, no case of ``mul`` and
+``fcvtld`` read the IS port, and none of ``fcvtdl`` the E3 port, while its
+producer sat in the write register. With four warm-up calls, the count used
+before the run-time cut of the suite, every pair is met again, so the test
+now makes four. We did not trace which change of lookup timing moved the
+checked round.
+
 On the RTL with the eight-slot refill queue we ran, in the simulator with the
 bound checkers, the four ``lookup_queue_`` tests and every test whose name
 contains ``lookup``, ``tlc``, ``native_fetch``, ``exit_`` or ``codemod``

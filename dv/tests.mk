@@ -638,7 +638,9 @@ NATIVE_EXPECT_exit_handover_irq := --expect "^decoders: .* [1-9][0-9]* flushes w
 LATE_READ_NATIVE_TESTS := late_read_distance_native late_read_rewrite_native late_read_hold_native
 NATIVE_SPIKE_TESTS += $(LATE_READ_NATIVE_TESTS)
 LATE_READ_OPTIONS_late_read_distance_native := $(LATE_READ_OPTIONS_late_read_distance)
-LATE_READ_OPTIONS_late_read_rewrite_native := $(LATE_READ_OPTIONS_late_read_rewrite) --rounds 1 --warm-calls 2
+# Four warm-up calls: with the lookup refill queue, two no longer left a
+# checked round that meets every producer and port pair at the write register
+LATE_READ_OPTIONS_late_read_rewrite_native := $(LATE_READ_OPTIONS_late_read_rewrite) --rounds 1 --warm-calls 4
 LATE_READ_OPTIONS_late_read_hold_native := $(LATE_READ_OPTIONS_late_read_hold)
 NATIVE_ARGS_late_read_hold_native := $(TOP_ARGS_late_read_hold)
 $(foreach t,$(LATE_READ_NATIVE_TESTS),$(eval NATIVE_XLATE_$(t) := --mode single --commit-every 16))
