@@ -150,31 +150,32 @@ Spike where Spike models the program.
 | formal proofs (SymbiYosys) | every run passes | 9 runs pass: 6 full proofs, 3 bounded at 15, 7 and 6 cycles (`formal/README.rst`), on the RTL with the stride prefetcher | `make formal` |
 | clock at the slow corner of ASAP7, full core, synthesis estimate | 400 MHz | met by the estimate with 27 ps to spare; 819,378 cells, 128,948 flops, 128 macros (netlist without buffering: -569 ps, on a path from the issue unit's operand selects through runahead entry) | `make synth` |
 | layout of each unit at 400 MHz, full size with its SRAM macros: every net routed, no router DRC violation, no negative setup slack at the slow corner (WC) or hold slack at the fast one (BC) | 12 units | 12 of 12 units meet every figure at both corners (below) | `make pnr`, `make pnr-report`, `make pnr-UNIT` for the rows run again |
-| routed netlist of each unit proved equal to its RTL | 12 units | 12 routed netlists proved for any power-up of the RTL (`replace` mode), the MMU's also from reset | `make equiv`, `make equiv-UNIT` for the rows run again |
+| routed netlist of each unit proved equal to its RTL | 12 units | 12 routed netlists proved for any power-up of the RTL (`replace` mode), the MMU's and the FPU's also from reset | `make equiv`, `make equiv-UNIT` for the rows run again |
 | full-core netlist from unknown values: top-level tests against Spike, AXI control outputs known after reset | both pass | both pass, with commit logs equal to the RTL runs; no unknown control output in 9,356 and 36,272 cycles after reset | `make gate` |
 
 The layout runs unit by unit because the core, at about 835,000 cells, is far
 past what one layout run can take. The units are not joined into one layout.
 
 The table is the output of `make pnr-report` on the release RTL, except the
-issue, gdec, ndec, fpu, lsu, mmu and commit rows, which come from `make
-pnr-UNIT` after the late register read, the decoder hand-over, the FPU operand
-and page walker changes and the stride prefetcher (`syn/README.rst`). Cells
+gdec, ndec, mmu and commit rows, which come from `make pnr-UNIT` after the late
+register read, the decoder hand-over, the FPU operand and page walker changes
+and the stride prefetcher, and the fetch, bpu, issue, fpu, lsu and runahead
+rows, which come from `make pnr-UNIT` on the current RTL (`syn/README.rst`). Cells
 count every placed instance but the macros, tap and fill cells.
 
 | Unit | Cells | Macros | Core area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Unrouted | DRC | Status |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| fetch | 149,284 | 28 | 151,880 | 117.8 | 92.7 | 811.7 | 20.3 | 0 | 0 | met |
-| bpu | 168,847 | 54 | 83,401 | 335.1 | 47.1 | 918.8 | 19.2 | 0 | 0 | met |
+| fetch | 161,090 | 28 | 153,378 | 158.0 | 60.5 | 813.3 | 19.2 | 0 | 0 | met |
+| bpu | 171,715 | 54 | 83,385 | 421.0 | 3.8 | 953.9 | 2.3 | 0 | 0 | met |
 | gdec | 23,443 | 0 | 4,871 | 98.5 | 91.0 | 787.3 | 20.3 | 0 | 0 | met |
 | ndec | 19,736 | 0 | 3,733 | 132.0 | 99.9 | 812.6 | 21.2 | 0 | 0 | met |
-| issue | 318,446 | 0 | 62,983 | 201.4 | 80.0 | 970.0 | 20.6 | 0 | 0 | met |
+| issue | 323,904 | 0 | 62,726 | 165.8 | 87.5 | 945.2 | 14.6 | 0 | 0 | met |
 | int | 28,989 | 0 | 6,750 | 69.4 | 86.8 | 802.5 | 20.0 | 0 | 0 | met |
-| fpu | 50,541 | 0 | 11,863 | 87.4 | 103.6 | 1038.7 | 20.3 | 0 | 0 | met |
-| lsu | 368,234 | 34 | 188,073 | 29.9 | 28.4 | 793.2 | 14.4 | 0 | 0 | met |
+| fpu | 50,179 | 0 | 11,857 | 78.1 | 97.3 | 1046.4 | 19.0 | 0 | 0 | met |
+| lsu | 380,634 | 34 | 192,075 | 111.6 | 28.3 | 820.2 | 7.9 | 0 | 0 | met |
 | mmu | 16,647 | 12 | 13,205 | 340.1 | 61.5 | 967.0 | 22.0 | 0 | 0 | met |
 | commit | 62,070 | 0 | 8,442 | 84.7 | 101.7 | 757.9 | 21.4 | 0 | 0 | met |
-| runahead | 182 | 0 | 31 | 800.0 | 99.6 | 1129.2 | 24.6 | 0 | 0 | met |
+| runahead | 194 | 0 | 33 | 847.3 | 103.2 | 1156.2 | 25.1 | 0 | 0 | met |
 | biu | 7,684 | 0 | 1,036 | 861.3 | 103.4 | 1165.8 | 23.6 | 0 | 0 | met |
 
 The issue unit of release 1.0 did not route: after global routing its worst
@@ -182,8 +183,9 @@ setup slack at WC was -598 ps, with a congestion overflow of about 82,000
 around the bypass network. It now reads each operand in the stage before its
 read stage, has read ports only on the files that an operand position can name
 (20 instead of 42), and writes the register files one cycle after W from a
-write register. With the same 16,062 port bits it routes with no violation
-and 201 ps of setup slack at WC (`syn/README.rst`, section "Layout").
+write register. With about the same 16,062 port bits it routes with no
+violation and, on the current RTL, 166 ps of setup slack at WC
+(`syn/README.rst`, section "Layout").
 
 The prefetch figure runs one strided kernel four times, with the prefetcher
 (distance 4, four MSHRs) and runahead (miss timer 16) each off and on. A
@@ -256,8 +258,6 @@ other limits are below.
   load/store unit's entry marks through four units in one cycle. The estimate
   meets it, but it is the worst endpoint of the unbuffered netlist (-569 ps),
   and the units' layouts time it only against their port budgets.
-- The load/store unit meets setup at WC after layout with little margin
-  (below), and its worst path is the E3 load result.
 - Layout runs unit by unit and the units are not joined, so the paths between
   units, among them the D-cache address path from the W flush decision through
   the issue unit, are timed only by the synthesis estimate of the full core.
