@@ -2182,6 +2182,22 @@ were run on the final tree and pass, and no RTL or testbench file changed
 after the clone. A whole ``.ci/run`` of the final tree was not run before it
 was merged, and CI then passed on it (section "Run time").
 
+Runs of the tree with runahead entry from a held bundle
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Runahead entry from a held bundle, the return probe, the lookup refill queue,
+the prefetcher's replay rule, the FPU without constant register bits and the
+vector modules were merged into one tree. The first run of ``bash .ci/run`` on
+a clean clone of it, with ``CI=true`` and an empty ``HOME``, on a host shared
+with layout runs, took 1,800 s of wall time and ended with 312 passed and 1
+failed: the distance check of ``late_read_rewrite_native`` (section "Lookup
+refill queue runs"). With four warm-up calls in that test, a second run on a
+clean clone took 1,666 s of wall time (10,614 s of user CPU time), of which
+the test step took 1,023 s and coverage 1,475 s beside it, and ended with 316
+passed and 0 failed, the waived mutant M31 reported as a known failure.
+Coverage was 98.4 % of lines and 97.4 % of branches over 250 runs. After that
+clone only documents changed.
+
 Runs after the return probe
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
