@@ -116,6 +116,11 @@ def decode(instr, vtype, vstart, vs_off, fs_off, frm):
             new = field(instr, 30, 20)
             result.vtype_new = new if vtype_supported(new) else 1 << 63
             result.avl = AVL_REGISTER if vs1 else (AVL_VLMAX if vd else AVL_KEEP)
+            # Keeping vl needs the same SEW/LMUL ratio, in eighths of LMUL
+            if result.avl == AVL_KEEP and result.vtype_new != 1 << 63:
+                new_ratio = (8 << field(new, 5, 3)) * 8 // FRACTION[field(new, 2, 0)]
+                if vill or new_ratio != sew * 8 // lmul8:
+                    result.vtype_new = 1 << 63
         elif field(instr, 31, 30) == 3:
             new = field(instr, 29, 20)
             result.vtype_new = new if vtype_supported(new) else 1 << 63
