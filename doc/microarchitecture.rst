@@ -1955,7 +1955,7 @@ gives the last bundle, so a one-part instruction takes one cycle.
 at the end of that cycle and the next instruction, taken one cycle later at
 the earliest, already sees the new ``vtype``. Synthesized alone at the slow
 corner with the unit constraints (``make synth-gdec-vector``), the front has
-1,606 cells and 116 flops and meets 400 MHz with 41 ps of slack. Its longest
+1,651 cells and 118 flops and meets 400 MHz with 32 ps of slack. Its longest
 paths run from ``instr`` through the checks to ``vstart_clear`` and into the
 crack state.
 
@@ -1983,7 +1983,8 @@ crack state.
      - the instruction is taken this cycle when it is valid and vector (never during ``flush``)
    * - ``vtype_write``, ``vtype_new``
      - out
-     - a ``vsetvli`` or ``vsetivli`` was taken, with its new ``vtype`` (``vill`` alone when unsupported)
+     - a ``vsetvli`` or ``vsetivli`` was taken, with its new ``vtype`` (``vill`` alone when it is
+       unsupported, and for ``vsetvli x0, x0`` while ``vill`` is set or at another SEW/LMUL ratio)
    * - ``vstart_clear``
      - out
      - a legal vector instruction was taken, so the decoder's ``vstart`` becomes 0

@@ -674,6 +674,10 @@ module lod_gdec_vector_decode
   logic                config_reserved;
   logic [10:0]         config_vtype;
   logic                config_supported;
+  logic                config_keep;
+  logic signed [3:0]   ratio_log;
+  logic signed [3:0]   config_ratio_log;
+  logic                config_vill;
   logic [VPART_W-1:0]  start_part;
   logic [2:0]          element_shift;
   logic [2:0]          span_log;
@@ -687,6 +691,17 @@ module lod_gdec_vector_decode
   assign config_supported = (config_vtype[10:8] == 3'd0) &&
                             vtype_supported(config_vtype[5:3], config_vtype[2:0]);
   assign config_reserved = instr[31] && !instr[30] && (instr[30:25] != 6'd0);
+
+  // vsetvli x0, x0 keeps vl only at the SEW/LMUL ratio in force, and sets vill
+  // otherwise. We compare vsew minus vlmul as signed log2 values, so fractional
+  // LMUL compares exactly. An unsupported vtype on either side gives vill
+  // whatever the ratio.
+  assign config_keep = !instr[31] && (vs1 == 5'd0) && (vd == 5'd0);
+  assign ratio_log = 4'(signed'({1'b0, vtype.vsew[1:0]})) - lmul_log;
+  assign config_ratio_log = 4'(signed'({1'b0, config_vtype[4:3]})) -
+                            4'(signed'(config_vtype[2:0]));
+  assign config_vill = !config_supported ||
+                       (config_keep && (vill || (config_ratio_log != ratio_log)));
 
   // A segment store range holds at most 16 / NF segments, so that its store
   // buffer entries fit in half the buffer
@@ -780,8 +795,8 @@ module lod_gdec_vector_decode
       crack.first_source = offset_registers[2:0];
     crack.setvl.valid = is_config && !illegal;
     crack.setvl.from_register = instr[31] && !instr[30];
-    crack.setvl.vtype = config_supported ? vtype_t'({1'b0, config_vtype[7:0]}) :
-                                           vtype_t'({1'b1, 8'd0});
+    crack.setvl.vtype = config_vill ? vtype_t'({1'b1, 8'd0}) :
+                                      vtype_t'({1'b0, config_vtype[7:0]});
     if (instr[31:30] == 2'b11) crack.setvl.avl = AVL_IMMEDIATE;
     else if (vs1 != 5'd0) crack.setvl.avl = AVL_REGISTER;
     else if (vd != 5'd0) crack.setvl.avl = AVL_VLMAX;
