@@ -25,7 +25,7 @@ Ports
      - active-low reset, asserted asynchronously, deasserted synchronously to ``clk`` by the integrator
    * - ``boot_address[39:0]``
      - in
-     - first fetch address after reset, sampled while reset ends
+     - first fetch address after reset, sampled at the first rising edge of ``clk`` after ``rst_n`` rises
    * - ``hart_id[63:0]``
      - in
      - value of ``mhartid``, constant while out of reset
@@ -81,8 +81,9 @@ While ``rst_n`` is low, and after it rises until the internal valid-bit sweep
 has finished, the core asserts no AXI ``valid`` and no ``ready`` and ignores its
 interrupt inputs. The sweep clears every valid bit of the caches, TLBs,
 translation lookup cache and predictor tables; it ends before the first fetch.
-The core then fetches from ``boot_address`` in M-mode, in guest mode, with every
-DBT feature off.
+The core then fetches from the sampled ``boot_address`` in M-mode, in guest
+mode, with every DBT feature off. Changes of ``boot_address`` after the
+sampling edge have no effect until the next reset.
 
 Because AXI has no way to abandon a burst, ``rst_n`` must be asserted together
 with the reset of the AXI interconnect and of every slave that has an access of

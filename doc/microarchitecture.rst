@@ -333,6 +333,12 @@ physical tags of the four ways and checks the block prediction against the
 next-fetch guess. F3 writes the block into the queue. A TLB or cache miss sends
 the block back to F1, which waits for the fill.
 
+After reset F1 waits for the predictor sweep and then starts at the boot PC.
+``lod_commit`` holds the one register of ``boot_address`` that the core
+samples, and gives it to fetch as ``commit_fetch_boot_pc``. Its shadow PC loads
+the same register one cycle after the sample, so fetch and commit start from
+the same address whatever the input does later.
+
 The decode window is not read out of the queue array. The queue keeps copies of
 its two oldest blocks in two window registers, so both decoders start D1 from
 flops. Each cycle the next window is chosen among the current window and the

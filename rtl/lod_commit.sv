@@ -34,6 +34,7 @@ module lod_commit
   output commit_mmu_t commit_mmu_ctrl,
   input  logic mmu_commit_done,
   output commit_fetch_t commit_fetch_ctrl,
+  output logic [PADDR_W-1:0] commit_fetch_boot_pc,
   input  logic fetch_commit_done,
   input  logic fetch_commit_lookup_error,
   input  uint_req_t bpu_commit_uint,
@@ -66,16 +67,33 @@ module lod_commit
     end
   end
 
-  // Shadow PC takes the boot address in the first cycle after reset
-  logic boot_q;
+  // Boot PC
+  // boot_address is sampled once, at the first clock edge after reset. Fetch
+  // starts from this register and the shadow PC loads it a cycle later, so
+  // fetch and commit agree whatever the input does afterwards.
+  logic               boot_sample_q;
+  logic               boot_q;
+  logic [PADDR_W-1:0] boot_pc_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      boot_q <= 1'b1;
-    end else if (boot_q) begin
-      boot_q <= 1'b0;
+      boot_sample_q <= 1'b1;
+      boot_pc_q <= '0;
+    end else if (boot_sample_q) begin
+      boot_sample_q <= 1'b0;
+      boot_pc_q <= boot_address;
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      boot_q <= 1'b0;
+    end else begin
+      boot_q <= boot_sample_q;
+    end
+  end
+
+  assign commit_fetch_boot_pc = boot_pc_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Only some W fields decide here; frm is taken from fcsr
@@ -396,7 +414,7 @@ module lod_commit
     shadow_pc_load = 1'b1;
     shadow_pc_next = w_bundle.pc;
     if (boot_q) begin
-      shadow_pc_next = {{(XLEN - PADDR_W) {1'b0}}, boot_address};
+      shadow_pc_next = {{(XLEN - PADDR_W) {1'b0}}, boot_pc_q};
     end else if (runahead_ctrl.enter & w_bundle.valid & guest_w) begin
       shadow_pc_next = w_bundle.pc;
     end else if (code_uint_w) begin

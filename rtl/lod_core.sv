@@ -116,6 +116,7 @@ module lod_core
   commit_mmu_t                   commit_mmu_ctrl;
   logic                          mmu_commit_done;
   commit_fetch_t                 commit_fetch_ctrl;
+  logic [PADDR_W-1:0]            commit_fetch_boot_pc;
   logic                          fetch_commit_done;
   commit_runahead_t              commit_runahead;
   lsu_runahead_t                 lsu_runahead;
@@ -150,7 +151,7 @@ module lod_core
   lod_fetch u_fetch (
     .clk                  (clk),
     .rst_n                (rst_n),
-    .boot_address         (boot_address),
+    .commit_fetch_boot_pc (commit_fetch_boot_pc),
     .csr_cfg              (csr_cfg),
     .fetch_bpu            (fetch_bpu),
     .bpu_fetch_nfp        (bpu_fetch_nfp),
@@ -363,6 +364,7 @@ module lod_core
     .commit_mmu_ctrl       (commit_mmu_ctrl),
     .mmu_commit_done       (mmu_commit_done),
     .commit_fetch_ctrl     (commit_fetch_ctrl),
+    .commit_fetch_boot_pc  (commit_fetch_boot_pc),
     .fetch_commit_done     (fetch_commit_done),
     .fetch_commit_lookup_error (fetch_commit_lookup_error),
     .bpu_commit_uint       (bpu_commit_uint),

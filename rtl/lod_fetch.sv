@@ -17,7 +17,7 @@ module lod_fetch
 (
   input  logic clk,
   input  logic rst_n,
-  input  logic [PADDR_W-1:0] boot_address,
+  input  logic [PADDR_W-1:0] commit_fetch_boot_pc,
   input  csr_cfg_t csr_cfg,
   output fetch_bpu_t fetch_bpu,
   input  nfp_pred_t bpu_fetch_nfp,
@@ -446,8 +446,8 @@ module lod_fetch
       wait_id_f1_q <= 1'b0;
       wait_half_f1_q <= 1'b0;
     end else if (state_f1_q == F1_BOOT) begin
-      // Boot address is taken once the predictor sweep is over
-      pc_f1_q <= XLEN'(boot_address);
+      // Holds the boot PC until the predictor sweep is over
+      pc_f1_q <= XLEN'(commit_fetch_boot_pc);
       if (bpu_fetch_pred.valid) begin
         state_f1_q <= F1_RUN;
       end
