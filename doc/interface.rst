@@ -77,9 +77,11 @@ attributes.
 Reset
 -----
 
-While ``rst_n`` is low, and after it rises until the internal valid-bit sweep
-has finished, the core asserts no AXI ``valid`` and no ``ready`` and ignores its
-interrupt inputs. The sweep clears every valid bit of the caches, TLBs,
+While ``rst_n`` is low the core asserts no AXI ``valid`` and no ``ready``.
+``rready`` and ``bready`` are high from the first clock edge after it rises.
+No ``valid`` is asserted, and the interrupt inputs are ignored, until the
+internal valid-bit sweep has finished.
+The sweep clears every valid bit of the caches, TLBs,
 translation lookup cache and predictor tables; it ends before the first fetch.
 The core then fetches from ``boot_address`` in M-mode, in guest mode, with every
 DBT feature off.
@@ -294,7 +296,7 @@ RISC-V privileged architecture (version 1.12) and the Sstc extension.
    * - 0x105
      - ``stvec``
      - 0
-     - direct and vectored
+     - direct and vectored, and a MODE of 2 or 3 is written with bit 1 cleared
    * - 0x106
      - ``scounteren``
      - 0
@@ -302,7 +304,7 @@ RISC-V privileged architecture (version 1.12) and the Sstc extension.
    * - 0x10A
      - ``senvcfg``
      - 0
-     - 
+     - ``FIOM`` implemented, other bits read 0
    * - 0x140
      - ``sscratch``
      - 0
@@ -337,8 +339,8 @@ RISC-V privileged architecture (version 1.12) and the Sstc extension.
      - ``UXL = SXL = 2``
    * - 0x301
      - ``misa``
-     - RV64 IMAFDCV S U, read-only
-     - 
+     - 0x8000_0000_0014_112D
+     - RV64 IMAFDC S U, read-only
    * - 0x302
      - ``medeleg``
      - 0
@@ -354,7 +356,7 @@ RISC-V privileged architecture (version 1.12) and the Sstc extension.
    * - 0x305
      - ``mtvec``
      - 0
-     - direct and vectored
+     - direct and vectored, and a MODE of 2 or 3 is written with bit 1 cleared
    * - 0x306
      - ``mcounteren``
      - 0
@@ -362,7 +364,7 @@ RISC-V privileged architecture (version 1.12) and the Sstc extension.
    * - 0x30A
      - ``menvcfg``
      - 0
-     - ``STCE`` implemented
+     - ``STCE`` and ``FIOM`` implemented, other bits read 0
    * - 0x320
      - ``mcountinhibit``
      - 0
@@ -438,9 +440,7 @@ RISC-V privileged architecture (version 1.12) and the Sstc extension.
 
 ``mstatus`` resets to ``0x0000_000A_0000_0000`` (``UXL = SXL = 2``, every
 other field 0, so ``MPP`` reads U until the first trap, and ``FS`` and ``VS``
-are Off). ``misa`` reads ``0x8000_0000_0014_112D``. Once the vector unit is
-integrated it reads ``0x8000_0000_0034_112D``, with ``V`` (bit 21) set.
-``medeleg`` has the writable mask ``0xB3FF`` and ``mideleg`` bits 1, 5 and 9.
+are Off). ``medeleg`` has the writable mask ``0xB3FF`` and ``mideleg`` bits 1, 5 and 9.
 ``hpmcounter3`` to ``hpmcounter31`` read zero under the counter-enable rules. Any other CSR number, a CSR above the current privilege, a write to a
 read-only CSR, ``satp`` or SFENCE.VMA in S-mode with ``TVM`` set, and a counter
 read that the counter-enable registers forbid raise an illegal-instruction
@@ -487,11 +487,11 @@ lock: ``dbtstatus``, so the operating system can clear a bus error, and
    * - 0x7C5
      - ``dbttcmask``
      - 0
-     - translation cache size mask: the range is ``[base, base | ~mask]``; 0 disables it
+     - translation cache size mask: the range is ``[base, base | ~mask]``, native code must lie in the range, and 0 disables it
    * - 0x7C6
      - ``dbthashbase``
      - 0
-     - hash table base, physical, 64-byte aligned
+     - hash table base, physical, 64-byte aligned. It must point into the translation cache range, in main memory, before ``dbtctrl`` bit 4 is set, because the lookup refill reads it unchecked
    * - 0x7C7
      - ``dbthashsize``
      - 0
@@ -570,7 +570,7 @@ on the bundle the micro-interrupt is taken at.
      - the guest PC that the bundle commits, from its ``GPC`` register, which holds the exit target
      - 0
    * - guest store that modifies translated code
-     - the store's address
+     - the store instruction's guest PC
      - 0
 
 For example, a hot-target request that is pending when ``exit x1`` of a
@@ -684,10 +684,10 @@ firmware bundles change it only by writing it.
      - bit 0 native, bits 2:1 privilege of the resumed code (2 is written as 0)
    * - 0x7E2
      - ``fwuintcause``
-     - micro-interrupt cause: 1 hot target, 2 prediction flip, 3 code modification, 4 software
+     - micro-interrupt cause: 1 hot target, 2 prediction flip, 3 code modification, 4 software (bits 2:0, other bits read 0)
    * - 0x7E3
      - ``fwuintaddr``
-     - address reported with the micro-interrupt
+     - address reported with the micro-interrupt, and for cause 3 the store's virtual address
    * - 0x7E4
      - ``fwexccause``
      - cause of an exception in firmware context
@@ -696,7 +696,7 @@ firmware bundles change it only by writing it.
      - native PC of that exception
    * - 0x7E6
      - ``fwexctval``
-     - faulting address or instruction of that exception, and the bundle address for an illegal bundle
+     - faulting address or instruction of that exception, the bundle address for an illegal bundle that the native decoder finds, and the load's address for an ``LS1`` load that overlaps the ``LS0`` store
    * - 0x7E7
      - ``fwexcpriv``
      - privilege at that exception
@@ -737,6 +737,10 @@ them.
      - allowed
    * - native fetch
      - allowed
+
+Native fetch outside the range raises an instruction access fault. Every
+translation, ``dbtuintvec`` and ``dbtfwvec`` must therefore lie in the range,
+and native execution must not be enabled while ``dbttcmask`` is 0.
 
 Every walk is the walk of a guest-class access, because native-class accesses
 and native fetch use physical addresses. The walker compares the address of
@@ -1626,6 +1630,8 @@ wherever two requests meet on one address or resource.
      - code-modification event before the store is written to the store buffer: the micro-interrupt in guest mode, a rollback in native mode; not checked in firmware context
    * - native-class access in a guest bundle
      - illegal instruction exception
+   * - load or store to device memory in a native region bundle
+     - rollback, after which the guest code makes a guest-class access. A native-class device access is possible only in firmware context
    * - two loads in one bundle
      - independent; LS0 is older
    * - two stores in one bundle
