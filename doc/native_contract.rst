@@ -253,9 +253,11 @@ checking store         ``mem.check = 1``, ``mem.check_mask = ext[15:0]``
 A guest-class access is translated and checked exactly as the same access in
 guest mode, with the guest privilege for data (``csr_cfg.data_priv``). A
 native-class access uses its address as a physical address, bypasses the
-translation cache protection and is allowed only in native mode. Unsigned
-D-size loads, unsigned stores, unsigned FP accesses and B or H FP accesses are
-unknown opcodes.
+translation cache protection and is allowed only in native mode. A load or
+store to device memory in a native region bundle rolls the region back, after
+which the guest code makes a guest-class access. A native-class device access
+is possible only in firmware context. Unsigned D-size loads, unsigned stores,
+unsigned FP accesses and B or H FP accesses are unknown opcodes.
 
 FP
 ^^
@@ -278,22 +280,22 @@ MADD, MSUB, NMSUB or NMADD (``op = 3 + OPC[1:0]``), ``OPC[2]`` is ``fp.fmt``,
 ``OPC[5:3]`` is ``fp.rm``, ``F`` is ``RS3``, and ``fp.src_fmt = fp.fmt``.
 ``X`` must be zero in both forms.
 
-=====================  ======  ======  ======  ======  =======================
-``fp_op_e``            rs1     rs2     rs3     rd      Guest instructions
-=====================  ======  ======  ======  ======  =======================
-ADD, SUB, MUL, DIV     FP      FP      NONE    FP      FADD, FSUB, FMUL, FDIV
-MADD to NMADD (R4)     FP      FP      FP      FP      FMADD to FNMADD
-SQRT                   FP      NONE    NONE    FP      FSQRT
-SGNJ, SGNJN, SGNJX     FP      FP      NONE    FP      FSGNJ, FSGNJN, FSGNJX
-MIN, MAX               FP      FP      NONE    FP      FMIN, FMAX
-CVT_FF                 FP      NONE    NONE    FP      FCVT.S.D, FCVT.D.S
-CVT_IF                 FP      NONE    NONE    INT     FCVT.{W,WU,L,LU}.{S,D}
-CVT_FI                 INT     NONE    NONE    FP      FCVT.{S,D}.{W,WU,L,LU}
-MV_XF                  FP      NONE    NONE    INT     FMV.X.W, FMV.X.D
-MV_FX                  INT     NONE    NONE    FP      FMV.W.X, FMV.D.X
-EQ, LT, LE             FP      FP      NONE    INT     FEQ, FLT, FLE
-CLASS                  FP      NONE    NONE    INT     FCLASS
-=====================  ======  ======  ======  ======  =======================
+=====================  ==========  ======  ======  ======  ======  =======================
+``fp_op_e``            ``op``      rs1     rs2     rs3     rd      Guest instructions
+=====================  ==========  ======  ======  ======  ======  =======================
+ADD, SUB, MUL, DIV     0, 1, 2, 7  FP      FP      NONE    FP      FADD, FSUB, FMUL, FDIV
+MADD to NMADD (R4)     3 to 6      FP      FP      FP      FP      FMADD to FNMADD
+SQRT                   8           FP      NONE    NONE    FP      FSQRT
+SGNJ, SGNJN, SGNJX     9 to 11     FP      FP      NONE    FP      FSGNJ, FSGNJN, FSGNJX
+MIN, MAX               12, 13      FP      FP      NONE    FP      FMIN, FMAX
+CVT_FF                 14          FP      NONE    NONE    FP      FCVT.S.D, FCVT.D.S
+CVT_IF                 15          FP      NONE    NONE    INT     FCVT.{W,WU,L,LU}.{S,D}
+CVT_FI                 16          INT     NONE    NONE    FP      FCVT.{S,D}.{W,WU,L,LU}
+MV_XF                  17          FP      NONE    NONE    INT     FMV.X.W, FMV.X.D
+MV_FX                  18          INT     NONE    NONE    FP      FMV.W.X, FMV.D.X
+EQ, LT, LE             19 to 21    FP      FP      NONE    INT     FEQ, FLT, FLE
+CLASS                  22          FP      NONE    NONE    INT     FCLASS
+=====================  ==========  ======  ======  ======  ======  =======================
 
 ``fp.fmt`` is the format of the FP result, or of the FP source for CVT_IF,
 MV_XF, the comparisons and CLASS. ``fp.src_fmt`` is the source format of
@@ -551,13 +553,16 @@ Divide, remainder, square root and FP reductions run in ``FP0``, element by
 element, and their bundle waits in W for the result, as for a scalar divide. A
 part's result comes ``S + n × C`` cycles after its bundle leaves E4, where
 ``n`` is the number of the part's elements below ``vl``, active or masked off,
-and a part with ``n = 0`` gives its result at E7 like any other. There is no
-early finish for special operands.
+and a part with ``n = 0`` gives its result at E7 like any other. The integer
+divider instead steps through every element of the part, and its ``C``
+depends on whether the element is active. There is no early finish for
+special operands.
 
 =================================================  =====  ===================
 Operation                                          S      C (per element)
 =================================================  =====  ===================
-integer divide and remainder, SEW 8, 16, 32, 64    2      6, 10, 18, 34
+integer divide and remainder                       1      SEW + 3 active,
+                                                          1 inactive
 FP divide, single / double                         2      18 / 33
 FP square root, single / double                    2      19 / 33
 FP reduction, ordered or unordered, widening too   2      2
@@ -567,7 +572,9 @@ An FP reduction adds in element order, one element every two cycles, so its
 result equals the reference bit for bit. An integer reduction runs in the pipe
 and gives its part's result at E7. For example, ``vfredosum.vs v1, v8, v1`` at
 ``e32,m1`` with ``vl = 4`` gives its result 10 cycles after leaving E4, and a
-consumer in the next bundle reads it from W.
+consumer in the next bundle reads it from W. A ``vdiv.vv`` part at ``e32``
+with four active elements gives its result 4 × 35 + 1 = 141 cycles after
+leaving E4.
 
 Firmware operations
 ^^^^^^^^^^^^^^^^^^^
