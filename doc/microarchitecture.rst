@@ -2867,8 +2867,9 @@ Field              Meaning
                    narrowing)
 ``narrow``         the result has SEW elements taken from a 2 × SEW vs2
 ``vs2_signed``     sign-extend narrow vs2 elements (widening, ``vsext``) and
-                   treat vs2 as signed in ``vmulh*``
-``vs1_signed``     the same for vs1 or the scalar
+                   treat vs2 as signed in ``vmulh*`` and ``vsmul``, which
+                   needs both set
+``vs1_signed``     the same for vs1 or the scalar, ``vsmul`` included
 ``extend``         ``vzext``/``vsext`` factor as log2 (1, 2, 3 for vf2, vf4,
                    vf8)
 ``mask_result``    the result is one bit per element (compares, ``vmadc``,
