@@ -114,7 +114,7 @@
 #define LOD_VLENB               16
 #define LOD_ELEN                64
 
-/* misa.V is read-only 1 */
+/* misa.V; misa reads 0x8000_0000_0014_112D, with V clear */
 #define LOD_MISA_V              (1ULL << 21)
 
 /* mstatus.VS, also in sstatus; SD is set while FS or VS is Dirty */
