@@ -1290,7 +1290,11 @@ An overlap (same doubleword, at least one common byte) raises
 E3 cycle beside the store buffer check and adds no stall. When the store is in
 ``LS0`` and the overlapping load is in ``LS1`` of the same bundle, the bundle
 is illegal as well, and only the illegal bundle is reported
-(``EVT_ILLEGAL_BUNDLE`` on ``LS1``).
+(``EVT_ILLEGAL_BUNDLE`` on ``LS1``). The store gives up its alias fault only
+when ``LS1`` holds a valid load without a fault of its own. A store, an atomic
+or a faulting load in ``LS1``, or an empty ``LS1``, leaves the alias fault on
+the store. The same holds when the store also finds the store buffer full of
+gated stores, because ``LS1`` then reports nothing.
 
 ============================================  ===========================================
 Event                                         Entries cleared

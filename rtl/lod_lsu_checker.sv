@@ -58,7 +58,15 @@ module lod_lsu_checker
   input  logic [ALIAS_ENTRIES-1:0][LSU_DWORD_W-1:0] alias_dword,
   input  logic [ALIAS_ENTRIES-1:0][7:0]      alias_mask,
   input  logic                               alias_write_allowed,
-  input  alias_load_t [NUM_LS-1:0]           alias_w_load
+  input  alias_load_t [NUM_LS-1:0]           alias_w_load,
+
+  // Alias check of the LS0 store and the kind of LS1 in E3
+  input  logic                               e3_leave,
+  input  logic                               ls0_valid_e3,
+  input  logic                               ls0_first_e3,
+  input  logic                               ls0_check_e3,
+  input  logic                               ls0_alias_fault_e3,
+  input  logic                               ls1_load_e3
 );
 
   // Bus handshakes: a valid stays with its payload until taken
@@ -347,6 +355,31 @@ module lod_lsu_checker
     else $error("alias entry %0d of another region was lost or changed", i);
   end
 
+  // A checking store in LS0 whose alias check hits leaves E3 with its alias
+  // fault, or with the illegal bundle that a valid load in LS1 reports. The
+  // hit is taken at the store's first E3 decision, which can come before the
+  // bundle leaves.
+  logic alias_hit_q;
+  logic alias_hit_e3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alias_hit_q <= 1'b0;
+    end else if (ls0_first_e3) begin
+      alias_hit_q <= ls0_check_e3 && ls0_alias_fault_e3;
+    end
+  end
+
+  assign alias_hit_e3 = ls0_first_e3 ? ls0_check_e3 && ls0_alias_fault_e3 : alias_hit_q;
+
+  a_alias_fault_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      e3_leave && ls0_valid_e3 && alias_hit_e3
+      |-> (e3_resp[0].fault.valid && e3_resp[0].fault.cause == EVT_ALIAS_FAULT)
+          || (ls1_load_e3 && e3_resp[1].fault.valid
+              && e3_resp[1].fault.cause == EVT_ILLEGAL_BUNDLE))
+  else $error("the alias fault of the LS0 checking store was lost");
+
 endmodule
 
 bind lod_lsu lod_lsu_checker u_lsu_checker (
@@ -369,6 +402,12 @@ bind lod_lsu lod_lsu_checker u_lsu_checker (
   .alias_mask          (u_alias.mask_q),
   .alias_write_allowed (u_alias.write_allowed),
   .alias_w_load        (alias_flight[LSU_FLIGHT_STAGES-1]),
+  .e3_leave            (!issue_pipe.hold[ST_E3] && !issue_pipe.kill[ST_E3]),
+  .ls0_valid_e3        (e3_valid[0]),
+  .ls0_first_e3        (e3_first[0]),
+  .ls0_check_e3        (e3_check[0]),
+  .ls0_alias_fault_e3  (e3_alias_fault[0]),
+  .ls1_load_e3         (u_pipe.e3_q[1].access.valid && u_pipe.e3_q[1].access.is_load),
   .clk               (clk),
   .rst_n             (rst_n),
   .runahead_active   (runahead_ctrl.active),

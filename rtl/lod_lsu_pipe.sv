@@ -377,6 +377,7 @@ module lod_lsu_pipe
   logic [NUM_LS-1:0]           e3_gated_overlap;
   logic [NUM_LS-1:0]           e3_same_bundle;
   logic                        e3_pair_overlap;
+  logic [NUM_LS-1:0]           sb_full_gated;
 
   always_comb begin
     for (int p = 0; p < NUM_LS; p++) begin
@@ -416,13 +417,19 @@ module lod_lsu_pipe
       e3_native_region[p] = e3_q[p].access.native && !csr_cfg.firmware;
       e3_gated_overlap[p] = |(sb_check_overlap_e3[p] & sb_entry_gated);
     end
-    // A load in LS1 overlapping the store in LS0 makes the bundle illegal
-    e3_same_bundle[0] = 1'b0;
     e3_pair_overlap = e3_q[0].paddr[PADDR_W-1:3] == e3_q[1].paddr[PADDR_W-1:3]
                       && |(e3_mask[0] & e3_mask[1]);
-    e3_same_bundle[1] = e3_q[0].access.valid && e3_q[0].access.is_store && !e3_q[0].fault.valid
-                        && e3_pair_overlap;
   end
+
+  // A load in LS1 overlapping the store in LS0 makes the bundle illegal. The
+  // store drops its alias fault in favour of it, so we ask for everything LS1
+  // needs to report it: a valid load without an E2 fault, and no full store
+  // buffer of gated stores in LS0, which would keep LS1 quiet.
+  assign e3_same_bundle[0] = 1'b0;
+  assign e3_same_bundle[1] = e3_q[0].access.valid && e3_q[0].access.is_store
+                             && !e3_q[0].fault.valid && !sb_full_gated[0]
+                             && e3_q[1].access.valid && e3_q[1].access.is_load
+                             && !e3_q[1].fault.valid && e3_pair_overlap;
 
   // Protected loads and checking stores of native region bundles
   always_comb begin
@@ -449,7 +456,6 @@ module lod_lsu_pipe
   end
 
   // Store buffer allocation in slot order
-  logic [NUM_LS-1:0] sb_full_gated;
   logic first_allocates;
 
   // An exception that LS0 finds in E3 keeps LS1 out of the store buffer too
