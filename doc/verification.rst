@@ -778,6 +778,9 @@ Tests
    * - ``native_random_irq_1``, ``_2``
      - self
      - the same with random software interrupts, against a run in guest mode
+   * - ``native_random_alias_1``, ``_2``
+     - Spike
+     - random blocks with their accesses inside 32 bytes, translated with each store and load pair hoisted into a protected load and a checking store, so that stores, loads and empty slots meet the checking store in LS1
    * - ``native_loop_a0`` to ``_a7``
      - figure
      - micro-ops per cycle on a loop of seven-slot bundles
@@ -1187,6 +1190,9 @@ or a drain, and in the cycle after the exit that no pending load is left.
    * - ``alias_cases``
      - Spike
      - store in LS0 over a protected load in LS1 of the same bundle (cause 32 or 33), overlap across bundles, a protected load of the region after a commit point in flight, and the faulting store last before a commit in LS0 and LS1 with the commit on the same bundle and the next; every faulting region also writes a canary word that must never change
+   * - ``alias_ls1_pairs``, ``alias_ls1_stale``
+     - Spike
+     - a checking store in LS0 with an LS1 store to the same doubleword, a store or load elsewhere, or nothing, at every store size and aligned offset against a protected load of the store's size and of the whole doubleword; then LS1 empty in the checking bundle with an LS1 load or store of the same bytes one to six bundles earlier, or a load pair or AMO in guest mode just before the lookup hit. Every overlapping call must roll back with cause 32
    * - ``alias_throughput``
      - self
      - a one-bundle loop with a load in LS0 and a store in LS1 that do not overlap, in four copies that differ only in the alias attribute bits and the count. It times the loop body alone, as the difference between warmed-up calls of 4 and 20 iterations with every loop exit predicted, and the 16 iterations must take 16 cycles plain (one bundle a cycle) and no more with alias checks. The earlier version timed the whole call around the loop, which counted lookup, exit, store drain and padding differences as alias cost

@@ -487,6 +487,13 @@ NATIVE_SELF_TESTS += $(addprefix native_random_irq_,$(NATIVE_RANDOM_IRQ_SEEDS))
 $(foreach seed,$(NATIVE_RANDOM_SEEDS),$(eval NATIVE_XLATE_native_random_$(seed) := @$(NATIVE_PROG)/native_random_$(seed).opts))
 $(foreach seed,$(NATIVE_RANDOM_IRQ_SEEDS),$(eval NATIVE_XLATE_native_random_irq_$(seed) := @$(NATIVE_PROG)/native_random_irq_$(seed).opts))
 $(foreach seed,$(NATIVE_RANDOM_IRQ_SEEDS),$(eval NATIVE_ARGS_native_random_irq_$(seed) := +irq_period=150))
+# The same streams with their accesses packed into 32 bytes and the loads
+# hoisted above stores as protected loads, so that checking stores meet
+# stores, loads and empty slots in LS1
+NATIVE_RANDOM_ALIAS_SEEDS := 1 2
+NATIVE_SPIKE_TESTS += $(addprefix native_random_alias_,$(NATIVE_RANDOM_ALIAS_SEEDS))
+$(foreach seed,$(NATIVE_RANDOM_ALIAS_SEEDS),$(eval NATIVE_XLATE_native_random_alias_$(seed) := \
+  @$(NATIVE_PROG)/native_random_alias_$(seed).opts))
 
 # Figures: micro-ops per cycle on the seven-slot loop, its head placed after 0 to
 # 7 words of padding so that every 4-byte alignment is tried (design-review row
@@ -568,6 +575,9 @@ exit-btb-empty-figure: $(TOP_RUN)/exit_to_native_btb_empty.result
 
 $(NATIVE_PROG)/native_random_irq_%.c: $(TOP_CASES)/native_random.py | $(NATIVE_PROG)
 	$(PYTHON) $< --seed 1$* --interrupts $@ $(NATIVE_PROG)/native_random_irq_$*.opts
+
+$(NATIVE_PROG)/native_random_alias_%.c: $(TOP_CASES)/native_random.py | $(NATIVE_PROG)
+	$(PYTHON) $< --seed 2$* --alias $@ $(NATIVE_PROG)/native_random_alias_$*.opts
 
 $(NATIVE_PROG)/native_random_%.c: $(TOP_CASES)/native_random.py | $(NATIVE_PROG)
 	$(PYTHON) $< --seed $* $@ $(NATIVE_PROG)/native_random_$*.opts
@@ -738,6 +748,25 @@ NATIVE_EXPECT_alias_cases = --expect "rollback to 0x$(call native_symbol,alias_c
   --expect-rollback alias_last_ls0_same:32 --expect-rollback alias_last_ls1_same:32 \
   --expect-rollback alias_last_ls0_next:32 --expect-rollback alias_last_ls1_next:32
 $(NATIVE_PROG)/alias_cases.tc.hex: $(TOP_CASES)/alias_cases.nat
+
+# A checking store in LS0 beside an LS1 store to the same doubleword, a store
+# or load elsewhere, or nothing, at every store size and offset against a
+# protected load of the store's size and of the doubleword (pairs); and with
+# LS1 empty but an access to the same bytes one to six bundles earlier, or
+# just before the lookup hit in guest mode (stale)
+ALIAS_LS1_TESTS := alias_ls1_pairs alias_ls1_stale
+NATIVE_SPIKE_TESTS += $(ALIAS_LS1_TESTS)
+$(foreach t,$(ALIAS_LS1_TESTS),$(eval NATIVE_XLATE_$(t) := --native $(NATIVE_PROG)/$(t).nat))
+$(foreach t,$(ALIAS_LS1_TESTS),$(eval NATIVE_EXPECT_$(t) := @$(NATIVE_PROG)/$(t).expect))
+$(foreach t,$(ALIAS_LS1_TESTS),$(eval $(NATIVE_PROG)/$(t).nat $(NATIVE_PROG)/$(t).expect: $(NATIVE_PROG)/$(t).c ;))
+$(foreach t,$(ALIAS_LS1_TESTS),$(eval $(NATIVE_PROG)/$(t).tc.hex: $(NATIVE_PROG)/$(t).nat))
+$(foreach t,$(ALIAS_LS1_TESTS),$(eval $(TOP_RUN)/$(t).result: $(NATIVE_PROG)/$(t).expect))
+
+$(NATIVE_PROG)/alias_ls1_%.c: $(TOP_CASES)/alias_ls1.py | $(NATIVE_PROG)
+	$(PYTHON) $< $@ --kind $* --nat $(NATIVE_PROG)/alias_ls1_$*.nat --expect $(NATIVE_PROG)/alias_ls1_$*.expect
+
+$(NATIVE_PROG)/alias_ls1_%.elf: $(NATIVE_PROG)/alias_ls1_%.c $(TOP_RUNTIME) $(TOP_CASES)/native.h $(TOP_CASES)/native_link.ld
+	$(RISCV_CC) $(NATIVE_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(NATIVE_LDFLAGS)
 
 # Alias check cost: loop bodies timed by the difference of a short and a long
 # call, with every conditional branch in the timed rounds predicted
