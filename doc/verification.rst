@@ -13,7 +13,7 @@ Top-level testbench
 -------------------
 
 The bench (``lod_tb_top``) is plain module-based SystemVerilog. It instantiates
-``lod_core`` with ``boot_address`` at ``0x8000_0000`` and connects it to an AXI4
+``lod_core`` with ``boot_address`` at ``0x8000_0000`` unless a test sets it, and connects it to an AXI4
 slave memory model, which also decodes a small device region. A commit monitor
 is bound into ``lod_commit`` and writes a commit log without adding a port to
 the design. Further monitors are bound into units in the same way and read
@@ -32,7 +32,7 @@ names (section "Netlist simulation").
    * - Component
      - Job
    * - ``lod_tb_top``
-     - clock, reset, ``time_value``, interrupt lines, end of test, hang and time-out checks, runahead counts
+     - clock, reset, ``boot_address``, ``time_value``, interrupt lines, end of test, hang and time-out checks, runahead counts, the first instruction read after each reset against the boot address
    * - ``lod_tb_axi_mem``
      - AXI4 slave: image and sparse memory, L2 and DRAM latency, backpressure, reordering, error ranges, slave-side protocol assertions
    * - ``lod_tb_device``
@@ -115,7 +115,8 @@ Memory model
 Main memory starts at ``0x8000_0000``. The first 4 MB are an array loaded with
 ``$readmemh`` from the program image, and everything above it is a sparse array
 that reads as zero until written. ``dv/scripts/elf2hex.py`` makes the image from
-the ELF with the toolchain's ``objcopy``.
+the ELF with the toolchain's ``objcopy``, placed at the lowest loaded address, so
+a program can be linked above ``0x8000_0000``.
 
 A line that the model has not seen before costs the DRAM latency, and a line
 seen before costs the L2 latency (a direct-mapped tag array of 4,096 lines
@@ -301,6 +302,15 @@ Settings
    * - ``+reset_pulse_lookups=N``
      - 0
      - the mid-run reset waits from ``+reset_pulse_at`` until N lookup refill reads (ID 12) are outstanding
+   * - ``+boot_address=HEX``
+     - ``80000000``
+     - ``boot_address`` through the first reset and its end
+   * - ``+boot_address_pulse=HEX``
+     - ``+boot_address``
+     - ``boot_address`` through the mid-run reset and its end; the bench places a jump to ``0x8000_0000`` there
+   * - ``+boot_address_later=HEX``, ``+boot_change_after=N``
+     - none
+     - ``boot_address`` changes to the later value N cycles after each reset ends; the bench places there a program that exits with code 0xb0
    * - ``+read_early``
      - off
      - read data is taken at the AR handshake, so a read accepted before a write to its line returns the old data
@@ -485,6 +495,15 @@ at ``0x8000_0000``.
    * - ``reset_traffic``
      - self
      - reset in mid-traffic with the memory model reset alongside, memory ready and interrupt lines high in the first cycles after (row 13)
+   * - ``boot_change_1``, ``_10``, ``_500``
+     - self
+     - ``reset_traffic`` with ``boot_address`` moved to ``0x8080_0000`` 1, 10 or 500 cycles after reset; the program at the value sampled as reset ended must run, and the first instruction read must be its line (interface specification, section "Ports")
+   * - ``boot_change_reset``
+     - self
+     - as ``boot_change_500`` with a mid-traffic reset that ends with ``boot_address`` at ``0x8040_0040``, so that the second boot starts there
+   * - ``boot_high``
+     - self
+     - ``reset_traffic`` linked at ``0x8020_0000`` and booted there, ``boot_address`` moved to ``0x8000_0000`` 10 cycles after reset
    * - ``mem_selftest``
      - self
      - the memory model and device alone

@@ -150,6 +150,23 @@ TOP_PROGRAM_late_read_hold_slow := late_read_hold
 TOP_ARGS_late_read_hold_slow := +l2_latency=120 +dram_latency=200 +ready_percent=25 +valid_percent=30
 TOP_SEED_late_read_hold_slow := 7
 
+# Boot address taken as reset ends: boot_address moves 1, 10 or 500 cycles
+# after reset to a word that ends the test with exit code 0xb0, and the bench
+# checks the first instruction read after each reset. boot_change_reset ends
+# its mid-traffic reset with a third value, which holds a jump to the program,
+# and boot_high boots a program linked above the memory base.
+BOOT_CHANGE_TESTS := boot_change_1 boot_change_10 boot_change_500 boot_change_reset
+TOP_SELF_TESTS += $(BOOT_CHANGE_TESTS) boot_high
+$(foreach t,$(BOOT_CHANGE_TESTS),$(eval TOP_PROGRAM_$(t) := reset_traffic))
+$(foreach t,$(BOOT_CHANGE_TESTS) boot_high,$(eval TOP_EXPECT_$(t) := tb: 1 first instruction reads after reset checked))
+TOP_ARGS_boot_change_1 := +boot_address_later=80800000 +boot_change_after=1
+TOP_ARGS_boot_change_10 := +boot_address_later=80800000 +boot_change_after=10
+TOP_ARGS_boot_change_500 := +boot_address_later=80800000 +boot_change_after=500
+TOP_ARGS_boot_change_reset := +reset_pulse_at=3000 +ready_percent=100 +valid_percent=100 +boot_address_pulse=80400040 \
+  +boot_address_later=80800000 +boot_change_after=500
+TOP_EXPECT_boot_change_reset := tb: 2 first instruction reads after reset checked
+TOP_ARGS_boot_high := +boot_address=80200000 +boot_address_later=80000000 +boot_change_after=10
+
 TOP_TESTS := $(TOP_SPIKE_TESTS) $(TOP_SELF_TESTS) $(TOP_FIGURE_TESTS)
 
 TOP_PROGRAM_sort_slow_memory := sort
@@ -291,6 +308,10 @@ $(TOP_PROG)/pf_runahead_chase_off.elf: $(TOP_CASES)/prefetch_chase.S $(TOP_RUNTI
 	$(RISCV_CC) $(RISCV_CFLAGS) -DPREFETCH=0 $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)
 
 $(TOP_PROG)/pf_reset.elf: $(TOP_CASES)/prefetch.h $(TOP_CASES)/prefetch_stream.h
+
+$(TOP_PROG)/boot_high.elf: $(TOP_CASES)/reset_traffic.c $(TOP_RUNTIME) | $(TOP_PROG)
+	$(RISCV_CC) $(RISCV_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS) \
+	  -Wl,--section-start=.text.init=0x80200000
 
 $(TOP_PROG)/pf_runahead_64.elf: $(TOP_CASES)/runahead.S $(TOP_RUNTIME) | $(TOP_PROG)
 	$(RISCV_CC) $(RISCV_CFLAGS) -DSTRIDE=64 -DPREFETCH=1 $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(RISCV_LDFLAGS)

@@ -11,6 +11,7 @@ module lod_tb_top;
   logic         rst_n;
   logic [63:0]  time_value;
   logic [63:0]  hart_id;
+  logic [39:0]  boot_address;
   logic         m_external_irq;
   logic         s_external_irq;
   logic         m_software_irq;
@@ -96,6 +97,16 @@ module lod_tb_top;
   int unsigned  reset_pulse_lookups = 0;
   logic [39:0]  refill_address [16][$];
   logic [39:0]  write_address [16][$];
+  logic [39:0]  boot_reset_value = TB_MEMORY_BASE;
+  logic [39:0]  boot_pulse_value;
+  bit           boot_pulse_jump = 0;
+  logic [39:0]  boot_later_value;
+  int unsigned  boot_change_after = 0;
+  int unsigned  boot_cycles = 0;
+  logic [39:0]  boot_sampled;
+  bit           boot_fetch_seen = 0;
+  int unsigned  boot_fetches = 0;
+  int unsigned  boot_errors = 0;
 
   // Core state that the bench follows, read at the commit unit's ports through
   // its bound monitor. A netlist keeps the unit with its port names, so the
@@ -123,6 +134,12 @@ module lod_tb_top;
     void'($value$plusargs("reset_pulse_lookups=%d", reset_pulse_lookups));
     lod_tb_line_pkg::configure();
     void'($value$plusargs("hart_id=%h", hart_id));
+    void'($value$plusargs("boot_address=%h", boot_reset_value));
+    boot_pulse_value = boot_reset_value;
+    boot_pulse_jump = $value$plusargs("boot_address_pulse=%h", boot_pulse_value);
+    void'($value$plusargs("boot_address_later=%h", boot_later_value));
+    void'($value$plusargs("boot_change_after=%d", boot_change_after));
+    boot_address = boot_reset_value;
     if (time_divider == 0) begin
       time_divider = 1;
     end
@@ -152,6 +169,66 @@ module lod_tb_top;
     end
   end
 
+  // Boot address: the reset value through the first reset, the pulse value
+  // through a mid-traffic reset, and the later value from +boot_change_after
+  // cycles after each reset on
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      boot_address <= reset_pulse_done ? boot_pulse_value : boot_reset_value;
+      boot_cycles <= 0;
+    end else begin
+      if (boot_cycles == 0) begin
+        boot_sampled = boot_address;
+      end
+      if (boot_cycles != '1) begin
+        boot_cycles <= boot_cycles + 1;
+      end
+      if (boot_change_after != 0 && boot_cycles + 1 == boot_change_after) begin
+        boot_address <= boot_later_value;
+      end
+    end
+  end
+
+  // Code at the other boot addresses. The later address holds a program that
+  // ends the test with exit code 0xb0, so running it fails. A pulse address
+  // given as a plusarg holds a jump to the program at the memory base.
+  task automatic write_code(logic [39:0] address, logic [31:0] code [$]);
+    foreach (code[i]) begin
+      for (int half = 0; half < 2; half++) begin
+        logic [39:0] location = address + 40'(4 * i + 2 * half);
+        u_memory.write_word(location, 128'(code[i][16*half +: 16]) << (8 * location[3:0]),
+                            16'b11 << location[3:0]);
+      end
+    end
+  endtask
+
+  initial begin
+    #1;
+    if (boot_change_after != 0) begin
+      // lui t0, 0x40000; li t1, 0xb0; sd t1, 0(t0); j .
+      write_code(boot_later_value, {32'h4000_02b7, 32'h0b00_0313, 32'h0062_b023, 32'h0000_006f});
+    end
+    if (boot_pulse_jump) begin
+      // li t0, 1; slli t0, t0, 31; jr t0
+      write_code(boot_pulse_value, {32'h0010_0293, 32'h01f2_9293, 32'h0002_8067});
+    end
+  end
+
+  // The first instruction read after each reset must be the line of the boot
+  // address sampled as that reset ended
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      boot_fetch_seen = 0;
+    end else if (!boot_fetch_seen && axi_arvalid && axi_arready && axi_arid <= 4'd1) begin
+      boot_fetch_seen = 1;
+      boot_fetches++;
+      if (axi_araddr != {boot_sampled[39:6], 6'd0}) begin
+        boot_errors++;
+        $error("tb: first instruction read after reset at 0x%h, boot address 0x%h", axi_araddr, boot_sampled);
+      end
+    end
+  end
+
   // Time base
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -174,7 +251,7 @@ module lod_tb_top;
   lod_core u_core (
     .clk            (clk),
     .rst_n          (rst_n),
-    .boot_address   (TB_MEMORY_BASE),
+    .boot_address   (boot_address),
     .hart_id        (hart_id),
     .time_value     (time_value),
     .m_external_irq (m_external_irq),
@@ -435,6 +512,8 @@ module lod_tb_top;
     $display("tb: %0d reads and %0d writes accepted", u_memory.reads_accepted,
              u_memory.writes_accepted);
     u_core.u_commit.u_commit_monitor.report();
+    $display("tb: %0d first instruction reads after reset checked against the boot address, %0d wrong",
+             boot_fetches, boot_errors);
     lod_tb_store_pkg::check_pending(1);
     if (lod_tb_store_pkg::errors != 0) begin
       passed = 0;
@@ -443,6 +522,10 @@ module lod_tb_top;
     if (lod_tb_line_pkg::errors != 0) begin
       passed = 0;
       reason = $sformatf("%s; %0d refill check errors", reason, lod_tb_line_pkg::errors);
+    end
+    if (boot_errors != 0) begin
+      passed = 0;
+      reason = $sformatf("%s; %0d first instruction reads away from the boot address", reason, boot_errors);
     end
     if (passed) begin
       $display("TEST PASSED");
