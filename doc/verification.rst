@@ -3580,6 +3580,21 @@ Halfway through, ``rst_n`` is asserted for one cycle in mid-traffic, the case
 in flight is dropped, and the next case is offered in the first cycle after
 reset.
 
+The set-length run ``unit-vcrack-setvl`` sweeps the form that keeps ``vl``.
+It offers ``vsetvli x0, x0`` from every decoder ``vtype`` (each supported SEW
+and LMUL with every ``vta`` and ``vma``, and ``vill``) to every ``vtypei`` of
+bits 7:0 and four with bits 10:8 set, ``vsetvl x0, x0`` from every decoder
+``vtype``, and ``vsetivli x0`` from every supported ``vtype`` with the policy
+bits clear and from ``vill`` to every ``vtypei`` of bits 7:0 and three above.
+That is 29,186 cases. The expected ``vtype`` after each comes from the
+reference simulator, which the script runs with a ``csrr vtype`` after every
+case, and the script stops unless the simulator agrees on every case with the
+rule of the interface specification, section "vtype and vl" (for example
+``vsetvli x0, x0, e8, m2`` from ``e8,m1`` gives ``vill`` alone, and from
+``e16,m2`` keeps ``e8,m1``). The run takes the ``vtype`` from the simulator, not
+from the cracking model, and the script reports how many cases the model
+gives another one.
+
 .. list-table::
    :header-rows: 1
 
@@ -3702,8 +3717,8 @@ the log is ``TEST PASSED``.
      - ``unit-vpu-int-s1`` to ``unit-vpu-int-s3``
      - 1 to 3, about 3,200 cases each
    * - ``test-unit-vcrack``
-     - ``unit-vcrack-s1`` to ``unit-vcrack-s3``
-     - 1 (with the directed cases), 2, 3, 4,000 random cases each
+     - ``unit-vcrack-s1`` to ``unit-vcrack-s3``, ``unit-vcrack-setvl``
+     - 1 (with the directed cases), 2, 3, 4,000 random cases each; the set-length sweep
    * - ``test-unit-vpu-regs``
      - ``unit-vpu-regs-s1`` to ``unit-vpu-regs-s3``
      - 1, 2, 3 (from a random state), 20,000 cycles each

@@ -186,6 +186,19 @@ $(UNIT_VCRACK_RUNS): unit-vcrack-s%:
 	    +vectors=$(UNIT_BUILD)/vcrack/seed$*.vec +seed=$*,lod_gdec_vector_tb,$*); \
 	} > $(UNIT_RESULTS)/$@.log 2>&1; $(call unit_verdict,$@)
 
+# Set-length sweep: vsetvli x0, x0 from every decoder vtype to every vtypei,
+# vsetvl x0, x0 from every decoder vtype and vsetivli beside them, with the
+# vtype after each from the reference simulator
+.PHONY: unit-vcrack-setvl
+test-unit-vcrack: unit-vcrack-setvl
+unit-vcrack-setvl:
+	@mkdir -p $(UNIT_RESULTS) $(UNIT_BUILD)/vcrack
+	@{ python3 -B dv/unit/vcrack/vcrack_vectors.py --sweep --folder $(UNIT_BUILD)/vcrack \
+	    --output $(UNIT_BUILD)/vcrack/setvl.vec && \
+	  $(call sim_run,$(VCRACK_RTL_FILES) dv/unit/vcrack/lod_gdec_vector_tb.sv \
+	    +vectors=$(UNIT_BUILD)/vcrack/setvl.vec +seed=1,lod_gdec_vector_tb,1); \
+	} > $(UNIT_RESULTS)/$@.log 2>&1; $(call unit_verdict,$@)
+
 # Vector register file, write register, shadow copy and bypass against the
 # bench's own model; the last seed starts the file from a random state
 VPU_REGS_RTL_FILES ?= rtl/lod_pkg.sv -f rtl/lod_vpu_regs.f rtl/lod_vpu_regs_checker.sv

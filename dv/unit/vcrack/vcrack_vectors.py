@@ -239,6 +239,49 @@ def make_cases(seed, count):
     return cases
 
 
+def setvl_immediate(vtypei, rs1, rd):
+    return (vtypei << 20) | (rs1 << 15) | (model.OPCFG << 12) | (rd << 7) | model.OP_V
+
+
+def setivl(vtypei, avl, rd):
+    return (3 << 30) | (vtypei << 20) | (avl << 15) | (model.OPCFG << 12) | (rd << 7) | model.OP_V
+
+
+def setvl_register(rs2, rs1, rd):
+    return (1 << 31) | (rs2 << 20) | (rs1 << 15) | (model.OPCFG << 12) | (rd << 7) | model.OP_V
+
+
+def sweep_cases():
+    """vsetvli x0, x0 and vsetvl x0, x0 from every decoder vtype, vsetivli x0 beside them."""
+    every = [vtype | (policy << 6) for vtype in SUPPORTED_VTYPES for policy in range(4)] + [1 << 63]
+    plain = SUPPORTED_VTYPES + [1 << 63]
+    cases = []
+    for old in every:
+        for vtypei in list(range(256)) + [0x100, 0x200, 0x400, 0x7FF]:
+            cases.append((setvl_immediate(vtypei, 0, 0), old, 0, 0, 0, 0))
+        cases.append((setvl_register(12, 0, 0), old, 0, 0, 0, 0))
+    for old in plain:
+        for vtypei in list(range(256)) + [0x100, 0x200, 0x3FF]:
+            cases.append((setivl(vtypei, vtypei % 32, 0), old, 0, 0, 0, 0))
+    return cases
+
+
+def ratio(vtype):
+    return (8 << model.field(vtype, 5, 3)) * 8 // model.FRACTION[model.field(vtype, 2, 0)]
+
+
+def specified_vtype(instr, old):
+    """vtype after a vsetvli or vsetivli by the interface specification, section "vtype and vl"."""
+    immediate = instr >> 31 == 0
+    new = model.field(instr, 30, 20) if immediate else model.field(instr, 29, 20)
+    if not model.vtype_supported(new):
+        return 1 << 63
+    keep = immediate and model.field(instr, 19, 15) == 0 and model.field(instr, 11, 7) == 0
+    if keep and (not model.vtype_supported(old) or ratio(old) != ratio(new)):
+        return 1 << 63
+    return new
+
+
 def program(cases):
     lines = ['  .section .text.init', '  .globl _start', '_start:', '  la t0, trap', '  csrw mtvec, t0']
     for number, (instr, vtype, vstart, vs_off, fs_off, frm) in enumerate(cases):
@@ -273,6 +316,69 @@ SECTIONS {
   .bss : { *(.bss) }
 }
 '''
+
+
+def sweep_program(cases):
+    lines = ['  .section .text.init', '  .globl _start', '_start:', '  la t0, trap', '  csrw mtvec, t0',
+             '  li t0, 0x2200', '  csrs mstatus, t0', '  li a2, 0x0d']
+    for number, (instr, vtype, _, _, _, _) in enumerate(cases):
+        lines += [f'  li t1, {vtype}', '  li t2, 5', '  vsetvl x0, t2, t1', f'case{number}:',
+                  f'  .word {instr:#010x}', f'read{number}:', '  csrr t3, vtype']
+    lines += ['  li t0, 1', '  la t1, tohost', '  sd t0, 0(t1)', '1: j 1b',
+              '  .align 2', 'trap:', '  csrw mscratch, t0', '  csrr t0, mepc', '  addi t0, t0, 4', '  csrw mepc, t0',
+              '  csrr t0, mscratch', '  mret',
+              '  .section .tohost,"aw"', '  .align 6', '  .globl tohost', 'tohost: .dword 0',
+              '  .globl fromhost', 'fromhost: .dword 0']
+    return '\n'.join(lines) + '\n'
+
+
+def spike_sweep(cases, folder):
+    """Trap cause and vtype after each case of the set-length sweep, cached by the case list."""
+    key = hashlib.sha256(repr(cases).encode()).hexdigest()[:16]
+    cache = os.path.join(folder, f'sweep-{key}.json')
+    if os.path.exists(cache):
+        with open(cache) as handle:
+            return json.load(handle)
+    from spike_run import find_spike
+    source = os.path.join(folder, f'sweep-{key}.S')
+    link = os.path.join(folder, 'oracle.ld')
+    elf = os.path.join(folder, f'sweep-{key}.elf')
+    log = os.path.join(folder, f'sweep-{key}.log')
+    with open(source, 'w') as handle:
+        handle.write(sweep_program(cases))
+    with open(link, 'w') as handle:
+        handle.write(LINK_SCRIPT)
+    subprocess.run([GCC, '-march=rv64gcv', '-mabi=lp64d', '-nostdlib', '-nostartfiles', '-T', link, source,
+                    '-o', elf], check=True)
+    symbols = subprocess.run(['riscv64-unknown-elf-nm', elf], check=True, capture_output=True, text=True).stdout
+    case_at, read_at = {}, {}
+    for line in symbols.splitlines():
+        value, _, name = line.split()
+        if name.startswith('case'):
+            case_at[int(value, 16)] = int(name[4:])
+        elif name.startswith('read'):
+            read_at[int(value, 16)] = int(name[4:])
+    subprocess.run([find_spike(), f'--isa={ISA}', '--priv=msu', '-m0x80000000:0x10000000', '-l', '--log-commits',
+                    f'--log={log}', elf], check=True, timeout=600)
+    causes = [0] * len(cases)
+    vtypes = [None] * len(cases)
+    trap = re.compile(r'exception (\w+), epc (0x[0-9a-f]+)')
+    commit = re.compile(r'core +0: 3 (0x[0-9a-f]+) \(0x[0-9a-f]+\) x28 +(0x[0-9a-f]+)')
+    with open(log) as handle:
+        for line in handle:
+            match = trap.search(line)
+            if match and int(match.group(2), 16) in case_at:
+                causes[case_at[int(match.group(2), 16)]] = 2 if match.group(1) == 'trap_illegal_instruction' else 1
+            match = commit.search(line)
+            if match and int(match.group(1), 16) in read_at:
+                vtypes[read_at[int(match.group(1), 16)]] = int(match.group(2), 16)
+    if None in vtypes:
+        sys.exit(f'vcrack_vectors: no vtype read back after case {vtypes.index(None)} in {log}')
+    for path in (source, elf, log):
+        os.remove(path)
+    with open(cache, 'w') as handle:
+        json.dump([causes, vtypes], handle)
+    return causes, vtypes
 
 
 def spike_oracle(cases, folder):
@@ -321,10 +427,11 @@ def spike_oracle(cases, folder):
     return causes
 
 
-def write_vectors(cases, causes, path):
+def write_vectors(cases, causes, path, vtypes=None):
+    """vtypes, when given, are the reference's vtype after each set-length case and replace the model's."""
     disagreements = 0
     with open(path, 'w') as handle:
-        for (instr, vtype, vstart, vs_off, fs_off, frm), cause in zip(cases, causes):
+        for number, ((instr, vtype, vstart, vs_off, fs_off, frm), cause) in enumerate(zip(cases, causes)):
             result = model.decode(instr, vtype, vstart, vs_off, fs_off, frm)
             illegal = 1 if cause == 2 else 0
             if result.illegal != bool(illegal):
@@ -337,6 +444,8 @@ def write_vectors(cases, causes, path):
             vtype_after = vtype
             if result.kind == 'setvl' and result.vtype_new is not None:
                 vtype_after = result.vtype_new
+                if vtypes is not None:
+                    vtype_after = vtypes[number]
             bundles = result.bundles if crack else []
             handle.write(f'C {instr:08x} {vtype:016x} {vstart:d} {vs_off:d} {fs_off:d} {frm:d} {illegal:d} '
                          f'{kind:d} {crack:d} {int(result.stop):d} {result.avl:d} {vtype_after:016x} '
@@ -353,15 +462,45 @@ def write_vectors(cases, causes, path):
     return disagreements
 
 
+def sweep(args):
+    cases = sweep_cases()
+    causes, vtypes = spike_sweep(cases, args.folder)
+    # The reference simulator and the specification must agree before either is trusted
+    differences = 0
+    model_differences = 0
+    for (instr, old, _, _, _, _), cause, vtype in zip(cases, causes, vtypes):
+        if cause != 0:
+            sys.exit(f'vcrack_vectors: the reference traps on {instr:08x} from vtype {old:x}')
+        result = model.decode(instr, old, 0, 0, 0, 0)
+        if result.stop:
+            continue
+        if specified_vtype(instr, old) != vtype:
+            differences += 1
+            print(f'specification and reference differ: instr {instr:08x} from vtype {old:x}: '
+                  f'specification {specified_vtype(instr, old):x}, reference {vtype:x}')
+        if result.vtype_new != vtype:
+            model_differences += 1
+    if differences:
+        sys.exit(f'vcrack_vectors: {differences} cases where the specification and the reference differ')
+    write_vectors(cases, causes, args.output, vtypes)
+    print(f'{len(cases)} set-length cases, {sum(1 for v in vtypes if v >> 63)} ending with vill, '
+          f'{model_differences} where the model\'s vtype differs from the reference')
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--seed', type=int, default=1)
     parser.add_argument('--count', type=int, default=3000)
     parser.add_argument('--folder', required=True)
     parser.add_argument('--output', required=True)
+    parser.add_argument('--sweep', action='store_true',
+                        help='set-length sweep over every decoder vtype, vtype from the reference simulator')
     args = parser.parse_args()
     os.makedirs(args.folder, exist_ok=True)
     check_examples()
+    if args.sweep:
+        sweep(args)
+        return
     cases = make_cases(args.seed, args.count)
     causes = spike_oracle(cases, args.folder)
     disagreements = write_vectors(cases, causes, args.output)
