@@ -214,6 +214,13 @@ enables. In native mode an interrupt first rolls the region back to its
 checkpoint, and is taken with ``mepc`` or ``sepc`` at the checkpoint's guest PC.
 In firmware context guest interrupts stay pending until the firmware returns.
 
+An interrupt that becomes pending after the read of a device load has been
+sent is taken after that load retires, at the next instruction boundary,
+because the load must not be performed a second time. For example, with
+``ld t1, 0x100(gp)`` to device memory followed by ``add t2, t2, t1``, an
+external interrupt that rises after the AR of the load has been sent is taken
+with ``mepc`` at the ``add``, and ``minstret`` has counted the load.
+
 CSRs
 ----
 
@@ -1649,7 +1656,7 @@ wherever two requests meet on one address or resource.
    * - prefetch request or prefetch refill against a demand access, a store, an eviction, a clean, a flush or a reset
      - see the ordering table of "Stride prefetcher"
    * - device loads and stores
-     - in program order with each other; a device load is sent only when it is the oldest operation and older stores have drained, and is performed exactly once: runahead never reads a device and does not start on a bundle whose device read has been sent
+     - in program order with each other. A device load is sent only when it is the oldest operation and older stores have drained, and is performed exactly once. Once its read has been sent, the load completes (it retires, or takes the load access fault of an error response) before anything discards its bundle, so an interrupt that becomes pending meanwhile is taken after it and runahead does not start on its bundle. Runahead never reads a device. No read is sent for a device load that an exception of another access in its bundle already discards
    * - FENCE
      - completes when every older store has drained
    * - FENCE.I

@@ -232,9 +232,14 @@ bundle with a pending load on that pipe, in whatever stage it is. A device
 load, an atomic and LR/SC are performed only when they are the oldest pending
 load and their bundle is in W, after older stores have drained. Runahead never
 reads a device, and does not start on a bundle in W whose device read has been
-sent, so a device read is performed exactly once. When runahead starts, the
-pending loads of the W bundle are dropped without a return, because
-``lod_issue`` marks their destinations invalid itself.
+sent, so a device read is performed exactly once. A flop in ``lod_lsu_pending``
+records that the read of the W bundle has gone out and reaches commit as
+``lsu_commit_device_sent_w``. A device load that its own bundle already
+discards gets no read and returns zero at once. That is the load in ``LS1``
+when ``LS0`` of its bundle has an exception (found in E3 or returned), and the
+load in either pipe of a native bundle whose other access has an exception.
+When runahead starts, the pending loads of the W bundle are dropped without a
+return, because ``lod_issue`` marks their destinations invalid itself.
 
 Store data arrives in E5 through ``issue_lsu_e5``, valid once the data operand
 is present. A load that forwards from a store whose data is not yet captured
@@ -2596,6 +2601,27 @@ through each sequence.
 
 When the second instruction of a guest pair faults, the first instruction's
 writes and stores still land and ``minstret`` advances by one before the trap.
+
+A guest bundle whose device read has been sent (``lsu_commit_device_sent_w``)
+is never discarded, because its replay would read the device again. A pending
+interrupt waits for the next bundle, and the bundle retires or traps on the
+load's own access fault. The other ways of leaving W keep the load as they are:
+
+* An exception or code modification of the second instruction of a pair
+  retires the first, which keeps a device load that comes first.
+* A device load that comes second follows a load or an instruction that
+  cannot fault, because the decoder never pairs a store with a later load. The
+  load/store unit sends no read behind an exception of that first load.
+* The other internal events belong to native regions, where a device access
+  raises ``EVT_DEVICE_NATIVE`` in E2 and no read is sent.
+* Runahead does not start on such a bundle, so its exit never rolls one back.
+* A micro-interrupt is taken only after its bundle has retired.
+
+Because the flag is a flop output, the interrupt path to the flush gains one
+AND gate. One case remains in firmware context: a cacheable load in ``LS1``
+whose refill returns an error after the device read of ``LS0`` has gone out
+ends in a firmware exception that discards the bundle. The commit checker
+(``a_device_read_not_discarded``) reports it.
 
 Checkpoint
 ^^^^^^^^^^

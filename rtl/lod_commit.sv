@@ -31,6 +31,7 @@ module lod_commit
   input  lsu_commit_t lsu_commit_status,
   input  lsu_status_t lsu_issue_status,
   /* verilator lint_on UNUSEDSIGNAL */
+  input  logic lsu_commit_device_sent_w,
   output commit_mmu_t commit_mmu_ctrl,
   input  logic mmu_commit_done,
   output commit_fetch_t commit_fetch_ctrl,
@@ -230,6 +231,7 @@ module lod_commit
     .dbt_illegal_w     (dbt_illegal_w),
     .dbt_rdata_w       (dbt_rdata_w),
     .irq_take          (irq_take),
+    .device_sent_w     (lsu_commit_device_sent_w),
     .wfi_wake          (wfi_wake),
     .uint_request      (sw_uint_pending | bpu_commit_uint.valid),
     .native_enable     (dbt_ctrl[DBT_CTRL_NATIVE]),

@@ -17,6 +17,10 @@ module lod_commit_checker
   input  runahead_ctrl_t    runahead_ctrl,
   input  logic              take_irq_w,
   input  logic              exc_w,
+  input  logic              partial_w,
+  input  logic              fw_exc_w,
+  input  logic              retire_full_w,
+  input  logic              lsu_commit_device_sent_w,
   input  logic              xret_w,
   input  logic              serial_w,
   input  logic              rollback_w,
@@ -94,6 +98,17 @@ module lod_commit_checker
   a_retire_count :
   assert property (@(posedge clk) disable iff (!rst_n)
     (commit_retire.valid && !commit_retire.rollback) |-> (commit_retire.guest_count <= issue_commit_w.guest_count));
+
+  // A W bundle whose device read has been sent leaves W by retiring the load:
+  // the bundle retires, the first of a pair retires ahead of a fault of the
+  // second, or the load itself takes the access fault of an error response,
+  // as a guest exception or a firmware exception
+  a_device_read_not_discarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (lsu_commit_device_sent_w && issue_commit_w.valid && commit_issue_ctrl.flush)
+    |-> (retire_full_w || partial_w
+         || ((exc_w || fw_exc_w) && (issue_commit_w.fault.cause == EXC_LOAD_ACCESS))))
+  else $error("a W bundle whose device read has been sent is discarded");
 
   // Runahead
   a_no_retire_in_runahead :
@@ -249,6 +264,10 @@ bind lod_commit lod_commit_checker u_commit_checker (
   .runahead_ctrl         (runahead_ctrl),
   .take_irq_w            (take_irq_w),
   .exc_w                 (exc_w),
+  .partial_w             (partial_w),
+  .fw_exc_w              (fw_exc_w),
+  .retire_full_w         (retire_full_w),
+  .lsu_commit_device_sent_w (lsu_commit_device_sent_w),
   .xret_w                (xret_w),
   .serial_w              (serial_w),
   .rollback_w            (rollback_w),

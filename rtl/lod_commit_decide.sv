@@ -38,6 +38,7 @@ module lod_commit_decide
 
   // Interrupts and micro-interrupt requests
   input  logic                     irq_take,
+  input  logic                     device_sent_w,
   input  logic                     wfi_wake,
   input  logic                     uint_request,
   input  logic                     native_enable,
@@ -183,23 +184,28 @@ module lod_commit_decide
   logic        plain_w;
   logic        retire_now_w;
   logic        seq_finish_w;
+  logic        irq_w;
 
   assign decide_w = w_ready & (seq_q == SEQ_IDLE) & ~suppress_w & ~runahead_ctrl.exit;
+  assign irq_w = irq_take & ~device_sent_w;
   assign fault_event_w = w_bundle.fault.valid & w_bundle.fault.cause[CAUSE_W-1];
   assign fault_exc_w = w_bundle.fault.valid & ~w_bundle.fault.cause[CAUSE_W-1];
   assign code_modified_w = fault_event_w & (w_bundle.fault.cause == EVT_CODE_MODIFIED);
   assign sys_exc_w = sys_illegal_w | ecall_w | ebreak_w;
 
   // Guest bundles trap precisely. A guest store to a translated page enters
-  // the firmware instead, and the other internal events roll back.
-  assign take_irq_w = decide_w & guest_w & irq_take;
-  assign exc_w = decide_w & guest_w & ~irq_take & ~fault_event_w & (fault_exc_w | sys_exc_w);
-  assign code_uint_w = decide_w & guest_w & ~irq_take & code_modified_w;
+  // the firmware instead, and the other internal events roll back. No
+  // interrupt is taken in front of a bundle whose device read has been sent,
+  // because its replay would read the device again. The interrupt waits for
+  // the next bundle.
+  assign take_irq_w = decide_w & guest_w & irq_w;
+  assign exc_w = decide_w & guest_w & ~irq_w & ~fault_event_w & (fault_exc_w | sys_exc_w);
+  assign code_uint_w = decide_w & guest_w & ~irq_w & code_modified_w;
   assign partial_w = ((exc_w & fault_exc_w) | code_uint_w) & w_bundle.fault_seq;
-  assign event_rollback_w = decide_w & guest_w & ~irq_take & fault_event_w & ~code_modified_w;
+  assign event_rollback_w = decide_w & guest_w & ~irq_w & fault_event_w & ~code_modified_w;
 
   // A translation rolls back on any fault and on an interrupt
-  assign native_rollback_w = decide_w & translation_w & (irq_take | w_bundle.fault.valid | sys_exc_w);
+  assign native_rollback_w = decide_w & translation_w & (irq_w | w_bundle.fault.valid | sys_exc_w);
 
   // Firmware context never rolls back; interrupts are held there
   assign fw_exc_w = decide_w & firmware_q & (w_bundle.fault.valid | sys_exc_w);
@@ -228,7 +234,7 @@ module lod_commit_decide
   assign trap_w = take_irq_w | exc_w;
 
   // Bundles that pass W without an exception or interrupt
-  assign plain_w = decide_w & ~(irq_take & ~firmware_q) & ~w_bundle.fault.valid & ~sys_exc_w;
+  assign plain_w = decide_w & ~(irq_w & ~firmware_q) & ~w_bundle.fault.valid & ~sys_exc_w;
 
   // Sequences start for FENCE with stores left, FENCE.I, SFENCE.VMA, WFI
   // without a wake-up and the firmware maintenance operations

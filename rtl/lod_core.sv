@@ -113,6 +113,7 @@ module lod_core
   retire_t                       commit_retire;
   commit_lsu_t                   commit_lsu_ctrl;
   lsu_commit_t                   lsu_commit_status;
+  logic                          lsu_commit_device_sent_w;
   commit_mmu_t                   commit_mmu_ctrl;
   logic                          mmu_commit_done;
   commit_fetch_t                 commit_fetch_ctrl;
@@ -300,6 +301,7 @@ module lod_core
     .lsu_issue_status   (lsu_issue_status),
     .commit_lsu_ctrl    (commit_lsu_ctrl),
     .lsu_commit_status  (lsu_commit_status),
+    .lsu_commit_device_sent_w (lsu_commit_device_sent_w),
     .lsu_mmu_dtlb_req   (lsu_mmu_dtlb_req),
     .lsu_mmu_dtlb_bare  (lsu_mmu_dtlb_bare),
     .mmu_lsu_dtlb_ready (mmu_lsu_dtlb_ready),
@@ -359,6 +361,7 @@ module lod_core
     .commit_retire         (commit_retire),
     .commit_lsu_ctrl       (commit_lsu_ctrl),
     .lsu_commit_status     (lsu_commit_status),
+    .lsu_commit_device_sent_w (lsu_commit_device_sent_w),
     .lsu_issue_status      (lsu_issue_status),
     .commit_mmu_ctrl       (commit_mmu_ctrl),
     .mmu_commit_done       (mmu_commit_done),

@@ -24,6 +24,7 @@ module lod_lsu
   output lsu_status_t lsu_issue_status,
   input  commit_lsu_t commit_lsu_ctrl,
   output lsu_commit_t lsu_commit_status,
+  output logic lsu_commit_device_sent_w,
   output tlb_req_t [1:0] lsu_mmu_dtlb_req,
   output logic [1:0] lsu_mmu_dtlb_bare,
   input  logic [1:0] mmu_lsu_dtlb_ready,
@@ -773,7 +774,8 @@ module lod_lsu
     .device_read_error    (device_read_error),
     .lsu_issue_return     (lsu_issue_return),
     .w_miss_mshr          (w_miss_mshr),
-    .lsu_runahead         (lsu_runahead)
+    .lsu_runahead         (lsu_runahead),
+    .device_sent_w        (lsu_commit_device_sent_w)
   );
 
   // W waits on a refill whose data has not all arrived, so the stages behind it

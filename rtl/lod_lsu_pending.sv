@@ -85,7 +85,8 @@ module lod_lsu_pending
 
   output ls_return_t                            lsu_issue_return,
   output logic [LSU_MSHR_INDEX_W-1:0]           w_miss_mshr,
-  output lsu_runahead_t                         lsu_runahead
+  output lsu_runahead_t                         lsu_runahead,
+  output logic                                  device_sent_w
 );
 
   localparam int unsigned FIRST = int'(ST_E3);
@@ -158,13 +159,24 @@ module lod_lsu_pending
   assign lookup_address = oldest.paddr;
   assign lookup_set = oldest.set;
 
+  // A device load that its own bundle discards is answered without a read:
+  // LS1 behind an exception of LS0, or either pipe of a native bundle whose
+  // other access faulted. A guest LS0 load still reads, because an exception
+  // of the second instruction of a pair retires the first.
+  logic oldest_discarded;
+
+  assign oldest_discarded = oldest_in_w
+                            && (oldest_pipe ? record_q[LAST][0].valid && record_q[LAST][0].pend.fault.valid
+                                            : oldest.native && record_q[LAST][1].valid
+                                              && record_q[LAST][1].pend.fault.valid);
+
   // One device read at a time; the answer to a read whose load was killed is dropped
   logic device_inflight_q;
   logic device_drop_q;
   logic device_answer;
 
   assign device_read_valid = oldest_in_w && oldest.kind == PEND_DEVICE && sb_committed_empty
-                             && !device_inflight_q && !runahead_ctrl.active;
+                             && !device_inflight_q && !runahead_ctrl.active && !oldest_discarded;
   assign device_answer = device_read_done && !device_drop_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -281,6 +293,9 @@ module lod_lsu_pending
             result.fault.cause = EXC_LOAD_ACCESS;
             result.fault.tval = value.vaddr;
           end
+        end else if (owner && oldest_discarded && !device_inflight_q) begin
+          result.kind = PEND_READY;
+          result.data = '0;
         end
       end
       default: begin
@@ -468,8 +483,9 @@ module lod_lsu_pending
     end
   end
 
-  // A bundle in W whose device read has been sent must not start runahead,
-  // because the rollback at its end would read the device a second time
+  // A bundle in W whose device read has been sent must not be discarded. It
+  // does not start runahead, whose rollback would read the device a second
+  // time, and commit takes no interrupt in front of it.
   logic device_sent_w_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -481,6 +497,8 @@ module lod_lsu_pending
       device_sent_w_q <= 1'b0;
     end
   end
+
+  assign device_sent_w = device_sent_w_q;
 
   assign lsu_runahead.w_miss_wait = oldest_in_w && oldest.kind == PEND_REFILL && !device_sent_w_q;
   // The runahead control matches the stage with the held bundle, which keeps

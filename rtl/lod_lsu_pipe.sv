@@ -611,6 +611,11 @@ module lod_lsu_pipe
                           ? PEND_LOOKUP : PEND_REFILL;
       end
       e3_resp[p].fault.tval = e3_q[p].fault.tval;
+
+      // The record keeps an E3 exception, which discards a device load of the
+      // same bundle before its read is sent
+      e3_pend[p].native = e3_q[p].access.native;
+      e3_pend[p].fault.valid = e3_q[p].access.valid && e3_resp[p].fault.valid;
     end
   end
 

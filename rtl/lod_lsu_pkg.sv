@@ -38,6 +38,7 @@ package lod_lsu_pkg;
     logic                          is_unsigned;
     logic                          nan_box;
     logic                          device;
+    logic                          native;
     logic [XLEN-1:0]               data;
     logic                          data_invalid;
     excp_t                         fault;
