@@ -3596,8 +3596,8 @@ That is 29,186 cases. The expected ``vtype`` after each comes from the
 reference simulator, which the script runs with a ``csrr vtype`` after every
 case, and the script stops unless the simulator agrees on every case with the
 rule of the interface specification, section "vtype and vl" (for example
-``vsetvli x0, x0, e8, m2`` from ``e8,m1`` gives ``vill`` alone, and from
-``e16,m2`` keeps ``e8,m1``). The run takes the ``vtype`` from the simulator, not
+``vsetvli x0, x0, e8, m2`` from ``e8,m1`` gives ``vill`` alone, and
+``vsetvli x0, x0, e8, m1`` from ``e16,m2`` gives ``e8,m1``). The run takes the ``vtype`` from the simulator, not
 from the cracking model, and the script reports how many cases the model
 gives another one.
 
