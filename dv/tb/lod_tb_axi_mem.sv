@@ -102,6 +102,8 @@ module lod_tb_axi_mem
   int unsigned l2_latency = 20;
   int unsigned dram_latency = 60;
   int unsigned device_latency = 8;
+  // Upper end of a random device latency, drawn per access when above device_latency
+  int unsigned device_latency_high = 0;
   int unsigned ready_percent = 70;
   int unsigned valid_percent = 80;
   bit          interleave = 0;
@@ -150,6 +152,7 @@ module lod_tb_axi_mem
     void'($value$plusargs("l2_latency=%d", l2_latency));
     void'($value$plusargs("dram_latency=%d", dram_latency));
     void'($value$plusargs("device_latency=%d", device_latency));
+    void'($value$plusargs("device_latency_high=%d", device_latency_high));
     void'($value$plusargs("ready_percent=%d", ready_percent));
     void'($value$plusargs("valid_percent=%d", valid_percent));
     void'($value$plusargs("interleave=%d", interleave));
@@ -209,11 +212,18 @@ module lod_tb_axi_mem
     return RESP_OKAY;
   endfunction
 
+  function automatic longint device_delay();
+    if (device_latency_high > device_latency) begin
+      return longint'($urandom_range(device_latency_high, device_latency));
+    end
+    return longint'(device_latency);
+  endfunction
+
   // A line seen before is an L2 hit
   function automatic longint latency_for(logic [39:0] address);
     int unsigned index;
     if (is_device(address)) begin
-      return longint'(device_latency);
+      return device_delay();
     end
     index = int'(address[39:6]) % L2_LINES;
     if (l2_valid[index] && l2_tag[index] == address[39:6]) begin
@@ -440,7 +450,7 @@ module lod_tb_axi_mem
           bresp_t response;
           response.id = burst.id;
           response.resp = burst.resp;
-          response.due = cycle + (is_device(burst.addr) ? longint'(device_latency) : longint'(l2_latency));
+          response.due = cycle + (is_device(burst.addr) ? device_delay() : longint'(l2_latency));
           b_queue[burst.id].push_back(response);
           void'(aw_queue.pop_front());
           w_beat = 0;
