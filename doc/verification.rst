@@ -247,6 +247,9 @@ Settings
    * - ``+device_latency=N``
      - 8
      - cycles for a device access
+   * - ``+device_latency_high=N``
+     - none
+     - each device access takes a random latency from ``+device_latency`` to N cycles
    * - ``+ready_percent=N``
      - 70
      - chance of each AR, AW and W ready
@@ -566,6 +569,12 @@ at ``0x8000_0000``.
    * - ``device_runahead``
      - self
      - device counter reads paired with and behind missing loads with runahead on, each read performed once (review row B4)
+   * - ``device_irq``, ``device_irq_backpressure``
+     - self
+     - ten device counter reads in a row, the load alone, first in a pair and second in a pair, while MEI, MTI, and SEI and STI in S-mode arrive 0 to 47 cycles after their arming write, at device latencies of 1 to 12 cycles; each read performed once and some interrupt taken at a device load. The second run has 50 percent ready and valid
+   * - ``device_pair_fault``
+     - self
+     - a device counter read paired with an illegal instruction, a misaligned or out-of-range load or store, a bus error on a device read, ECALL or EBREAK, on either side of the pair; the trap taken at the faulting instruction and the read performed once, or not before the older instruction's handler returns
    * - ``store_refill_error``
      - self
      - committed stores whose write-allocate refill ends in SLVERR are dropped, ``dbtstatus.BUSERR`` is set and interrupt 16 is taken, with no hang (review row B5)
@@ -1178,6 +1187,9 @@ or a drain, and in the cycle after the exit that no pending load is left.
    * - ``codemod_guest``
      - self
      - in S-mode under Sv39, a plain store, a store second in a pair, an AMO and an SC to marked pages enter the firmware at the store with its address and before it is performed; a store to an unmarked page raises nothing; then a store in M-mode without translation
+   * - ``device_codemod``
+     - self
+     - a device counter read paired with a store to a marked page in M-mode: the firmware is entered at the store, and the read is performed once
    * - ``codemod_native``
      - Spike
      - a translation stores into its own code page and patches another translated routine: rollback with cause 37, the firmware entered at the guest store, and after FENCE.I the patched code runs, never the old translation

@@ -51,6 +51,21 @@ TOP_SELF_TESTS += walk_bus_error
 TOP_ARGS_walk_bus_error := +slverr_low=80c00000 +slverr_high=80c00fff
 TOP_SPIKE_TESTS += mshr_full_pair
 TOP_SELF_TESTS += device_runahead store_refill_error tc_range runahead_bundles
+# Device counter reads under interrupts raised at every cycle offset after
+# their arming write (MEI, MTI, and SEI and STI in S-mode), the device load
+# alone and in either place of a pair, at device latencies of 1 to 12 cycles
+TOP_SELF_TESTS += device_irq device_irq_backpressure
+TOP_ARGS_device_irq := +device_latency=1 +device_latency_high=12 +ready_percent=100 +valid_percent=100 \
+  +time_divider=1
+TOP_PROGRAM_device_irq_backpressure := device_irq
+TOP_ARGS_device_irq_backpressure := +device_latency=1 +device_latency_high=12 +ready_percent=50 +valid_percent=50 \
+  +time_divider=1
+TOP_SEED_device_irq_backpressure := 2
+# Device counter loads paired with an illegal instruction, a misaligned or
+# out-of-range load or store, a device read that ends in a bus error, ECALL or
+# EBREAK, on either side of the pair
+TOP_SELF_TESTS += device_pair_fault
+TOP_ARGS_device_pair_fault := +device_latency=1 +device_latency_high=12 +ready_percent=60 +valid_percent=60
 
 # Load/store unit smoke tests
 TOP_SELF_TESTS += lsu_tc_edges
@@ -773,6 +788,14 @@ NATIVE_XLATE_codemod_native := --native $(TOP_CASES)/firmware_log.nat \
 NATIVE_EXPECT_codemod_native := --expect-rollback xlate_patch_store:37
 $(NATIVE_PROG)/codemod_native.tc.hex: $(TOP_CASES)/firmware_log.nat
 $(NATIVE_PROG)/codemod_native.elf: $(TOP_CASES)/native_firmware.h
+# A device counter load paired with a guest store to a translated page: the
+# micro-interrupt is taken at the store, behind the load, which reads once
+NATIVE_SELF_TESTS += device_codemod
+NATIVE_XLATE_device_codemod := --native $(TOP_CASES)/firmware_log.nat
+NATIVE_ARGS_device_codemod := +device_latency=1 +device_latency_high=12
+NATIVE_MIN_COMMITS_device_codemod := 0
+$(NATIVE_PROG)/device_codemod.tc.hex: $(TOP_CASES)/firmware_log.nat
+$(NATIVE_PROG)/device_codemod.elf: $(TOP_CASES)/profile.h
 
 # Translation cache protection in native mode, and review row 12 there
 NATIVE_SELF_TESTS += tcprot_native
