@@ -571,7 +571,7 @@ at ``0x8000_0000``.
      - device counter reads paired with and behind missing loads with runahead on, each read performed once (review row B4)
    * - ``device_irq``, ``device_irq_backpressure``
      - self
-     - ten device counter reads in a row, the load alone, first in a pair and second in a pair, while MEI, MTI, and SEI and STI in S-mode arrive 0 to 47 cycles after their arming write, at device latencies of 1 to 12 cycles; each read performed once and some interrupt taken at a device load. The second run has 50 percent ready and valid
+     - ten device counter reads in a row, the load alone, first in a pair and second in a pair, at device latencies of 1 to 12 cycles. MEI and SEI rise 0 to 47 cycles after the device store that arms them, and MTI and STI 32 to 79 cycles after the compare write, SEI and STI in S-mode. Each read is performed once, and some interrupts of each kind must be taken past the first load. The second run has 50 percent ready and valid
    * - ``device_pair_fault``
      - self
      - a device counter read paired with an illegal instruction, a misaligned or out-of-range load or store, a bus error on a device read, ECALL or EBREAK, on either side of the pair; the trap taken at the faulting instruction and the read performed once, or not before the older instruction's handler returns

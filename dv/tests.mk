@@ -51,9 +51,9 @@ TOP_SELF_TESTS += walk_bus_error
 TOP_ARGS_walk_bus_error := +slverr_low=80c00000 +slverr_high=80c00fff
 TOP_SPIKE_TESTS += mshr_full_pair
 TOP_SELF_TESTS += device_runahead store_refill_error tc_range runahead_bundles
-# Device counter reads under interrupts raised at every cycle offset after
-# their arming write (MEI, MTI, and SEI and STI in S-mode), the device load
-# alone and in either place of a pair, at device latencies of 1 to 12 cycles
+# Device counter reads under interrupts raised at every cycle offset over the
+# loads (MEI, MTI, and SEI and STI in S-mode), the device load alone and in
+# either place of a pair, at device latencies of 1 to 12 cycles
 TOP_SELF_TESTS += device_irq device_irq_backpressure
 TOP_ARGS_device_irq := +device_latency=1 +device_latency_high=12 +ready_percent=100 +valid_percent=100 \
   +time_divider=1
