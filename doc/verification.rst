@@ -248,6 +248,9 @@ Settings
    * - ``+device_latency=N``
      - 8
      - cycles for a device access
+   * - ``+device_latency_high=N``
+     - none
+     - each device access takes a random latency from ``+device_latency`` to N cycles
    * - ``+ready_percent=N``
      - 70
      - chance of each AR, AW and W ready
@@ -585,6 +588,12 @@ at ``0x8000_0000``.
    * - ``device_runahead``
      - self
      - device counter reads paired with and behind missing loads with runahead on, each read performed once (review row B4)
+   * - ``device_irq``, ``device_irq_backpressure``
+     - self
+     - ten device counter reads in a row, the load alone, first in a pair and second in a pair, at device latencies of 1 to 12 cycles. MEI and SEI rise 0 to 47 cycles after the device store that arms them, and MTI and STI 32 to 79 cycles after the compare write, SEI and STI in S-mode. Each read is performed once, and some interrupts of each kind must be taken past the first load. The second run has 50 percent ready and valid
+   * - ``device_pair_fault``
+     - self
+     - a device counter read paired with an illegal instruction, a misaligned or out-of-range load or store, a bus error on a device read, ECALL or EBREAK, on either side of the pair; the trap taken at the faulting instruction and the read performed once, or not before the older instruction's handler returns
    * - ``store_refill_error``
      - self
      - committed stores whose write-allocate refill ends in SLVERR are dropped, ``dbtstatus.BUSERR`` is set and interrupt 16 is taken, with no hang (review row B5)
@@ -1200,6 +1209,9 @@ or a drain, and in the cycle after the exit that no pending load is left.
    * - ``codemod_guest``
      - self
      - in S-mode under Sv39, a plain store, a store second in a pair, an AMO and an SC to marked pages enter the firmware at the store with its address and before it is performed; a store to an unmarked page raises nothing; then a store in M-mode without translation
+   * - ``device_codemod``
+     - self
+     - a device counter read paired with a store to a marked page in M-mode: the firmware is entered at the store, and the read is performed once
    * - ``codemod_native``
      - Spike
      - a translation stores into its own code page and patches another translated routine: rollback with cause 37, the firmware entered at the guest store, and after FENCE.I the patched code runs, never the old translation
