@@ -618,10 +618,13 @@ module lod_lsu_pipe
       end
       e3_resp[p].fault.tval = e3_q[p].fault.tval;
 
-      // The record keeps an E3 exception, which discards a device load of the
-      // same bundle before its read is sent
+      // The record keeps an exception from E2, which discards a device load of
+      // the same bundle before its read is sent. We take it from the E3
+      // register and not from the E3 outcome, to keep the alias and store
+      // buffer checks off the record's path. The outcome adds only native
+      // region events, and a native region never reads a device.
       e3_pend[p].native = e3_q[p].access.native;
-      e3_pend[p].fault.valid = e3_q[p].access.valid && e3_resp[p].fault.valid;
+      e3_pend[p].fault.valid = e3_q[p].access.valid && e3_q[p].fault.valid;
     end
   end
 
