@@ -236,8 +236,12 @@ sent, so a device read is performed exactly once. A flop in ``lod_lsu_pending``
 records that the read of the W bundle has gone out and reaches commit as
 ``lsu_commit_device_sent_w``. A device load that its own bundle already
 discards gets no read and returns zero at once. That is the load in ``LS1``
-when ``LS0`` of its bundle has an exception (found in E3 or returned), and the
-load in either pipe of a native bundle whose other access has an exception.
+when ``LS0`` of its bundle has an exception, and the load in either pipe of a
+firmware bundle whose other access has an exception. The pending record takes
+the exception from the E3 register (an E2 exception) or from a returned
+response. The events that E3 itself finds are left out to keep the alias and
+store buffer checks off the record's path, and they occur only in native
+regions, which never read a device.
 When runahead starts, the pending loads of the W bundle are dropped without a
 return, because ``lod_issue`` marks their destinations invalid itself.
 
