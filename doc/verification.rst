@@ -2566,7 +2566,7 @@ What runs at gate level
      - run, since they read only the AXI ports
    * - bound checkers ``lod_axi_checker`` (in ``lod_core``), ``lod_biu_checker``, ``lod_gdec_checker``, ``lod_int_checker``, ``lod_ndec_checker``, ``lod_runahead_checker``
      - run: each reads only the ports of its unit (list ``dv/gate/checkers.f``)
-   * - the other bound checkers (bpu, commit, fetch, fetch queue, FPU, issue, LSU, MMU) and the formal checkers
+   * - the other bound checkers (bpu, commit, core, fetch, fetch queue, fetch refill, FPU, issue, LSU, LSU prefetch, MMU) and the formal checkers
      - left out: they read signals inside the units, which the netlist does not keep
    * - unknown-value check
      - runs, in the netlist runs only
@@ -2594,11 +2594,9 @@ the wall time and peak memory of the whole run, compilation included.
 Results
 ^^^^^^^
 
-The figures below come from one run of ``make gate`` on the netlist of the RTL
-with runahead entry from a held bundle, the return-address probe of the
-lookup, the lookup refill queue, the prefetcher's replay rule and the FPU
-without constant register bits (819,378 cells, 128,948 flops, 128 macros),
-with the six checkers above and one simulator thread. The host was shared
+The figures below come from one run of ``make gate`` on the netlist of the
+current RTL (817,865 cells, 129,013 flops, 128 macros), with the six checkers
+above and one simulator thread. The host was shared
 with other jobs, and CPU time is the better guide to what a run costs. Peak
 memory is that of the whole run.
 
@@ -2616,21 +2614,22 @@ memory is that of the whole run.
      - 9,366
      - pass: 555 stores match Spike
      - none in 9,356 cycles
-     - 3 min 22 s
-     - 2 min 44 s
-     - 2.8 GB
+     - 1 min 42 s
+     - 3 min 23 s
+     - 2.7 GB
    * - ``native_basic``
      - 36,282
      - pass: 6,857 guest records and 1,711 native commits match Spike
      - none in 36,272 cycles
-     - 6 min 13 s
-     - 7 min 7 s
+     - 5 min 22 s
+     - 7 min 20 s
      - 2.6 GB
 
 The commit logs of both runs are equal, byte for byte, to those of the RTL
-runs of the same tree. On the RTL before these changes (801,543 cells,
-127,781 flops) both tests passed in 9,366 and 36,179 cycles, and with the late
-register read alone (785,527 cells, 123,648 flops) in 9,366 and 36,493 cycles,
+runs of the same tree. On the tree before the device read, alias check and
+boot address changes (819,378 cells, 128,948 flops) both tests passed in the
+same cycles. On an earlier RTL (801,543 cells, 127,781 flops) both passed in
+9,366 and 36,179 cycles, and with the late register read alone (785,527 cells, 123,648 flops) in 9,366 and 36,493 cycles,
 each time with no unknown control output and commit logs equal to the RTL runs.
 
 The commit logs of both runs are equal, byte for byte, to those of the RTL

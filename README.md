@@ -122,10 +122,8 @@ bundle fields).
 
 ## Measured results
 
-Every figure below was measured by the make target named with it, on the RTL
-with runahead entry from a held bundle, the return-address probe of the
-translation lookup, the lookup refill queue, the prefetcher's replay rule and
-the FPU without constant register bits, except where a row says otherwise. The top-level figures come from gcc-built programs, in
+Every figure below was measured by the make target named with it, on the
+current RTL, except where a row says otherwise. The top-level figures come from gcc-built programs, in
 guest mode or through their translations in native mode, checked against
 Spike where Spike models the program.
 
@@ -148,7 +146,7 @@ Spike where Spike models the program.
 | line and branch coverage of the RTL (procedural code) over every top-level test that runs the core, guest and native, and the FPU, native-decoder and page walker benches | 90 %, every cover point | 98.4 % of lines and 97.4 % of branches over 250 runs, every line and branch arm added since the release included; every cover point hit but `c_r_stalled`, excluded with its reason (Lodi-DBT verification, section "Runs of the merged tree"). The vector modules are not in the core and are not counted | `make coverage` |
 | mutants: 30 one-line faults drawn across the units, and 6 more on the prefetcher's lines, each killed by its test or proved equivalent, at most two waived | 36 | 31 killed, 4 proved equivalent (M15, M16, M17, M38), 1 waived by reading (M31) | `make mutants`, `make mutants-prove` |
 | formal proofs (SymbiYosys) | every run passes | 9 runs pass: 6 full proofs, 3 bounded at 15, 7 and 6 cycles (`formal/README.rst`), on the RTL with the stride prefetcher | `make formal` |
-| clock at the slow corner of ASAP7, full core, synthesis estimate | 400 MHz | met by the estimate with 27 ps to spare; 819,378 cells, 128,948 flops, 128 macros (netlist without buffering: -569 ps, on a path from the issue unit's operand selects through runahead entry) | `make synth` |
+| clock at the slow corner of ASAP7, full core, synthesis estimate | 400 MHz | met by the estimate with 13 ps to spare; 817,865 cells, 129,013 flops, 128 macros (netlist without buffering: -491 ps, on a path from the issue unit's operand selects through runahead entry) | `make synth` |
 | layout of each unit at 400 MHz, full size with its SRAM macros: every net routed, no router DRC violation, no negative setup slack at the slow corner (WC) or hold slack at the fast one (BC) | 12 units | 12 of 12 units meet every figure at both corners (below) | `make pnr`, `make pnr-report`, `make pnr-UNIT` for the rows run again |
 | routed netlist of each unit proved equal to its RTL | 12 units | 12 routed netlists proved for any power-up of the RTL (`replace` mode), the MMU's and the FPU's also from reset | `make equiv`, `make equiv-UNIT` for the rows run again |
 | full-core netlist from unknown values: top-level tests against Spike, AXI control outputs known after reset | both pass | both pass, with commit logs equal to the RTL runs; no unknown control output in 9,356 and 36,272 cycles after reset | `make gate` |
@@ -156,25 +154,24 @@ Spike where Spike models the program.
 The layout runs unit by unit because the core, at about 835,000 cells, is far
 past what one layout run can take. The units are not joined into one layout.
 
-The table is the output of `make pnr-report` on the release RTL, except the
-gdec, ndec, mmu and commit rows, which come from `make pnr-UNIT` after the late
-register read, the decoder hand-over, the FPU operand and page walker changes
-and the stride prefetcher, and the fetch, bpu, issue, fpu, lsu and runahead
-rows, which come from `make pnr-UNIT` on the current RTL (`syn/README.rst`). Cells
+The table is the output of `make pnr-report`, one run of each unit on the RTL
+that the unit has now: the int and biu rows from `make pnr` on the release RTL,
+and every other row from `make pnr-UNIT` after a later change to that unit
+(`syn/README.rst`, section "Layout"). Cells
 count every placed instance but the macros, tap and fill cells.
 
 | Unit | Cells | Macros | Core area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Unrouted | DRC | Status |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| fetch | 161,090 | 28 | 153,378 | 158.0 | 60.5 | 813.3 | 19.2 | 0 | 0 | met |
+| fetch | 157,869 | 28 | 153,378 | 153.4 | 48.5 | 817.5 | 16.4 | 0 | 0 | met |
 | bpu | 171,715 | 54 | 83,385 | 421.0 | 3.8 | 953.9 | 2.3 | 0 | 0 | met |
 | gdec | 23,443 | 0 | 4,871 | 98.5 | 91.0 | 787.3 | 20.3 | 0 | 0 | met |
 | ndec | 19,736 | 0 | 3,733 | 132.0 | 99.9 | 812.6 | 21.2 | 0 | 0 | met |
 | issue | 323,904 | 0 | 62,726 | 165.8 | 87.5 | 945.2 | 14.6 | 0 | 0 | met |
 | int | 28,989 | 0 | 6,750 | 69.4 | 86.8 | 802.5 | 20.0 | 0 | 0 | met |
 | fpu | 50,179 | 0 | 11,857 | 78.1 | 97.3 | 1046.4 | 19.0 | 0 | 0 | met |
-| lsu | 380,634 | 34 | 192,075 | 111.6 | 28.3 | 820.2 | 7.9 | 0 | 0 | met |
+| lsu | 374,593 | 34 | 191,390 | 144.8 | 22.6 | 822.3 | 7.8 | 0 | 0 | met |
 | mmu | 16,647 | 12 | 13,205 | 340.1 | 61.5 | 967.0 | 22.0 | 0 | 0 | met |
-| commit | 62,070 | 0 | 8,442 | 84.7 | 101.7 | 757.9 | 21.4 | 0 | 0 | met |
+| commit | 62,424 | 0 | 8,487 | 51.4 | 103.9 | 753.0 | 22.0 | 0 | 0 | met |
 | runahead | 194 | 0 | 33 | 847.3 | 103.2 | 1156.2 | 25.1 | 0 | 0 | met |
 | biu | 7,684 | 0 | 1,036 | 861.3 | 103.4 | 1165.8 | 23.6 | 0 | 0 | met |
 
@@ -204,15 +201,16 @@ and issued columns are the program's readings of `dbtpfused` and
 The first four lines of each page are never prefetched, because a request
 never leaves the page of the load that made it.
 
-The test suite (`make test`) holds 249 top-level tests and figures (guest
+The test suite (`make test`) holds 262 top-level tests and figures (guest
 programs against Spike, native programs against Spike at every commit point
 and against the reference model at every bundle, directed and random, and
-self-checking feature tests) and 26 unit testbench runs (FPU against
+self-checking feature tests) and 27 unit testbench runs (FPU against
 SoftFloat, native decoder against a reference decoder, the native reference
 model, the page walker, the ITLB, the return stack, the alias table, the
 profiling counters, the lookup refill engine, the vector integer lanes
 against Spike, the vector FP lanes against SoftFloat, the guest decoder's
-vector front with its legality from Spike, and the vector register file).
+vector front with its legality and set-length results from Spike, and the
+vector register file).
 
 ## Known issues
 
@@ -241,6 +239,20 @@ other limits are below.
   another register, or a guest jump or return, into a translation that only
   the BTB predicts still costs three bubbles with an empty fetch queue.
   No test measures that case.
+- A firmware bundle with a device load in LS0 and a cacheable load in LS1
+  whose refill returns an error after the device read has been sent ends in a
+  firmware exception that discards the bundle, so the firmware reads that
+  device a second time. Guest bundles and translations never discard a sent
+  device read. No test reaches this case, and the commit checker's assertion
+  cannot tell it from the device load's own access fault.
+- A native bundle whose LS1 load overlaps its LS0 store rolls back with the
+  store's alias fault or store-buffer-full event, not as an illegal bundle,
+  when that store also finds the store buffer full of gated stores. The
+  rollback is the same.
+- The form of the lost alias fault with an empty LS1 whose E3 address register
+  still holds an earlier overlapping access is fixed by the same condition,
+  but `top.alias_ls1_stale` did not reach that state on the RTL before the
+  fix, so no test is known to show it.
 - Mutant M31 survives its test and is waived as equivalent by reading, the
   only waived row (`dv/mutants/README.rst`).
 - Runahead loads that return invalid are checked for their invalid bit, but
@@ -251,19 +263,20 @@ other limits are below.
   flight on read ID 12, which the interconnect must accept.
 - The prefetcher's counter write in the exact cycle whose events it loses
   (project review row 27) is not tested.
-- The full core meets 400 MHz by the synthesis estimate with 27 ps to spare,
-  down from 57 ps, and its worst path is now the FPU divider. Runahead entry
+- The full core meets 400 MHz by the synthesis estimate with 13 ps to spare,
+  down from 27 ps, and its worst path now runs from the issue unit's bundle
+  register into the load/store unit's pending records. Runahead entry
   from a held bundle is decided in the cycle it acts, from the issue unit's
   stall of E4 and E5, so the entry pulse reaches commit's kills and the
   load/store unit's entry marks through four units in one cycle. The estimate
-  meets it, but it is the worst endpoint of the unbuffered netlist (-569 ps),
+  meets it, but it is the worst endpoint of the unbuffered netlist (-491 ps),
   and the units' layouts time it only against their port budgets.
 - Layout runs unit by unit and the units are not joined, so the paths between
   units, among them the D-cache address path from the W flush decision through
   the issue unit, are timed only by the synthesis estimate of the full core.
   No DRC or LVS deck beyond the router's own DRC was run, and no routed
   netlist was simulated.
-- The netlist runs leave out eight of the fourteen bound checkers, the formal
+- The netlist runs leave out 11 of the 17 bound checkers, the formal
   checkers and the store scoreboard's drain, D-cache and bus checks, which
   read signals inside the units (Lodi-DBT verification, section "Netlist
   simulation").
