@@ -2235,6 +2235,25 @@ passed and 0 failed, the waived mutant M31 reported as a known failure.
 Coverage was 98.4 % of lines and 97.4 % of branches over 250 runs. After that
 clone only documents changed.
 
+Runs of the tree with the device read, alias check and boot address changes
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The device read kept under interrupts and paired traps, the alias fault of
+the LS0 checking store beside LS1, the single boot address register and the
+``vsetvli x0, x0`` rule were merged into one tree with their tests. One run of
+``bash .ci/run`` on a clean clone of it, with ``CI=true`` and an empty
+``HOME``, on a host shared with netlist proofs at its start, took 2,682 s of
+wall time (18,353 s of user CPU time), of which the test step took 1,595 s and
+coverage 2,316 s beside it, and ended with 330 passed and 0 failed, the waived
+mutant M31 reported as a known failure. All 262 top-level results and 27 unit
+testbench runs passed, and every figure met its target with the values of the
+README. Coverage was 98.5 % of lines and 97.5 % of branches over 263 runs.
+Three lines and one branch arm that were added since the release did not run:
+the filter in ``lod_issue_wr`` that drops the older of two writes of one
+register in a bundle. No test of the tree writes one register twice in a
+bundle, and why the earlier runs reached it was not traced. After that clone
+only documents changed.
+
 Runs after the return probe
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
