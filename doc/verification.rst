@@ -2247,12 +2247,15 @@ wall time (18,353 s of user CPU time), of which the test step took 1,595 s and
 coverage 2,316 s beside it, and ended with 330 passed and 0 failed, the waived
 mutant M31 reported as a known failure. All 262 top-level results and 27 unit
 testbench runs passed, and every figure met its target with the values of the
-README. Coverage was 98.5 % of lines and 97.5 % of branches over 263 runs.
-Three lines and one branch arm that were added since the release did not run:
-the filter in ``lod_issue_wr`` that drops the older of two writes of one
-register in a bundle. No test of the tree writes one register twice in a
-bundle, and why the earlier runs reached it was not traced. After that clone
-only documents changed.
+README. The prefetch figure, which has no target, moved with runahead on:
+32.3 cycles per iteration and 2 demand misses with the prefetcher off (32.1
+and 1 before), and 29.1 cycles, 113 misses and 320 prefetches used with it on
+(29.2, 124 and 335 before). Coverage was 98.5 % of lines and 97.5 % of
+branches over 263 runs. Three lines and one branch arm that were added since
+the release did not run: the filter in ``lod_issue_wr`` that drops the older
+of two writes of one register in a bundle. No run of this clone reached it,
+where the runs of "Runs of the merged tree" did, and the cause was not
+traced. After that clone only documents changed.
 
 Runs after the return probe
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -195,8 +195,8 @@ and issued columns are the program's readings of `dbtpfused` and
 | --- | --- | ---: | ---: | ---: | ---: |
 | off | off | 180.1 | 512 of 512 | - | - |
 | on | off | 52.1 | 130 of 512 | 477 | 477 |
-| off | on | 32.1 | 1 of 512 | - | - |
-| on | on | 29.2 | 124 of 512 | 335 | 335 |
+| off | on | 32.3 | 2 of 512 | - | - |
+| on | on | 29.1 | 113 of 512 | 320 | 320 |
 
 The first four lines of each page are never prefetched, because a request
 never leaves the page of the load that made it.
