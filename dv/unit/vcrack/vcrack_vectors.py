@@ -332,6 +332,38 @@ def sweep_program(cases):
     return '\n'.join(lines) + '\n'
 
 
+def spike_log(name, text, folder, commits=False):
+    """Build a program, run it on Spike and return its symbols (name to address) and log path."""
+    from spike_run import find_spike
+    source = os.path.join(folder, f'{name}.S')
+    link = os.path.join(folder, 'oracle.ld')
+    elf = os.path.join(folder, f'{name}.elf')
+    log = os.path.join(folder, f'{name}.log')
+    with open(source, 'w') as handle:
+        handle.write(text)
+    with open(link, 'w') as handle:
+        handle.write(LINK_SCRIPT)
+    subprocess.run([GCC, '-march=rv64gcv', '-mabi=lp64d', '-nostdlib', '-nostartfiles', '-T', link, source,
+                    '-o', elf], check=True)
+    symbols = subprocess.run(['riscv64-unknown-elf-nm', elf], check=True, capture_output=True, text=True).stdout
+    addresses = {}
+    for line in symbols.splitlines():
+        value, _, symbol = line.split()
+        addresses[symbol] = int(value, 16)
+    options = ['--log-commits'] if commits else []
+    subprocess.run([find_spike(), f'--isa={ISA}', '--priv=msu', '-m0x80000000:0x10000000', '-l', *options,
+                    f'--log={log}', elf], check=True, timeout=600)
+    for path in (source, elf):
+        os.remove(path)
+    return addresses, log
+
+
+def numbered(addresses, prefix):
+    """Case number of each address whose symbol is the prefix and a number."""
+    return {address: int(symbol[len(prefix):]) for symbol, address in addresses.items()
+            if symbol.startswith(prefix) and symbol[len(prefix):].isdigit()}
+
+
 def spike_sweep(cases, folder):
     """Trap cause and vtype after each case of the set-length sweep, cached by the case list."""
     key = hashlib.sha256(repr(cases).encode()).hexdigest()[:16]
@@ -339,27 +371,9 @@ def spike_sweep(cases, folder):
     if os.path.exists(cache):
         with open(cache) as handle:
             return json.load(handle)
-    from spike_run import find_spike
-    source = os.path.join(folder, f'sweep-{key}.S')
-    link = os.path.join(folder, 'oracle.ld')
-    elf = os.path.join(folder, f'sweep-{key}.elf')
-    log = os.path.join(folder, f'sweep-{key}.log')
-    with open(source, 'w') as handle:
-        handle.write(sweep_program(cases))
-    with open(link, 'w') as handle:
-        handle.write(LINK_SCRIPT)
-    subprocess.run([GCC, '-march=rv64gcv', '-mabi=lp64d', '-nostdlib', '-nostartfiles', '-T', link, source,
-                    '-o', elf], check=True)
-    symbols = subprocess.run(['riscv64-unknown-elf-nm', elf], check=True, capture_output=True, text=True).stdout
-    case_at, read_at = {}, {}
-    for line in symbols.splitlines():
-        value, _, name = line.split()
-        if name.startswith('case'):
-            case_at[int(value, 16)] = int(name[4:])
-        elif name.startswith('read'):
-            read_at[int(value, 16)] = int(name[4:])
-    subprocess.run([find_spike(), f'--isa={ISA}', '--priv=msu', '-m0x80000000:0x10000000', '-l', '--log-commits',
-                    f'--log={log}', elf], check=True, timeout=600)
+    addresses, log = spike_log(f'sweep-{key}', sweep_program(cases), folder, commits=True)
+    case_at = numbered(addresses, 'case')
+    read_at = numbered(addresses, 'read')
     causes = [0] * len(cases)
     vtypes = [None] * len(cases)
     trap = re.compile(r'exception (\w+), epc (0x[0-9a-f]+)')
@@ -374,8 +388,7 @@ def spike_sweep(cases, folder):
                 vtypes[read_at[int(match.group(1), 16)]] = int(match.group(2), 16)
     if None in vtypes:
         sys.exit(f'vcrack_vectors: no vtype read back after case {vtypes.index(None)} in {log}')
-    for path in (source, elf, log):
-        os.remove(path)
+    os.remove(log)
     with open(cache, 'w') as handle:
         json.dump([causes, vtypes], handle)
     return causes, vtypes
@@ -388,26 +401,8 @@ def spike_oracle(cases, folder):
     if os.path.exists(cache):
         with open(cache) as handle:
             return json.load(handle)
-    from spike_run import find_spike
-    source = os.path.join(folder, f'oracle-{key}.S')
-    link = os.path.join(folder, 'oracle.ld')
-    elf = os.path.join(folder, f'oracle-{key}.elf')
-    log = os.path.join(folder, f'oracle-{key}.log')
-    with open(source, 'w') as handle:
-        handle.write(program(cases))
-    with open(link, 'w') as handle:
-        handle.write(LINK_SCRIPT)
-    subprocess.run([GCC, '-march=rv64gcv', '-mabi=lp64d', '-nostdlib', '-nostartfiles', '-T', link, source,
-                    '-o', elf], check=True)
-    symbols = subprocess.run(['riscv64-unknown-elf-nm', elf], check=True, capture_output=True, text=True).stdout
-    address = {}
-    for line in symbols.splitlines():
-        value, _, name = line.split()
-        if name.startswith('case'):
-            address[int(value, 16)] = int(name[4:])
-    subprocess.run([find_spike(), f'--isa={ISA}', '--priv=msu', '-m0x80000000:0x10000000', '-l',
-                    f'--log={log}', elf],
-                   check=True, timeout=600)
+    addresses, log = spike_log(f'oracle-{key}', program(cases), folder)
+    address = numbered(addresses, 'case')
     causes = [0] * len(cases)
     pattern = re.compile(r'exception (\w+), epc (0x[0-9a-f]+)')
     seen = set()
@@ -420,8 +415,7 @@ def spike_oracle(cases, folder):
             if pc in address and address[pc] not in seen:
                 seen.add(address[pc])
                 causes[address[pc]] = 2 if match.group(1) == 'trap_illegal_instruction' else 1
-    for path in (source, elf, log):
-        os.remove(path)
+    os.remove(log)
     with open(cache, 'w') as handle:
         json.dump(causes, handle)
     return causes
