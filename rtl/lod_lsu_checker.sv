@@ -66,7 +66,16 @@ module lod_lsu_checker
   input  logic                               ls0_first_e3,
   input  logic                               ls0_check_e3,
   input  logic                               ls0_alias_fault_e3,
-  input  logic                               ls1_load_e3
+  input  logic                               ls1_load_e3,
+
+  // Device reads of native bundles
+  input  logic                               device_read_sent,
+  input  logic                               w_leaves,
+  input  logic                               pending_oldest_pipe,
+  input  logic                               pending_oldest_native,
+  input  logic                               pending_return_valid,
+  input  logic                               pending_return_pipe,
+  input  logic                               pending_return_fault
 );
 
   // Bus handshakes: a valid stays with its payload until taken
@@ -380,6 +389,37 @@ module lod_lsu_checker
               && e3_resp[1].fault.cause == EVT_ILLEGAL_BUNDLE))
   else $error("the alias fault of the LS0 checking store was lost");
 
+  // The LS0 device read of a native bundle goes out only once LS1 can no
+  // longer fault, and LS1 then returns no exception, which would discard it
+  logic native_ls0_read_q;
+  logic native_ls0_read;
+
+  assign native_ls0_read = device_read_sent && pending_oldest_stage == 4'(ST_W)
+                           && !pending_oldest_pipe && pending_oldest_native;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      native_ls0_read_q <= 1'b0;
+    end else if (native_ls0_read) begin
+      native_ls0_read_q <= 1'b1;
+    end else if (w_leaves) begin
+      native_ls0_read_q <= 1'b0;
+    end
+  end
+
+  a_device_read_partner_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      native_ls0_read
+      |-> !(pending_record[ST_W][1].valid
+            && pending_record[ST_W][1].pend.kind inside {PEND_LOOKUP, PEND_REFILL, PEND_DRAIN,
+                                                         PEND_DEVICE}))
+  else $error("the LS0 device read went out while LS1 of its bundle could still fault");
+
+  a_device_read_partner_no_fault :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      native_ls0_read_q && pending_return_valid && pending_return_pipe |-> !pending_return_fault)
+  else $error("LS1 faulted after the LS0 device read of its native bundle went out");
+
 endmodule
 
 bind lod_lsu lod_lsu_checker u_lsu_checker (
@@ -408,6 +448,13 @@ bind lod_lsu lod_lsu_checker u_lsu_checker (
   .ls0_check_e3        (e3_check[0]),
   .ls0_alias_fault_e3  (e3_alias_fault[0]),
   .ls1_load_e3         (u_pipe.e3_q[1].access.valid && u_pipe.e3_q[1].access.is_load),
+  .device_read_sent    (device_read_valid),
+  .w_leaves            (!issue_pipe.hold[ST_W] || issue_pipe.kill[ST_W]),
+  .pending_oldest_pipe (u_pending.oldest_pipe),
+  .pending_oldest_native (u_pending.oldest.native),
+  .pending_return_valid (u_pending.lsu_issue_return.valid),
+  .pending_return_pipe (u_pending.lsu_issue_return.pipe),
+  .pending_return_fault (u_pending.lsu_issue_return.fault.valid),
   .clk               (clk),
   .rst_n             (rst_n),
   .runahead_active   (runahead_ctrl.active),

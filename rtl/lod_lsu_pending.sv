@@ -154,11 +154,6 @@ module lod_lsu_pending
   assign sc_fail_now = oldest_in_w && oldest.kind == PEND_ATOMIC && sb_empty
                        && oldest.op == MEM_SC && !sc_success;
 
-  assign lookup_valid = (oldest_valid && oldest.kind == PEND_LOOKUP) || atomic_now;
-  assign lookup_atomic = atomic_now;
-  assign lookup_address = oldest.paddr;
-  assign lookup_set = oldest.set;
-
   // A device load that its own bundle discards is answered without a read:
   // LS1 behind an exception of LS0, or either pipe of a native bundle whose
   // other access faulted. A guest LS0 load still reads, because an exception
@@ -170,13 +165,33 @@ module lod_lsu_pending
                                             : oldest.native && record_q[LAST][1].valid
                                               && record_q[LAST][1].pend.fault.valid);
 
+  // The LS0 device load of a native bundle also waits while the LS1 load can
+  // still fault through its refill, because that fault discards the whole
+  // bundle. LS1 takes the lookup engine meanwhile, so it never waits on us.
+  logic device_waits_partner;
+  logic partner_lookup;
+  pend_kind_e partner_kind;
+
+  assign partner_kind = record_q[LAST][1].pend.kind;
+  assign device_waits_partner = oldest_in_w && !oldest_pipe && oldest.native
+                                && oldest.kind == PEND_DEVICE && record_q[LAST][1].valid
+                                && (partner_kind == PEND_LOOKUP || partner_kind == PEND_REFILL
+                                    || partner_kind == PEND_DRAIN);
+  assign partner_lookup = device_waits_partner && partner_kind == PEND_LOOKUP;
+
+  assign lookup_valid = (oldest_valid && oldest.kind == PEND_LOOKUP) || atomic_now || partner_lookup;
+  assign lookup_atomic = atomic_now;
+  assign lookup_address = partner_lookup ? record_q[LAST][1].pend.paddr : oldest.paddr;
+  assign lookup_set = partner_lookup ? record_q[LAST][1].pend.set : oldest.set;
+
   // One device read at a time; the answer to a read whose load was killed is dropped
   logic device_inflight_q;
   logic device_drop_q;
   logic device_answer;
 
   assign device_read_valid = oldest_in_w && oldest.kind == PEND_DEVICE && sb_committed_empty
-                             && !device_inflight_q && !runahead_ctrl.active && !oldest_discarded;
+                             && !device_inflight_q && !runahead_ctrl.active && !oldest_discarded
+                             && !device_waits_partner;
   assign device_answer = device_read_done && !device_drop_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -230,7 +245,7 @@ module lod_lsu_pending
   end
 
   // One record steps forward
-  function automatic pend_t advance(pend_t value, logic owner);
+  function automatic pend_t advance(pend_t value, logic owner, logic lookup_owner);
     pend_t result;
     result = value;
     case (value.kind)
@@ -251,7 +266,7 @@ module lod_lsu_pending
         if (owner && value.kind == PEND_ATOMIC && sc_fail_now) begin
           result.kind = PEND_READY;
           result.data = 64'd1;
-        end else if (owner && lookup_done && lookup_done_address == value.paddr) begin
+        end else if (lookup_owner && lookup_done && lookup_done_address == value.paddr) begin
           if (lookup_hit) begin
             result.kind = PEND_READY;
             result.data = lookup_data;
@@ -322,7 +337,9 @@ module lod_lsu_pending
     for (int s = FIRST; s <= LAST; s++) begin
       for (int p = 0; p < NUM_LS; p++) begin
         logic owner;
+        logic lookup_owner;
         owner = oldest_valid && s == int'(oldest_stage) && p == int'(oldest_pipe);
+        lookup_owner = partner_lookup ? s == LAST && p == 1 : owner;
         if (s == FIRST && e3_first[p]) begin
           current[s][p].valid = e3_valid[p];
           current[s][p].pend = e3_pend[p];
@@ -336,7 +353,7 @@ module lod_lsu_pending
         end else begin
           current[s][p] = record_q[s][p];
         end
-        current[s][p].pend = advance(current[s][p].pend, owner);
+        current[s][p].pend = advance(current[s][p].pend, owner, lookup_owner);
         if (owner && lsu_issue_return.valid) begin
           current[s][p].pend.kind = PEND_NONE;
         end

@@ -377,6 +377,7 @@ module lod_lsu_pipe
   logic [NUM_LS-1:0]           e3_gated_overlap;
   logic [NUM_LS-1:0]           e3_same_bundle;
   logic                        e3_pair_overlap;
+  logic                        e3_device_pair;
   logic [NUM_LS-1:0]           sb_full_gated;
 
   always_comb begin
@@ -430,6 +431,14 @@ module lod_lsu_pipe
                              && !e3_q[0].fault.valid && !sb_full_gated[0]
                              && e3_q[1].access.valid && e3_q[1].access.is_load
                              && !e3_q[1].fault.valid && e3_pair_overlap;
+
+  // A native bundle may read one device. With device loads in both pipes an
+  // error response to the second read would discard the first one's value, so
+  // LS1 makes the bundle illegal before either read is sent.
+  assign e3_device_pair = e3_q[0].access.valid && e3_q[0].access.is_load && e3_q[0].access.native
+                          && !e3_q[0].fault.valid && e3_device[0]
+                          && e3_q[1].access.valid && e3_q[1].access.is_load && e3_q[1].access.native
+                          && !e3_q[1].fault.valid && e3_device[1] && !runahead_ctrl.active;
 
   // Protected loads and checking stores of native region bundles
   always_comb begin
@@ -549,6 +558,9 @@ module lod_lsu_pipe
         e3_resp[p].fault = '0;
       end else if (e3_fault[p] || (p == 1 && first_late_fault)) begin
         e3_resp[p].fault.valid = e3_q[p].fault.valid;
+      end else if (p == 1 && e3_device_pair) begin
+        e3_resp[p].fault.valid = 1'b1;
+        e3_resp[p].fault.cause = EVT_ILLEGAL_BUNDLE;
       end else if (e3_q[p].access.is_atomic) begin
         if (e3_device[p]) begin
           e3_resp[p].fault.valid = 1'b1;
@@ -621,10 +633,12 @@ module lod_lsu_pipe
       // The record keeps an exception from E2, which discards a device load of
       // the same bundle before its read is sent. We take it from the E3
       // register and not from the E3 outcome, to keep the alias and store
-      // buffer checks off the record's path. The outcome adds only native
-      // region events, and a native region never reads a device.
+      // buffer checks off the record's path. The outcome adds the device
+      // pair, which is cheap and added here, and native region events, which
+      // never come with a device read.
       e3_pend[p].native = e3_q[p].access.native;
-      e3_pend[p].fault.valid = e3_q[p].access.valid && e3_q[p].fault.valid;
+      e3_pend[p].fault.valid = e3_q[p].access.valid
+                               && (e3_q[p].fault.valid || (p == 1 && e3_device_pair));
     end
   end
 
