@@ -704,7 +704,7 @@ firmware bundles change it only by writing it.
      - native PC of that exception
    * - 0x7E6
      - ``fwexctval``
-     - faulting address or instruction of that exception, the bundle address for an illegal bundle that the native decoder finds, and the load's address for an ``LS1`` load that overlaps the ``LS0`` store
+     - faulting address or instruction of that exception, the bundle address for an illegal bundle that the native decoder finds, and the load's address for an ``LS1`` load that overlaps the ``LS0`` store or is the second device load of its bundle
    * - 0x7E7
      - ``fwexcpriv``
      - privilege at that exception

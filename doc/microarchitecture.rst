@@ -242,6 +242,23 @@ the exception from the E3 register (an E2 exception) or from a returned
 response. The events that E3 itself finds are left out to keep the alias and
 store buffer checks off the record's path, and they occur only in native
 regions, which never read a device.
+
+A firmware bundle is discarded whole by an exception of either access, so an
+exception that ``LS1`` learns after the ``LS0`` device read has gone out would
+lose the device's value. The ``LS0`` device load of a native bundle therefore
+waits in W while the ``LS1`` record is in ``PEND_DRAIN``, ``PEND_LOOKUP`` or
+``PEND_REFILL``. Lookups normally serve the oldest pending load only, so
+during that wait ``LS1`` takes the lookup engine itself, and the two never
+wait on each other. For example, with ``ld`` from 0x1000_0100 in ``LS0`` and
+``ld`` from a missing line in ``LS1``, the refill goes out first. If it returns
+an error, ``LS1`` faults, ``LS0`` is answered without a read, and the firmware
+exception follows. If it succeeds, ``LS1`` looks the line up again, hits, and
+only then is the device read. An error response to a device read cannot be
+foreseen, so a second device load in the same bundle could still lose the
+first one's value. A native bundle with device loads in both pipes is
+therefore illegal: E3 gives ``LS1`` cause 33, which also enters its pending
+record, and neither device is read. ``a_device_read_partner_settled`` and
+``a_device_read_partner_no_fault`` in the load/store checker check both rules.
 When runahead starts, the pending loads of the W bundle are dropped without a
 return, because ``lod_issue`` marks their destinations invalid itself.
 
@@ -2632,11 +2649,13 @@ load's own access fault. The other ways of leaving W keep the load as they are:
 * Runahead does not start on such a bundle, so its exit never rolls one back.
 * A micro-interrupt is taken only after its bundle has retired.
 
+* In firmware context an exception of any access discards the whole bundle,
+  so the load/store unit holds the ``LS0`` device read back until the ``LS1``
+  load can no longer fault, and a bundle with device loads in both pipes is
+  illegal before either read is sent (see "Load/store pipes").
+
 Because the flag is a flop output, the interrupt path to the flush gains one
-AND gate. One case remains in firmware context: a cacheable load in ``LS1``
-whose refill returns an error after the device read of ``LS0`` has gone out
-ends in a firmware exception that discards the bundle. The commit checker
-(``a_device_read_not_discarded``) reports it.
+AND gate.
 
 Checkpoint
 ^^^^^^^^^^

@@ -728,6 +728,9 @@ alignment or overlaps (``vill`` and
 ``FP0``-only vector operation in ``FP1``       native decoder
 load in ``LS1`` overlapping a store in         load/store unit, at run time
 ``LS0``
+device loads in both ``LS0`` and ``LS1``       load/store unit, at run time
+(firmware context, where a native-class
+device access is allowed)
 =============================================  ===============================
 
 A slot cannot be named twice, because the mask names each slot once and a

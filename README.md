@@ -239,12 +239,6 @@ other limits are below.
   another register, or a guest jump or return, into a translation that only
   the BTB predicts still costs three bubbles with an empty fetch queue.
   No test measures that case.
-- A firmware bundle with a device load in LS0 and a cacheable load in LS1
-  whose refill returns an error after the device read has been sent ends in a
-  firmware exception that discards the bundle, so the firmware reads that
-  device a second time. Guest bundles and translations never discard a sent
-  device read. No test reaches this case, and the commit checker's assertion
-  cannot tell it from the device load's own access fault.
 - A native bundle whose LS1 load overlaps its LS0 store rolls back with the
   store's alias fault or store-buffer-full event, not as an illegal bundle,
   when that store also finds the store buffer full of gated stores. The
