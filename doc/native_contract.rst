@@ -555,16 +555,20 @@ part's result comes ``S + n × C`` cycles after its bundle leaves E4, where
 ``n`` is the number of the part's elements below ``vl``, active or masked off,
 and a part with ``n = 0`` gives its result at E7 like any other. The integer
 divider instead steps through every element of the part, and its ``C``
-depends on whether the element is active. There is no early finish for
-special operands.
+depends on whether the element is active. It has no early finish for special
+operands. The FP divider steps through the active elements only, and it
+finishes an element with a NaN, infinity or zero operand, or a negative square
+root operand, in 3 cycles.
 
 =================================================  =====  ===================
 Operation                                          S      C (per element)
 =================================================  =====  ===================
 integer divide and remainder                       1      SEW + 3 active,
                                                           1 inactive
-FP divide, single / double                         2      18 / 33
-FP square root, single / double                    2      19 / 33
+FP divide, single / double                         1      19 / 34 active,
+                                                          0 inactive
+FP square root, single / double                    1      20 / 34 active,
+                                                          0 inactive
 FP reduction, ordered or unordered, widening too   2      2
 =================================================  =====  ===================
 
@@ -574,7 +578,7 @@ and gives its part's result at E7. For example, ``vfredosum.vs v1, v8, v1`` at
 ``e32,m1`` with ``vl = 4`` gives its result 10 cycles after leaving E4, and a
 consumer in the next bundle reads it from W. A ``vdiv.vv`` part at ``e32``
 with four active elements gives its result 4 × 35 + 1 = 141 cycles after
-leaving E4.
+leaving E4, and a ``vfdiv.vv`` part 4 × 19 + 1 = 77.
 
 Firmware operations
 ^^^^^^^^^^^^^^^^^^^
