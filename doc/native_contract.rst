@@ -256,8 +256,11 @@ native-class access uses its address as a physical address, bypasses the
 translation cache protection and is allowed only in native mode. A load or
 store to device memory in a native region bundle rolls the region back, after
 which the guest code makes a guest-class access. A native-class device access
-is possible only in firmware context. Unsigned D-size loads, unsigned stores,
-unsigned FP accesses and B or H FP accesses are unknown opcodes.
+is possible only in firmware context. Within one bundle the loads are performed
+before the stores, so a device load is read before a device store of its own
+bundle is written, whatever their slots. A store that must come first goes in
+an earlier bundle. Unsigned D-size loads, unsigned stores, unsigned FP accesses
+and B or H FP accesses are unknown opcodes.
 
 FP
 ^^
