@@ -1663,7 +1663,7 @@ wherever two requests meet on one address or resource.
    * - prefetch request or prefetch refill against a demand access, a store, an eviction, a clean, a flush or a reset
      - see the ordering table of "Stride prefetcher"
    * - device loads and stores
-     - in program order with each other. Within one bundle the loads are performed before the stores, so a device load is read before a device store of its own bundle is written, whatever their slots. A store that must come first goes in an earlier bundle. A device load is sent only when it is the oldest operation and older stores have drained, and is performed exactly once. Once its read has been sent, the load completes (it retires, or takes the load access fault of an error response) before anything discards its bundle, so an interrupt that becomes pending meanwhile is taken after it and runahead does not start on its bundle. Runahead never reads a device. No read is sent for a device load that an exception of another access in its bundle already discards
+     - in program order with each other. Within one bundle the loads are performed before the stores, so a device load is read before a device store of its own bundle is written, whatever their slots. A store that must come first goes in an earlier bundle. A device load is sent only when it is the oldest operation and older stores have drained, and is performed exactly once. Once its read has been sent, the load completes (it retires, or takes the load access fault of an error response) before anything discards its bundle, so an interrupt that becomes pending meanwhile is taken after it and runahead does not start on its bundle. Runahead never reads a device. No read is sent for a device load that an exception of another access in its bundle already discards. In a native bundle (firmware context) the ``LS0`` device load is read only once the ``LS1`` load can no longer fault, so a refill error of ``LS1`` discards the bundle before any read. A native bundle with device loads in both ``LS0`` and ``LS1`` is illegal (cause 33, with the ``LS1`` load's address), and neither is read
    * - FENCE
      - completes when every older store has drained
    * - FENCE.I

@@ -259,7 +259,10 @@ which the guest code makes a guest-class access. A native-class device access
 is possible only in firmware context. Within one bundle the loads are performed
 before the stores, so a device load is read before a device store of its own
 bundle is written, whatever their slots. A store that must come first goes in
-an earlier bundle. Unsigned D-size loads, unsigned stores, unsigned FP accesses
+an earlier bundle. A bundle reads at most one device, and device loads in both
+``LS0`` and ``LS1`` make it illegal. The ``LS0`` device load waits until the
+``LS1`` load can no longer fault (its refill has returned), so a firmware
+exception never loses a device value. Unsigned D-size loads, unsigned stores, unsigned FP accesses
 and B or H FP accesses are unknown opcodes.
 
 FP
