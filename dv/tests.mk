@@ -1285,6 +1285,17 @@ NATIVE_ARGS_pf_sv39_stream = $(call pf_guards,pf_sv39_stream) +page_rule=1 +pref
 NATIVE_EXPECT_pf_sv39_stream := --min-native-commits 0 --expect "^console: prefetch: issued [1-9]"
 $(NATIVE_PROG)/pf_sv39_stream.elf: $(PF_HEADERS) $(TOP_CASES)/supervisor.h
 
+# Device reads in firmware context: a read followed by a bundle whose LS1 load
+# fails its refill, and a device load in LS1 behind a device store in LS0
+NATIVE_SELF_TESTS += firmware_device_younger_fault firmware_device_store_order
+NATIVE_XLATE_firmware_device_younger_fault := --native $(TOP_CASES)/firmware_device_younger_fault.nat
+NATIVE_ARGS_firmware_device_younger_fault := +device_latency=150 +slverr_low=80800000 +slverr_high=808000ff \
+  +l2_latency=10 +dram_latency=20
+NATIVE_MIN_COMMITS_firmware_device_younger_fault := 0
+NATIVE_XLATE_firmware_device_store_order := --native $(TOP_CASES)/firmware_device_store_order.nat
+NATIVE_ARGS_firmware_device_store_order := +device_latency=1
+NATIVE_MIN_COMMITS_firmware_device_store_order := 0
+
 native_program = $(or $(NATIVE_PROGRAM_$(1)),$(1))
 native_check = $(or $(NATIVE_CHECK_$(1)),$(if $(filter $(1),$(NATIVE_SELF_TESTS)),nself,nspike))
 native_sim_args = $(TOP_SIM_FILES) \
