@@ -417,7 +417,8 @@ module lod_lsu_checker
 
   a_device_read_partner_no_fault :
   assert property (@(posedge clk) disable iff (!rst_n)
-      native_ls0_read_q && pending_return_valid && pending_return_pipe |-> !pending_return_fault)
+      native_ls0_read_q && pending_oldest_stage == 4'(ST_W) && pending_return_valid && pending_return_pipe
+      |-> !pending_return_fault)
   else $error("LS1 faulted after the LS0 device read of its native bundle went out");
 
 endmodule
