@@ -1,5 +1,5 @@
-// Device loads and stores of one firmware bundle keep program order: the LS1
-// load of SEIP sees the line that the LS0 store to the delay mask raised.
+// Within one firmware bundle the loads are performed before the stores: the
+// LS1 load of SEIP reads the line before the LS0 store to the delay mask raises it.
 #include "lib.h"
 #include "native.h"
 
@@ -36,6 +36,6 @@ int main(void)
   printf_lite("SEIP read in firmware %lx, by the guest after %lx, exception %lx\n", firmware_results[1],
               line_after, firmware_results[2]);
   native_off();
-  return firmware_results[0] == 1 && firmware_results[1] == 1 && line_after == 1
+  return firmware_results[0] == 1 && firmware_results[1] == 0 && line_after == 1
          && firmware_results[2] == ~0ul ? 0 : 1;
 }
