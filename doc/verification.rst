@@ -207,6 +207,12 @@ wide and reset with the model.
    * - ``0x080``
      - entry delay
      - cycles from the last write of the delay mask to the next runahead entry
+   * - ``0x088``
+     - read count
+     - device reads since reset, reads of the read count and read log excepted
+   * - ``0x090``
+     - read log
+     - offsets of the last five reads that the read count counts, 12 bits each, the newest in bits 11:0
    * - ``0x100``
      - scratch
      - 32 read/write words

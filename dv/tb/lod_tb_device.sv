@@ -33,6 +33,8 @@ module lod_tb_device
   logic [2:0]  lines;
   logic [63:0] cycle;
   logic [63:0] scratch [32];
+  logic [63:0] read_count;
+  logic [59:0] read_log;
   int unsigned random_period = 400;
   string       console_line = "";
 
@@ -90,6 +92,8 @@ module lod_tb_device
       DEV_RUNAHEAD_STATUS: dev_read_data = {runahead_remain, 30'd0, runahead_flags};
       DEV_RUNAHEAD_COUNT: dev_read_data = runahead_entries;
       DEV_ENTRY_DELAY: dev_read_data = entry_delay;
+      DEV_READ_COUNT: dev_read_data = read_count;
+      DEV_READ_LOG: dev_read_data = {4'd0, read_log};
       default: begin
         if (dev_read_offset >= DEV_SCRATCH) begin
           dev_read_data = scratch[dev_read_offset[7:3]];
@@ -126,6 +130,8 @@ module lod_tb_device
       mask_write_cycle <= '0;
       entry_pending <= 1'b0;
       entry_delay <= '0;
+      read_count <= '0;
+      read_log <= '0;
       for (int i = 0; i < 32; i++) begin
         scratch[i] <= '0;
       end
@@ -135,6 +141,13 @@ module lod_tb_device
       // Every read of the counter returns one more
       if (dev_read_valid && (dev_read_offset & 12'hff8) == DEV_COUNTER) begin
         counter <= counter + 1;
+      end
+
+      // Reads of every other register, counted and logged by offset
+      if (dev_read_valid && (dev_read_offset & 12'hff8) != DEV_READ_COUNT
+          && (dev_read_offset & 12'hff8) != DEV_READ_LOG) begin
+        read_count <= read_count + 1;
+        read_log <= {read_log[47:0], dev_read_offset};
       end
 
       // Armed delay raises its lines once

@@ -364,6 +364,10 @@ module lod_tb_mem_selftest;
       $error("selftest: counter %0d after two reads", u_device.counter);
       errors++;
     end
+    if (u_device.read_count != 64'd2 || u_device.read_log[23:0] != {DEV_COUNTER, DEV_COUNTER}) begin
+      $error("selftest: read count %0d, log %h after two reads", u_device.read_count, u_device.read_log);
+      errors++;
+    end
 
     // Interrupt line raised by a register write
     single[0] = {64'd1, 64'd0};

@@ -23,6 +23,8 @@ package lod_tb_pkg;
   localparam logic [11:0] DEV_RUNAHEAD_STATUS = 12'h070;
   localparam logic [11:0] DEV_RUNAHEAD_COUNT = 12'h078;
   localparam logic [11:0] DEV_ENTRY_DELAY = 12'h080;
+  localparam logic [11:0] DEV_READ_COUNT = 12'h088;
+  localparam logic [11:0] DEV_READ_LOG = 12'h090;
   localparam logic [11:0] DEV_SCRATCH = 12'h100;
 
   // Interrupt line bits in the delay and random masks
