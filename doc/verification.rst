@@ -3374,6 +3374,8 @@ happen in order, LS0 before LS1.
      - checkpoint of registers 1 to 31, ``fcsr``, the guest PC from ``GPC`` and the next native address; gated stores written to memory; alias entries of the region cleared; ``minstret`` advanced by ``GCOUNT``
    * - illegal bundle, exception, device access, interrupt
      - rollback: registers 1 to 31 restored, gated stores and alias entries dropped, guest mode at the checkpoint guest PC
+   * - device load in firmware context
+     - takes the core's value, because a device register need not return what was written to it; device loads in both LS0 and LS1 make the bundle illegal at the LS1 address
    * - EXIT
      - commit, then guest mode at the exit target
 
@@ -3411,6 +3413,8 @@ The self-tests in ``dv/unit/model`` run hand-built bundles through the model.
      - the contract's hash example, entry words, a full bucket, bitmap bits
    * - native exceptions
      - misaligned, device, guest-class access to the translation cache, native-class store into it
+   * - firmware device
+     - a device load completes in firmware context, device loads in LS0 and LS1 are illegal at LS1, a device load and a device store complete
 
 Alias table bench
 ^^^^^^^^^^^^^^^^^

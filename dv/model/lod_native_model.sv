@@ -472,7 +472,7 @@ package lod_native_model_pkg;
         if (address[pipe] >= (64'd1 << PADDR_W)) begin
           return fault(uop.op == MEM_STORE ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS, address[pipe], "address over 2^40");
         end
-        if (native_mode && address[pipe][PADDR_W-1:0] < MEMORY_BASE) begin
+        if (native_mode && !firmware && address[pipe][PADDR_W-1:0] < MEMORY_BASE) begin
           return fault(EVT_DEVICE_NATIVE, address[pipe], "device access in native mode");
         end
         if (!uop.mem.native_class && in_tc_range(address[pipe])) begin
@@ -490,16 +490,25 @@ package lod_native_model_pkg;
         return fault(EVT_ILLEGAL_BUNDLE, bundle.pc, "LS1 load overlaps LS0 store");
       end
 
-      // Loads read memory as it was before the bundle
+      // A native bundle reads one device at most: a second device load, in LS1, makes it illegal
+      if (bundle.slot[SLOT_LS0].valid && bundle.slot[SLOT_LS1].valid && bundle.slot[SLOT_LS0].op == MEM_LOAD &&
+          bundle.slot[SLOT_LS1].op == MEM_LOAD && address[0][PADDR_W-1:0] < MEMORY_BASE &&
+          address[1][PADDR_W-1:0] < MEMORY_BASE) begin
+        return fault(EVT_ILLEGAL_BUNDLE, address[1], "device loads in LS0 and LS1");
+      end
+
+      // Loads read memory as it was before the bundle. A device register need
+      // not return what was written to it, so a device load takes the core's value.
       for (int pipe = 0; pipe < NUM_LS; pipe++) begin
         uop_t uop;
         logic [63:0] value;
         uop = bundle.slot[pipe];
         if (!uop.valid || uop.op != MEM_LOAD) continue;
-        if (!read_data(address[pipe], size[pipe], value)) begin
+        if (address[pipe][PADDR_W-1:0] < MEMORY_BASE) begin
+          value = given_valid[pipe] ? given_value[pipe] : '0;
+        end else if (!read_data(address[pipe], size[pipe], value)) begin
           return fault(EVT_NO_FORWARD, address[pipe], "load partly overlaps a gated store");
-        end
-        if (learn_loads && !known(address[pipe], size[pipe]) && !gated_overlap(address[pipe], size[pipe])) begin
+        end else if (learn_loads && !known(address[pipe], size[pipe]) && !gated_overlap(address[pipe], size[pipe])) begin
           if (given_valid[pipe]) begin
             value = given_value[pipe];
             for (int i = 0; i < int'(size[pipe]); i++) begin

@@ -483,6 +483,37 @@ module lod_model_tb;
     expect_value("native-class store written", model.read_committed(40'h00_8100_0100, 8), model.x[1]);
   endtask
 
+  // Firmware context: a device load completes with the core's value, and
+  // device loads in both LS0 and LS1 make the bundle illegal at LS1
+  task automatic test_firmware_device();
+    lod_native_model model;
+    native_op_t ops[$];
+    model_result_t result;
+    test_count++;
+    model = fresh_model();
+    model.firmware = 1'b1;
+    model.x[12] = 64'h4000_0028;
+    model.x[13] = 64'h4000_0110;
+    model.given_valid[SLOT_LS0] = 1'b1;
+    model.given_value[SLOT_LS0] = 64'h77;
+    ops.push_back(load(SLOT_LS0, SIZE_D, 1'b0, 1'b0, 1'b1, 6'd40, 6'd12, 32'd0));
+    result = run_bundle(model, bundle_of(ops));
+    expect_event("device load in firmware", result, MODEL_COMMIT);
+    expect_value("device load value", model.x[40], 64'h77);
+
+    ops.push_back(load(SLOT_LS1, SIZE_D, 1'b0, 1'b0, 1'b1, 6'd41, 6'd13, 32'd0));
+    result = run_bundle(model, bundle_of(ops));
+    expect_event("two device loads in firmware", result, MODEL_FIRMWARE_EXCEPTION);
+    expect_value("two device loads cause", result.cause, EVT_ILLEGAL_BUNDLE);
+    expect_value("two device loads address", result.address, 64'h4000_0110);
+
+    ops.delete();
+    ops.push_back(load(SLOT_LS0, SIZE_D, 1'b0, 1'b0, 1'b1, 6'd40, 6'd12, 32'd0));
+    ops.push_back(store(SLOT_LS1, SIZE_D, 1'b0, 1'b1, 6'd1, 6'd13, 32'd0));
+    result = run_bundle(model, bundle_of(ops));
+    expect_event("device load and device store in firmware", result, MODEL_COMMIT);
+  endtask
+
   initial begin
     error_count = 0;
     test_count = 0;
@@ -496,6 +527,7 @@ module lod_model_tb;
     test_routine();
     test_lookup_tables();
     test_native_exceptions();
+    test_firmware_device();
     $display("%0d tests, %0d errors", test_count, error_count);
     if (error_count == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
