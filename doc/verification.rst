@@ -600,6 +600,9 @@ at ``0x8000_0000``.
    * - ``device_pair_fault``
      - self
      - a device counter read paired with an illegal instruction, a misaligned or out-of-range load or store, a bus error on a device read, ECALL or EBREAK, on either side of the pair; the trap taken at the faulting instruction and the read performed once, or not before the older instruction's handler returns
+   * - ``device_firmware_pair``
+     - self
+     - device loads in firmware bundles. Native-class device loads in both LS0 and LS1 of one bundle (two registers either way round, and the counter twice), and guest-class ones, make the bundle illegal with ``fwexctval`` at the LS1 load and read nothing, while the same loads in two bundles and as a guest pair are read once each and in order. A device load beside an LS1 load that waits for the drain of an older half-doubleword store is read once when the line comes back and never when its refill fails. MEI rises 0 to 354 cycles after its arming store and MTI 24 to 378 cycles after its compare write, six cycles apart, across the 200-cycle refill of the LS1 load, with and without SLVERR: the bundle ends as it does alone, the counter is read once or not at all, and the interrupt is taken after the micro-interrupt return, at ``fwresumepc`` when it was pending there. A device load beside an LS1 store to memory, to another device register or to its own register is read once and the store lands
    * - ``store_refill_error``
      - self
      - committed stores whose write-allocate refill ends in SLVERR are dropped, ``dbtstatus.BUSERR`` is set and interrupt 16 is taken, with no hang (review row B5)

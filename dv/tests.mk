@@ -846,6 +846,20 @@ NATIVE_ARGS_device_codemod := +device_latency=1 +device_latency_high=12
 NATIVE_MIN_COMMITS_device_codemod := 0
 $(NATIVE_PROG)/device_codemod.tc.hex: $(TOP_CASES)/firmware_log.nat
 $(NATIVE_PROG)/device_codemod.elf: $(TOP_CASES)/profile.h
+# Device loads in firmware bundles: device loads in both LS0 and LS1 make the
+# bundle illegal and read nothing, while in two bundles or a guest pair both
+# are read in order; the LS0 device load waits for an LS1 load that waits for
+# a store drain, or for its refill while MEI or MTI rises; and a device load
+# beside an LS1 store is read once. Every line takes 200 cycles, and the error
+# lines answer with SLVERR.
+NATIVE_SELF_TESTS += device_firmware_pair
+NATIVE_XLATE_device_firmware_pair := --native $(TOP_CASES)/device_firmware_pair.nat
+NATIVE_ARGS_device_firmware_pair = +l2_latency=200 +dram_latency=200 +ready_percent=100 +valid_percent=100 \
+  +device_latency=1 +device_latency_high=12 +time_divider=1 \
+  +slverr_low=$(call native_symbol,device_firmware_pair,pair_error_lines) \
+  +slverr_high=$(call native_symbol,device_firmware_pair,pair_error_last)
+NATIVE_MIN_COMMITS_device_firmware_pair := 0
+NATIVE_EXPECT_device_firmware_pair := --expect "^console: device_firmware_pair: 0 failed"
 
 # Translation cache protection in native mode, and review row 12 there
 NATIVE_SELF_TESTS += tcprot_native
