@@ -472,7 +472,7 @@ package lod_native_model_pkg;
         if (address[pipe] >= (64'd1 << PADDR_W)) begin
           return fault(uop.op == MEM_STORE ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS, address[pipe], "address over 2^40");
         end
-        if (native_mode && address[pipe][PADDR_W-1:0] < MEMORY_BASE) begin
+        if (native_mode && !firmware && address[pipe][PADDR_W-1:0] < MEMORY_BASE) begin
           return fault(EVT_DEVICE_NATIVE, address[pipe], "device access in native mode");
         end
         if (!uop.mem.native_class && in_tc_range(address[pipe])) begin
@@ -482,6 +482,13 @@ package lod_native_model_pkg;
         if (uop.mem.native_class && !native_mode) begin
           return fault(EXC_ILLEGAL_INST, address[pipe], "native-class access outside native mode");
         end
+      end
+
+      // A firmware bundle reads one device at most
+      if (bundle.slot[SLOT_LS0].valid && bundle.slot[SLOT_LS1].valid && bundle.slot[SLOT_LS0].op == MEM_LOAD &&
+          bundle.slot[SLOT_LS1].op == MEM_LOAD && address[0][PADDR_W-1:0] < MEMORY_BASE
+          && address[1][PADDR_W-1:0] < MEMORY_BASE) begin
+        return fault(EVT_ILLEGAL_BUNDLE, address[1], "device loads in LS0 and LS1");
       end
 
       // A load in LS1 overlapping a store in LS0 makes the bundle illegal
@@ -496,6 +503,21 @@ package lod_native_model_pkg;
         logic [63:0] value;
         uop = bundle.slot[pipe];
         if (!uop.valid || uop.op != MEM_LOAD) continue;
+
+        // Device registers change on their own, so a device load takes the core's value
+        if (address[pipe][PADDR_W-1:0] < MEMORY_BASE) begin
+          load_value[pipe] = given_value[pipe];
+          load_done[pipe] = 1'b1;
+          if (uop.rd_type != RT_NONE && !(uop.rd_type == RT_INT && uop.rd == 0)) begin
+            if (!given_valid[pipe]) begin
+              result.kind = MODEL_UNSUPPORTED;
+              result.detail = "device load without a result from the core";
+              return result;
+            end
+            updates.push_back('{uop.rd_type, uop.rd, given_value[pipe]});
+          end
+          continue;
+        end
         if (!read_data(address[pipe], size[pipe], value)) begin
           return fault(EVT_NO_FORWARD, address[pipe], "load partly overlaps a gated store");
         end
