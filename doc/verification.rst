@@ -737,8 +737,11 @@ guest mode it takes the registers from the monitor, and it executes every
 native bundle that writes at W. It then compares the bundle's register writes,
 its fault cause, its commit attribute and guest PC, and the next native
 address. Loads of bytes that the model has not seen written in the current
-native episode take the core's value, which the model then remembers. FP and
-firmware operations outside the model's subset take the core's result. A
+native episode take the core's value, which the model then remembers. A
+device load in firmware context always takes the core's value, because a
+device register can change between two reads. Device loads in both pipes of a
+firmware bundle are an illegal bundle there. FP and firmware operations
+outside the model's subset take the core's result. A
 fault that the model cannot predict (page faults, access faults, code
 modification) is followed. Bundles that pass W in runahead are not executed,
 because their results never retire, and at runahead entry the model returns to
@@ -800,6 +803,9 @@ Tests
    * - ``native_firmware``
      - self
      - row 8
+   * - ``device_firmware_refill``, ``_slow_device``, ``_backpressure``
+     - self
+     - a device counter load in ``LS0`` of a firmware bundle beside an ``LS1`` load whose refill ends in SLVERR, refills without error or hits, the two loads swapped, a misaligned ``LS1`` load, and device loads in both pipes. In two more cases a store to an uncached line and a wait of 0 to 15 loop turns come before the loads, so the refill returns from a few cycles before to well after the end of the drain that holds the device read back. The program counts the counter's reads of each case and checks ``fwexccause``, ``fwexcpc``, ``fwexctval`` and the loaded values. An error or an illegal bundle must leave the counter unread, and a good refill must read it once. The runs take 30 and 60-cycle refills against device latencies of 1 to 12 and 20 to 90 cycles, and 45 and 60-cycle refills with 50 and 60 percent ready and valid against 1 to 90 cycles
    * - ``native_random_1`` to ``_4``
      - Spike
      - 24 random blocks called in a data-dependent order, a fifth of them with an illegal bundle

@@ -505,6 +505,28 @@ NATIVE_MIN_COMMITS_native_bus_error := 0
 NATIVE_XLATE_native_firmware := --native $(TOP_CASES)/native_firmware.nat
 NATIVE_MIN_COMMITS_native_firmware := 0
 
+# A device counter load in LS0 of a firmware bundle beside an LS1 load whose
+# refill fails, succeeds or is not needed, the loads swapped, a misaligned LS1
+# load and device loads in both pipes, then the LS1 refill behind a store
+# drain and a wait of 0 to 15 loop turns. The program counts the device reads
+# of each case itself. Refills take 30 or 60 cycles (45 or 60 under
+# backpressure) against device latencies of 1 to 12, 20 to 90 and 1 to 90.
+DEVICE_FIRMWARE_TESTS := device_firmware_refill device_firmware_refill_slow_device \
+  device_firmware_refill_backpressure
+DEVICE_FIRMWARE_ERROR := +slverr_low=80103000 +slverr_high=80103fff
+NATIVE_SELF_TESTS += $(DEVICE_FIRMWARE_TESTS)
+$(foreach t,$(DEVICE_FIRMWARE_TESTS),$(eval NATIVE_PROGRAM_$(t) := device_firmware_refill))
+$(foreach t,$(DEVICE_FIRMWARE_TESTS),$(eval NATIVE_XLATE_$(t) := --native $(TOP_CASES)/device_firmware_refill.nat))
+$(foreach t,$(DEVICE_FIRMWARE_TESTS),$(eval NATIVE_MIN_COMMITS_$(t) := 0))
+$(foreach t,$(DEVICE_FIRMWARE_TESTS),$(eval $(NATIVE_PROG)/$(t).tc.hex: $(TOP_CASES)/device_firmware_refill.nat))
+NATIVE_ARGS_device_firmware_refill := $(DEVICE_FIRMWARE_ERROR) +l2_latency=30 +dram_latency=60 \
+  +device_latency=1 +device_latency_high=12
+NATIVE_ARGS_device_firmware_refill_slow_device := $(DEVICE_FIRMWARE_ERROR) +l2_latency=30 +dram_latency=60 \
+  +device_latency=20 +device_latency_high=90
+NATIVE_ARGS_device_firmware_refill_backpressure := $(DEVICE_FIRMWARE_ERROR) +l2_latency=45 +dram_latency=60 \
+  +device_latency=1 +device_latency_high=90 +ready_percent=50 +valid_percent=60
+NATIVE_SEED_device_firmware_refill_backpressure := 2
+
 # Design-review row 22 in native mode: a native load joins a prefetch whose
 # refill fails, and the region rolls back
 NATIVE_SELF_TESTS += pf_model_join_native
