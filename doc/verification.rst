@@ -603,6 +603,12 @@ at ``0x8000_0000``.
    * - ``device_firmware_pair``
      - self
      - device loads in firmware bundles. Native-class device loads in both LS0 and LS1 of one bundle (two registers either way round, and the counter twice), and guest-class ones, make the bundle illegal with ``fwexctval`` at the LS1 load and read nothing, while the same loads in two bundles and as a guest pair are read once each and in order. A device load beside an LS1 load that waits for the drain of an older half-doubleword store is read once when the line comes back and never when its refill fails. MEI rises 0 to 354 cycles after its arming store and MTI 24 to 378 cycles after its compare write, six cycles apart, across the 200-cycle refill of the LS1 load, with and without SLVERR: the bundle ends as it does alone, the counter is read once or not at all, and the interrupt is taken after the micro-interrupt return, at ``fwresumepc`` when it was pending there. A device load beside an LS1 store to memory, to another device register or to its own register is read once and the store lands
+   * - ``firmware_device_younger_fault``
+     - self
+     - a firmware bundle reads the device counter in ``LS0`` with a 150-cycle device latency, and the next bundle's ``LS1`` load fails its refill while the read is outstanding: the counter is read once, the first bundle retires and the firmware exception (cause 5) is taken at the second
+   * - ``firmware_device_store_order``
+     - self
+     - a device store in ``LS0`` and a device load in ``LS1`` of one firmware bundle: the load reads the SEIP line before the store that raises it is written, and the guest reads the raised line afterwards
    * - ``store_refill_error``
      - self
      - committed stores whose write-allocate refill ends in SLVERR are dropped, ``dbtstatus.BUSERR`` is set and interrupt 16 is taken, with no hang (review row B5)
