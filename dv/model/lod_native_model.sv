@@ -472,7 +472,7 @@ package lod_native_model_pkg;
         if (address[pipe] >= (64'd1 << PADDR_W)) begin
           return fault(uop.op == MEM_STORE ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS, address[pipe], "address over 2^40");
         end
-        if (native_mode && address[pipe][PADDR_W-1:0] < MEMORY_BASE) begin
+        if (native_mode && !firmware && address[pipe][PADDR_W-1:0] < MEMORY_BASE) begin
           return fault(EVT_DEVICE_NATIVE, address[pipe], "device access in native mode");
         end
         if (!uop.mem.native_class && in_tc_range(address[pipe])) begin
@@ -482,6 +482,13 @@ package lod_native_model_pkg;
         if (uop.mem.native_class && !native_mode) begin
           return fault(EXC_ILLEGAL_INST, address[pipe], "native-class access outside native mode");
         end
+      end
+
+      // A firmware bundle reads one device: a second device load, in LS1, makes it illegal
+      if (firmware && bundle.slot[SLOT_LS0].valid && bundle.slot[SLOT_LS1].valid
+          && bundle.slot[SLOT_LS0].op == MEM_LOAD && bundle.slot[SLOT_LS1].op == MEM_LOAD
+          && address[0][PADDR_W-1:0] < MEMORY_BASE && address[1][PADDR_W-1:0] < MEMORY_BASE) begin
+        return fault(EVT_ILLEGAL_BUNDLE, address[1], "two device loads in one firmware bundle");
       end
 
       // A load in LS1 overlapping a store in LS0 makes the bundle illegal
@@ -496,16 +503,21 @@ package lod_native_model_pkg;
         logic [63:0] value;
         uop = bundle.slot[pipe];
         if (!uop.valid || uop.op != MEM_LOAD) continue;
-        if (!read_data(address[pipe], size[pipe], value)) begin
-          return fault(EVT_NO_FORWARD, address[pipe], "load partly overlaps a gated store");
-        end
-        if (learn_loads && !known(address[pipe], size[pipe]) && !gated_overlap(address[pipe], size[pipe])) begin
-          if (given_valid[pipe]) begin
-            value = given_value[pipe];
-            for (int i = 0; i < int'(size[pipe]); i++) begin
-              write_byte(address[pipe][PADDR_W-1:0] + PADDR_W'(i), value[8*i +: 8]);
+        if (firmware && address[pipe][PADDR_W-1:0] < MEMORY_BASE) begin
+          // A device register can change between reads, so the core's value is taken and not kept
+          value = given_value[pipe];
+        end else begin
+          if (!read_data(address[pipe], size[pipe], value)) begin
+            return fault(EVT_NO_FORWARD, address[pipe], "load partly overlaps a gated store");
+          end
+          if (learn_loads && !known(address[pipe], size[pipe]) && !gated_overlap(address[pipe], size[pipe])) begin
+            if (given_valid[pipe]) begin
+              value = given_value[pipe];
+              for (int i = 0; i < int'(size[pipe]); i++) begin
+                write_byte(address[pipe][PADDR_W-1:0] + PADDR_W'(i), value[8*i +: 8]);
+              end
+              learned_loads++;
             end
-            learned_loads++;
           end
         end
         value = extend(value, size[pipe], uop.mem.is_unsigned);

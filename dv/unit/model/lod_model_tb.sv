@@ -483,6 +483,37 @@ module lod_model_tb;
     expect_value("native-class store written", model.read_committed(40'h00_8100_0100, 8), model.x[1]);
   endtask
 
+  // Firmware context reads one device a bundle: the load takes the core's value,
+  // and a second device load in LS1 makes the bundle illegal at its own address
+  task automatic test_firmware_device();
+    lod_native_model model;
+    native_op_t ops[$];
+    model_result_t result;
+    test_count++;
+    model = fresh_model();
+    model.firmware = 1'b1;
+    model.x[12] = 64'h4000_0000;
+    model.given_valid[SLOT_LS0] = 1'b1;
+    model.given_value[SLOT_LS0] = 64'h0000_0000_0000_0007;
+    ops.push_back(load(SLOT_LS0, SIZE_D, 1'b0, 1'b0, 1'b1, 6'd40, 6'd12, 32'h28));
+    ops.push_back(load(SLOT_LS1, SIZE_D, 1'b0, 1'b0, 1'b1, 6'd41, 6'd11, 32'd0));
+    result = run_bundle(model, bundle_of(ops));
+    expect_event("device load beside a cacheable load in firmware", result, MODEL_COMMIT);
+    expect_value("device load value from the core", model.x[40], 64'h7);
+
+    model.given_value[SLOT_LS0] = 64'h0000_0000_0000_0008;
+    result = run_bundle(model, bundle_of(ops));
+    expect_value("device load read again", model.x[40], 64'h8);
+
+    ops.delete();
+    ops.push_back(load(SLOT_LS0, SIZE_D, 1'b0, 1'b0, 1'b1, 6'd40, 6'd12, 32'h28));
+    ops.push_back(load(SLOT_LS1, SIZE_W, 1'b0, 1'b0, 1'b1, 6'd41, 6'd12, 32'h104));
+    result = run_bundle(model, bundle_of(ops));
+    expect_event("two device loads in firmware", result, MODEL_FIRMWARE_EXCEPTION);
+    expect_value("two device loads: cause", result.cause, EVT_ILLEGAL_BUNDLE);
+    expect_value("two device loads: LS1 address", result.address, 64'h4000_0104);
+  endtask
+
   initial begin
     error_count = 0;
     test_count = 0;
@@ -496,6 +527,7 @@ module lod_model_tb;
     test_routine();
     test_lookup_tables();
     test_native_exceptions();
+    test_firmware_device();
     $display("%0d tests, %0d errors", test_count, error_count);
     if (error_count == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
