@@ -18,6 +18,10 @@ COMMIT = re.compile(r"# native commit 0x([0-9a-f]+) guest count (\d+)")
 STATE = re.compile(r"# state pc 0x([0-9a-f]+)(.*)$")
 ROLLBACK = re.compile(r"# rollback to 0x([0-9a-f]+) cause (\d+)")
 TRAP = re.compile(r"# trap pc 0x([0-9a-f]+) cause (\d+) interrupt 0")
+READ_TRACE = re.compile(r"^memory: cycle (\d+) read id (\d+) address ([0-9a-fA-F]+) ", re.MULTILINE)
+# Everything below main memory is device memory
+MEMORY_BASE = 0x8000_0000
+DEVICE_READ_ID = 13
 
 
 def writes_of(text):
@@ -128,6 +132,39 @@ def checked_counts(path, begin, end, native_range=None):
     return None
 
 
+def device_read_problems(sim_text, path):
+    """Device reads of the bench's read trace (+read_trace) against an ordered list of addresses."""
+    expected = []
+    try:
+        with open(path, errors="replace") as listing:
+            for number, line in enumerate(listing, 1):
+                text = line.split("#")[0].strip()
+                if text:
+                    try:
+                        expected.append(int(text, 16))
+                    except ValueError:
+                        return [f"{path}:{number}: unparsed line"], 0
+    except OSError as error:
+        return [f"cannot read the device read list: {error}"], 0
+    trace = READ_TRACE.findall(sim_text)
+    if not trace:
+        return ["the simulation log has no read trace"], 0
+    seen = [(int(cycle), int(ident), int(address, 16)) for cycle, ident, address in trace
+            if int(address, 16) < MEMORY_BASE]
+    problems = [f"device read {number} at cycle {cycle} of 0x{address:x} has ID {ident}"
+                for number, (cycle, ident, address) in enumerate(seen) if ident != DEVICE_READ_ID]
+    for number, (want, (cycle, _, address)) in enumerate(zip(expected, seen)):
+        if address != want:
+            problems.append(f"device read {number} at cycle {cycle} is of 0x{address:x}, expected 0x{want:x}")
+            break
+    if len(seen) != len(expected):
+        problems.append(f"{len(seen)} device reads, expected {len(expected)}")
+        if len(seen) > len(expected):
+            cycle, _, address = seen[len(expected)]
+            problems.append(f"first read past the list at cycle {cycle} of 0x{address:x}")
+    return problems, len(seen)
+
+
 def main():
     parser = argparse.ArgumentParser(fromfile_prefix_chars="@")
     parser.add_argument("core_log")
@@ -150,6 +187,7 @@ def main():
                         help="rollbacks the checked part must hold at least")
     parser.add_argument("--checked-native", help="BEGIN:END, symbols around translated code that must not "
                         "retire in guest mode in the checked part")
+    parser.add_argument("--device-reads", help="addresses of the device reads in bus order, one a line")
     parser.add_argument("--self-checked", action="store_true",
                         help="the program judges itself; count native commits only")
     parser.add_argument("--name", default="")
@@ -206,6 +244,12 @@ def main():
         for pattern in args.expect:
             if not re.search(pattern, core_text, re.MULTILINE) and not re.search(pattern, sim_text, re.MULTILINE):
                 problems.append(f"no line matches '{pattern}'")
+
+    if args.device_reads:
+        read_problems, reads = device_read_problems(sim_text, args.device_reads)
+        if not read_problems:
+            print(f"compare: {reads} device reads in the listed order")
+        problems += read_problems
 
     if args.checked_native and not args.checked:
         problems.append("--checked-native needs --checked")
