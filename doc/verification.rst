@@ -737,7 +737,10 @@ guest mode it takes the registers from the monitor, and it executes every
 native bundle that writes at W. It then compares the bundle's register writes,
 its fault cause, its commit attribute and guest PC, and the next native
 address. Loads of bytes that the model has not seen written in the current
-native episode take the core's value, which the model then remembers. FP and
+native episode take the core's value, which the model then remembers. In
+firmware context a device load also takes the core's value but is never
+remembered, because a device register can change between two reads, and a
+device load in LS1 beside one in LS0 makes the bundle illegal. FP and
 firmware operations outside the model's subset take the core's result. A
 fault that the model cannot predict (page faults, access faults, code
 modification) is followed. Bundles that pass W in runahead are not executed,
@@ -809,6 +812,12 @@ Tests
    * - ``native_random_alias_1``, ``_2``
      - Spike
      - random blocks with their accesses inside 32 bytes, translated with each store and load pair hoisted into a protected load and a checking store, so that stores, loads and empty slots meet the checking store in LS1
+   * - ``device_firmware_random_1`` to ``_3``
+     - self
+     - 48 random firmware streams of two to six bundles each, seeds 1 to 3. LS0 and LS1 each hold a device load (the counter or one of four scratch registers), a load that hits, misses or meets SLVERR or DECERR, a misaligned load, a cacheable or device store, or nothing, beside random ALU operations. Memory is 20/80, 60/200 and 150/400 cycles with 100, 50/60 and 30/40 percent ready and valid. Every case's registers, stores and firmware exceptions must match the generator's model, and the device reads at the bus must match its list in order (below)
+   * - ``device_firmware_random_later_1`` to ``_3``
+     - self
+     - the same, except that in a bundle with a device load no micro-op reads a load result of that bundle
    * - ``native_loop_a0`` to ``_a7``
      - figure
      - micro-ops per cycle on a loop of seven-slot bundles
@@ -881,6 +890,24 @@ tests judge themselves, and the model still checks every native bundle.
 ``native_random.py`` writes the random programs. Each block reads only
 registers it has written, so a run with interrupts can be compared with a
 run without.
+
+``device_firmware_random.py`` writes the firmware streams. The guest enters
+each case through ``dbtswuint`` with the address of the case's record, which
+the routine reads back from ``fwuintaddr``. The routine sets up its base
+registers, runs its stream and stores its 17 result registers to the record.
+The firmware exception handler appends ``fwexccause``, ``fwexctval`` and
+``fwexcpc`` to the record and goes on at the bundle after the one that
+trapped, whose address it takes from the ``LEN`` field of that bundle's
+header. The generator predicts each bundle from the memory ordering rules.
+A bundle in which another access faults reads no device, a device load in
+LS1 beside one in LS0 makes the bundle illegal with the LS1 address and
+neither is read, and an LS1 load over the LS0 store is illegal too. For
+example, a device load in LS0 beside a load in LS1 whose refill returns
+SLVERR takes cause 5 with the LS1 address, and the counter must not have
+moved. The generator also writes the device reads in bus order, and
+``native_compare.py --device-reads`` checks the bench's read trace
+(``+read_trace``) against that list, ID 13 included. A last case reads every
+device register once, so that the last device stores are seen too.
 
 The micro-ops figure counts the valid slots of the native bundles at W from
 the second visit of the loop head (``+native_window``, written by the

@@ -804,6 +804,48 @@ $(NATIVE_PROG)/alias_ls1_%.c: $(TOP_CASES)/alias_ls1.py | $(NATIVE_PROG)
 $(NATIVE_PROG)/alias_ls1_%.elf: $(NATIVE_PROG)/alias_ls1_%.c $(TOP_RUNTIME) $(TOP_CASES)/native.h $(TOP_CASES)/native_link.ld
 	$(RISCV_CC) $(NATIVE_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(NATIVE_LDFLAGS)
 
+# Seeded random firmware streams: device loads beside loads that hit, miss,
+# end in a bus error or are misaligned, and beside cacheable and device
+# stores, one memory timing a seed. The program checks the registers, stores
+# and firmware exceptions of every case against the generator's model, and
+# the bench's device reads must match the model's list in bus order. The
+# _later runs are the same streams except that in a bundle with a device load
+# no micro-op reads a load result of its own bundle.
+DEVICE_FIRMWARE_SEEDS := 1 2 3
+DEVICE_FIRMWARE_RANDOM_TESTS := $(addprefix device_firmware_random_,$(DEVICE_FIRMWARE_SEEDS)) \
+  $(addprefix device_firmware_random_later_,$(DEVICE_FIRMWARE_SEEDS))
+NATIVE_SELF_TESTS += $(DEVICE_FIRMWARE_RANDOM_TESTS)
+DEVICE_FIRMWARE_ERRORS := +slverr_low=80a00400 +slverr_high=80a005ff +decerr_low=80a00600 +decerr_high=80a007ff \
+  +read_trace
+DEVICE_FIRMWARE_MEMORY_1 := +l2_latency=20 +dram_latency=80 +device_latency=4 +ready_percent=100 +valid_percent=100
+DEVICE_FIRMWARE_MEMORY_2 := +l2_latency=60 +dram_latency=200 +device_latency=1 +device_latency_high=30 \
+  +ready_percent=50 +valid_percent=60
+DEVICE_FIRMWARE_MEMORY_3 := +l2_latency=150 +dram_latency=400 +device_latency=20 +ready_percent=30 +valid_percent=40
+$(foreach s,$(DEVICE_FIRMWARE_SEEDS),$(foreach t,device_firmware_random_$(s) device_firmware_random_later_$(s),\
+  $(eval NATIVE_ARGS_$(t) := $(DEVICE_FIRMWARE_ERRORS) $(DEVICE_FIRMWARE_MEMORY_$(s)))\
+  $(eval NATIVE_SEED_$(t) := $(s))))
+$(foreach t,$(DEVICE_FIRMWARE_RANDOM_TESTS),$(eval NATIVE_XLATE_$(t) := --native $(NATIVE_PROG)/$(t).nat))
+$(foreach t,$(DEVICE_FIRMWARE_RANDOM_TESTS),$(eval NATIVE_EXPECT_$(t) := @$(NATIVE_PROG)/$(t).expect))
+$(foreach t,$(DEVICE_FIRMWARE_RANDOM_TESTS),$(eval NATIVE_MIN_COMMITS_$(t) := 0))
+$(foreach t,$(DEVICE_FIRMWARE_RANDOM_TESTS),$(eval \
+  $(NATIVE_PROG)/$(t).nat $(NATIVE_PROG)/$(t).expect $(NATIVE_PROG)/$(t).reads: $(NATIVE_PROG)/$(t).c ;))
+$(foreach t,$(DEVICE_FIRMWARE_RANDOM_TESTS),$(eval $(NATIVE_PROG)/$(t).tc.hex: $(NATIVE_PROG)/$(t).nat))
+$(foreach t,$(DEVICE_FIRMWARE_RANDOM_TESTS),$(eval \
+  $(TOP_RUN)/$(t).result: $(NATIVE_PROG)/$(t).expect $(NATIVE_PROG)/$(t).reads))
+
+device_firmware_files = --nat $(NATIVE_PROG)/$(1).nat --expect $(NATIVE_PROG)/$(1).expect \
+  --reads $(NATIVE_PROG)/$(1).reads
+
+$(NATIVE_PROG)/device_firmware_random_later_%.c: $(TOP_CASES)/device_firmware_random.py | $(NATIVE_PROG)
+	$(PYTHON) $< $@ --seed $* --device-results-later $(call device_firmware_files,device_firmware_random_later_$*)
+
+$(NATIVE_PROG)/device_firmware_random_%.c: $(TOP_CASES)/device_firmware_random.py | $(NATIVE_PROG)
+	$(PYTHON) $< $@ --seed $* $(call device_firmware_files,device_firmware_random_$*)
+
+$(NATIVE_PROG)/device_firmware_random_%.elf: $(NATIVE_PROG)/device_firmware_random_%.c $(TOP_RUNTIME) \
+  $(TOP_CASES)/native.h $(TOP_CASES)/native_link.ld
+	$(RISCV_CC) $(NATIVE_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(NATIVE_LDFLAGS)
+
 # Alias check cost: loop bodies timed by the difference of a short and a long
 # call, with every conditional branch in the timed rounds predicted
 NATIVE_SELF_TESTS += alias_throughput
