@@ -2617,10 +2617,11 @@ Results
 ^^^^^^^
 
 The figures below come from one run of ``make gate`` on the netlist of the
-current RTL (817,865 cells, 129,013 flops, 128 macros), with the six checkers
-above and one simulator thread. The host was shared
-with other jobs, and CPU time is the better guide to what a run costs. Peak
-memory is that of the whole run.
+current RTL (827,273 cells, 129,013 flops, 128 macros), in which the LS0
+device read of a native bundle waits until the LS1 load of the bundle can no
+longer fault, with the six checkers above and one simulator thread. The host
+was shared with other jobs, and CPU time is the better guide to what a run
+costs. Peak memory is that of the whole run.
 
 .. list-table::
    :header-rows: 1
@@ -2636,23 +2637,25 @@ memory is that of the whole run.
      - 9,366
      - pass: 555 stores match Spike
      - none in 9,356 cycles
-     - 1 min 42 s
-     - 3 min 23 s
-     - 2.7 GB
+     - 2 min 2 s
+     - 2 min 3 s
+     - 2.6 GB
    * - ``native_basic``
      - 36,282
      - pass: 6,857 guest records and 1,711 native commits match Spike
      - none in 36,272 cycles
-     - 5 min 22 s
-     - 7 min 20 s
-     - 2.6 GB
+     - 5 min 8 s
+     - 4 min 56 s
+     - 2.5 GB
 
 The commit logs of both runs are equal, byte for byte, to those of the RTL
-runs of the same tree. On the tree before the device read, alias check and
-boot address changes (819,378 cells, 128,948 flops) both tests passed in the
-same cycles. On an earlier RTL (801,543 cells, 127,781 flops) both passed in
-9,366 and 36,179 cycles, and with the late register read alone (785,527 cells, 123,648 flops) in 9,366 and 36,493 cycles,
-each time with no unknown control output and commit logs equal to the RTL runs.
+runs of the same tree. On the tree before the wait for the LS1 load (817,865
+cells) and on the one before the device read, alias check and boot address
+changes (819,378 cells, 128,948 flops) both tests passed in the same cycles.
+On an earlier RTL (801,543 cells, 127,781 flops) both passed in 9,366 and
+36,179 cycles, and with the late register read alone (785,527 cells, 123,648
+flops) in 9,366 and 36,493 cycles, each time with no unknown control output
+and commit logs equal to the RTL runs.
 
 The commit logs of both runs are equal, byte for byte, to those of the RTL
 runs of the same tree. The release RTL's netlist (829,258 cells, 126,046
