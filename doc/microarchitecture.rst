@@ -239,9 +239,9 @@ discards gets no read and returns zero at once. That is the load in ``LS1``
 when ``LS0`` of its bundle has an exception, and the load in either pipe of a
 firmware bundle whose other access has an exception. The pending record takes
 the exception from the E3 register (an E2 exception) or from a returned
-response. The events that E3 itself finds are left out to keep the alias and
-store buffer checks off the record's path, and they occur only in native
-regions, which never read a device.
+response. The events that E3 itself finds, but for the device pair below, are
+left out to keep the alias and store buffer checks off the record's path, and
+they occur only in native regions, which never read a device.
 
 A firmware bundle is discarded whole by an exception of either access, so an
 exception that ``LS1`` learns after the ``LS0`` device read has gone out would
