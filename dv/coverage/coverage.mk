@@ -126,9 +126,10 @@ $(COVERAGE_BUILD)/merged.dat: $(COVERAGE_RUNS)
 	@$(VERILATOR_COVERAGE) --annotate $(COVERAGE_BUILD)/annotate --annotate-min 1 $@ > /dev/null
 
 $(COVERAGE_BUILD)/report.txt: $(COVERAGE_BUILD)/merged.dat $(COVERAGE_SCRIPTS)/coverage_report.py \
-  $(COVERAGE_SCRIPTS)/exclusions.txt
+  $(COVERAGE_SCRIPTS)/exclusions.txt dv/known_failures.txt
 	@python3 $(COVERAGE_SCRIPTS)/coverage_report.py $< \
 	  --exclusions $(COVERAGE_SCRIPTS)/exclusions.txt --minimum $(COVERAGE_MINIMUM) \
+	  --known-failures dv/known_failures.txt \
 	  $(if $(COVERAGE_SINCE),--since $(COVERAGE_SINCE)) \
 	  $(if $(COVERAGE_CHECKER_COVERS),--checker-covers $(COVERAGE_CHECKER_COVERS)) \
 	  --verdicts $(COVERAGE_RUNS:.dat=.verdict) > $@

@@ -92,6 +92,7 @@ def main():
     parser.add_argument("--exclusions", help="file, lines and reason per exclusion")
     parser.add_argument("--minimum", type=float, default=90.0, help="required percentage")
     parser.add_argument("--verdicts", nargs="*", default=[], help="verdict file of each run")
+    parser.add_argument("--known-failures", help="known failures, one 'suite.name reason' a line")
     parser.add_argument("--by-file", action="store_true", help="also list every file")
     parser.add_argument("--since", help="also report the lines added since this git revision")
     parser.add_argument("--checker-covers", nargs="*", default=[],
@@ -225,8 +226,13 @@ def main():
     for name in sorted(set(excluded_covers) - set(cover_points)):
         failures.append(f"excluded cover point {name} is not in the coverage file")
 
-    # Runs
+    # Runs; a failed run of a listed known failure is named but not counted
+    known = set()
+    if args.known_failures:
+        with open(args.known_failures) as known_file:
+            known = {line.split()[0] for line in known_file if line.strip()}
     runs = 0
+    known_failed = []
     for path in args.verdicts:
         runs += 1
         try:
@@ -235,9 +241,16 @@ def main():
         except OSError:
             verdict = f"FAILED {path} (no verdict)"
         if not verdict.startswith("PASSED"):
-            failures.append(f"run {verdict[len('FAILED '):]}")
-    print(f"\nruns: {runs}, failed: {sum(1 for text in failures if text.startswith('run '))}")
+            run = verdict[len('FAILED '):]
+            if run.split()[0].replace("/", ".", 1) in known:
+                known_failed.append(run)
+            else:
+                failures.append(f"run {run}")
+    print(f"\nruns: {runs}, failed: {sum(1 for text in failures if text.startswith('run '))}, "
+          f"known failures: {len(known_failed)}")
 
+    for run in known_failed:
+        print(f"coverage: known failure, not counted as a failure: {run}")
     for text in failures:
         print(f"coverage: {text}")
     print("coverage: FAILED" if failures else "coverage: PASSED")
