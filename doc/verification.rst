@@ -2803,7 +2803,8 @@ bench tolerates because it clears its own memories.
 
 The target fails when the total line or branch coverage is below 90 %, when a
 cover point of the bench was never hit, when an excluded line ran, or when any
-run failed. A failed run still adds its coverage, and the report names it.
+run failed that ``dv/known_failures.txt`` does not list. A failed run still
+adds its coverage, and the report names it, a listed one as a known failure.
 
 Exclusions
 ^^^^^^^^^^
