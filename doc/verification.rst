@@ -2302,6 +2302,26 @@ of two writes of one register in a bundle. No run of this clone reached it,
 where the runs of "Runs of the merged tree" did, and the cause was not
 traced. After that clone only documents changed.
 
+Runs of the tree with the device loads of native bundles
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The ``LS0`` device read of a native bundle that waits for its ``LS1`` load,
+the illegal bundle with device loads in both pipes, the firmware device tests
+and the random firmware streams were merged into one tree. One run of
+``bash .ci/run`` on a clean clone of it, with ``CI=true`` and an empty
+``HOME``, took 1,533 s of wall time (11,419 s of user CPU time), of which the
+test step took 828 s and coverage 1,374 s beside it, and ended with 339 passed
+and 0 failed. Four known failures were reported and not counted: the waived
+mutant M31 and ``device_firmware_random_1`` to ``_3``, which stop at a firmware
+bundle that reads its own device load (README, "Known issues"). The other 271
+top-level results passed, and every figure met its target with the values of
+the README, the prefetch figure included. Coverage was 98.5 % of lines and
+97.5 % of branches over 275 runs, the three known failures among them. The
+three lines and one branch arm of the ``lod_issue_wr`` filter again did not
+run, and every other line and arm added since the release did, the new ones
+of ``lod_lsu_pending`` and ``lod_lsu_pipe`` included. After that clone only
+documents changed.
+
 Runs after the return probe
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
