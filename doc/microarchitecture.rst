@@ -1159,14 +1159,14 @@ significands and runs a radix-4 restoring recurrence, two result bits a cycle
 from three trial subtractions. The remainder gives the sticky bit and the
 pipes' rounder finishes the result.
 
-=============================  =====================================
-Operation                      Cycles from leaving E4 to the result
-=============================  =====================================
-single divide                  18
-single square root             19
-double divide or square root   33
-NaN, infinity or zero operand  2
-=============================  =====================================
+=============================================================================  =====================================
+Operation                                                                      Cycles from leaving E4 to the result
+=============================================================================  =====================================
+single divide                                                                  18
+single square root                                                             19
+double divide or square root                                                   33
+NaN, infinity or zero operand, or negative square root operand (no iteration)  2
+=============================================================================  =====================================
 
 For conversions to integer ``fp.fmt`` is the FP source format, for conversions
 from integer it is the destination, and FCVT.S.D and FCVT.D.S take the
@@ -3310,17 +3310,15 @@ from the cycle after the part leaves E4 until its bundle has left W, and a
 second divide part must wait in E4 while it is asserted. A kill of the bundle
 in any stage aborts the part.
 
-===========================  ==================
-Element                      Cycles per element
-===========================  ==================
-SEW 64 divide or square      34
-root
-SEW 32 divide                19
-SEW 32 square root           20
-NaN, infinity or zero        3
-operand (no iteration)
-inactive element             0
-===========================  ==================
+=============================================================================  ==================
+Element                                                                        Cycles per element
+=============================================================================  ==================
+SEW 64 divide or square root                                                   34
+SEW 32 divide                                                                  19
+SEW 32 square root                                                             20
+NaN, infinity or zero operand, or negative square root operand (no iteration)  3
+inactive element                                                               0
+=============================================================================  ==================
 
 A part's result is valid one cycle after its last element completes, and a
 part with no active element is valid in the cycle after it leaves E4.
