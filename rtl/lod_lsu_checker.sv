@@ -13,6 +13,8 @@ module lod_lsu_checker
   input  logic                               runahead_exit,
   input  pend_record_t [ST_W:ST_E3][NUM_LS-1:0] pending_record,
   input  logic [NUM_STAGES-1:0]              pipe_valid,
+  input  logic [NUM_STAGES-1:0]              pipe_hold,
+  input  logic [NUM_STAGES-1:0]              pipe_kill,
   input  logic                               pending_oldest_valid,
   input  logic [3:0]                         pending_oldest_stage,
   input  pend_kind_e                         pending_oldest_kind,
@@ -68,9 +70,8 @@ module lod_lsu_checker
   input  logic                               ls0_alias_fault_e3,
   input  logic                               ls1_load_e3,
 
-  // Device reads of native bundles
+  // Device reads
   input  logic                               device_read_sent,
-  input  logic                               w_leaves,
   input  logic                               pending_oldest_pipe,
   input  logic                               pending_oldest_native,
   input  logic                               pending_return_valid,
@@ -389,35 +390,81 @@ module lod_lsu_checker
               && e3_resp[1].fault.cause == EVT_ILLEGAL_BUNDLE))
   else $error("the alias fault of the LS0 checking store was lost");
 
-  // The LS0 device read of a native bundle goes out only once LS1 can no
-  // longer fault, and LS1 then returns no exception, which would discard it
-  logic native_ls0_read_q;
-  logic native_ls0_read;
+  // A device read goes out for the oldest pending load of the oldest bundle
+  // in flight, from E4 on
+  a_device_read_oldest_bundle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      device_read_sent
+      |-> pending_oldest_valid && pending_oldest_kind == PEND_DEVICE
+          && pending_oldest_stage >= 4'(ST_E4) && pending_oldest_stage <= 4'(ST_W)
+          && pipe_valid[pending_oldest_stage] && !older_than_oldest_pending)
+  else $error("a device read went out for a bundle that is not the oldest in flight from E4 on");
 
-  assign native_ls0_read = device_read_sent && pending_oldest_stage == 4'(ST_W)
-                           && !pending_oldest_pipe && pending_oldest_native;
+  // The bundles whose device read has been sent, followed from stage to stage
+  // until they leave W, with the LS0 reads of native bundles apart
+  logic [ST_W:ST_E3] read_bundle_q;
+  logic [ST_W:ST_E3] read_bundle;
+  logic [ST_W:ST_E3] native_read_bundle_q;
+  logic [ST_W:ST_E3] native_read_bundle;
+  logic              native_ls0_read;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      native_ls0_read_q <= 1'b0;
-    end else if (native_ls0_read) begin
-      native_ls0_read_q <= 1'b1;
-    end else if (w_leaves) begin
-      native_ls0_read_q <= 1'b0;
+  assign native_ls0_read = device_read_sent && !pending_oldest_pipe && pending_oldest_native;
+
+  always_comb begin
+    for (int s = int'(ST_E3); s <= int'(ST_W); s++) begin
+      read_bundle[s] = read_bundle_q[s] || (device_read_sent && pending_oldest_stage == 4'(s));
+      native_read_bundle[s] = native_read_bundle_q[s]
+                              || (native_ls0_read && pending_oldest_stage == 4'(s));
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_bundle_q <= '0;
+      native_read_bundle_q <= '0;
+    end else begin
+      for (int s = int'(ST_E3); s <= int'(ST_W); s++) begin
+        if (pipe_hold[s]) begin
+          read_bundle_q[s] <= read_bundle[s] && !pipe_kill[s];
+          native_read_bundle_q[s] <= native_read_bundle[s] && !pipe_kill[s];
+        end else if (s == int'(ST_E3)) begin
+          read_bundle_q[s] <= 1'b0;
+          native_read_bundle_q[s] <= 1'b0;
+        end else begin
+          read_bundle_q[s] <= read_bundle[s-1] && pipe_valid[s-1] && !pipe_hold[s-1]
+                              && !pipe_kill[s-1];
+          native_read_bundle_q[s] <= native_read_bundle[s-1] && pipe_valid[s-1] && !pipe_hold[s-1]
+                                     && !pipe_kill[s-1];
+        end
+      end
+    end
+  end
+
+  // Nothing kills a bundle whose device read has been sent before it reaches
+  // W, so the read is never repeated. Commit's own checks cover W, where a
+  // flush also ends a bundle that retires or traps on the load's fault.
+  a_device_read_bundle_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(|(read_bundle[ST_E7:ST_E3] & pipe_kill[ST_E7:ST_E3])))
+  else $error("a bundle whose device read has been sent was killed");
+
+  a_device_read_one_bundle :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(read_bundle))
+  else $error("device reads were sent for two bundles in flight");
+
+  // The LS0 device read of a native bundle goes out only once LS1 can no
+  // longer fault, and LS1 then returns no exception, which would discard it
   a_device_read_partner_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
       native_ls0_read
-      |-> !(pending_record[ST_W][1].valid
-            && pending_record[ST_W][1].pend.kind inside {PEND_LOOKUP, PEND_REFILL, PEND_DRAIN,
-                                                         PEND_DEVICE}))
+      |-> !(pending_record[pending_oldest_stage][1].valid
+            && pending_record[pending_oldest_stage][1].pend.kind
+               inside {PEND_LOOKUP, PEND_REFILL, PEND_DRAIN, PEND_DEVICE}))
   else $error("the LS0 device read went out while LS1 of its bundle could still fault");
 
   a_device_read_partner_no_fault :
   assert property (@(posedge clk) disable iff (!rst_n)
-      native_ls0_read_q && pending_oldest_stage == 4'(ST_W) && pending_return_valid && pending_return_pipe
+      native_read_bundle_q[pending_oldest_stage] && pending_return_valid && pending_return_pipe
       |-> !pending_return_fault)
   else $error("LS1 faulted after the LS0 device read of its native bundle went out");
 
@@ -450,7 +497,6 @@ bind lod_lsu lod_lsu_checker u_lsu_checker (
   .ls0_alias_fault_e3  (e3_alias_fault[0]),
   .ls1_load_e3         (u_pipe.e3_q[1].access.valid && u_pipe.e3_q[1].access.is_load),
   .device_read_sent    (device_read_valid),
-  .w_leaves            (!issue_pipe.hold[ST_W] || issue_pipe.kill[ST_W]),
   .pending_oldest_pipe (u_pending.oldest_pipe),
   .pending_oldest_native (u_pending.oldest.native),
   .pending_return_valid (u_pending.lsu_issue_return.valid),
@@ -463,6 +509,8 @@ bind lod_lsu lod_lsu_checker u_lsu_checker (
   .runahead_exit     (runahead_ctrl.exit),
   .pending_record    (u_pending.record_q),
   .pipe_valid        (issue_pipe.valid),
+  .pipe_hold         (issue_pipe.hold),
+  .pipe_kill         (issue_pipe.kill),
   .pending_oldest_valid (u_pending.oldest_valid),
   .pending_oldest_stage (u_pending.oldest_stage),
   .pending_oldest_kind  (u_pending.oldest.kind),

@@ -1,7 +1,8 @@
 // Loads that did not finish in E3, kept in stage registers E3 to W that follow
 // the stage control. Each waits for store data, a drain, a refill or a retried
-// lookup; device loads and atomics are performed once they are the oldest, in
-// W, with the store buffer drained. Results return oldest first. The same
+// lookup. A device load is read once it is the oldest pending load and its
+// bundle the oldest in E4 to W, and an atomic once it is the oldest in W, both
+// with the store buffer drained. Results return oldest first. The same
 // registers carry store buffer indices for the E5 data and for kills.
 module lod_lsu_pending
   import lod_pkg::*;
@@ -94,17 +95,31 @@ module lod_lsu_pending
 
   pend_record_t [LAST:FIRST][NUM_LS-1:0] record_q;
 
-  // Oldest pending load: W first, LS0 before LS1
+  // Oldest pending load: W first, LS0 before LS1. The exceptions of its
+  // bundle and the LS1 record beside it are picked in the same loop, so no
+  // mux indexed by its stage lies on the lookup address.
   logic                 oldest_valid;
   logic [3:0]           oldest_stage;
   logic                 oldest_pipe;
   pend_t                oldest;
+  logic                 first_fault;
+  logic                 second_fault;
+  logic                 second_valid;
+  pend_kind_e           second_kind;
+  logic [PADDR_W-1:0]   second_paddr;
+  logic [LSU_SET_W-1:0] second_set;
 
   always_comb begin
     oldest_valid = 1'b0;
     oldest_stage = 4'(FIRST);
     oldest_pipe = 1'b0;
     oldest = '0;
+    first_fault = 1'b0;
+    second_fault = 1'b0;
+    second_valid = 1'b0;
+    second_kind = PEND_NONE;
+    second_paddr = '0;
+    second_set = '0;
     for (int s = FIRST; s <= LAST; s++) begin
       for (int p = NUM_LS - 1; p >= 0; p--) begin
         if (record_q[s][p].valid && record_q[s][p].pend.kind != PEND_NONE) begin
@@ -112,6 +127,12 @@ module lod_lsu_pending
           oldest_stage = 4'(s);
           oldest_pipe = 1'(p);
           oldest = record_q[s][p].pend;
+          first_fault = record_q[s][0].valid && record_q[s][0].pend.fault.valid;
+          second_fault = record_q[s][1].valid && record_q[s][1].pend.fault.valid;
+          second_valid = record_q[s][1].valid;
+          second_kind = record_q[s][1].pend.kind;
+          second_paddr = record_q[s][1].pend.paddr;
+          second_set = record_q[s][1].pend.set;
         end
       end
     end
@@ -138,6 +159,13 @@ module lod_lsu_pending
     end
   end
 
+  // The oldest pending load's bundle leads the pipe from E4 on. Nothing older
+  // is left to discard it, and a consumer in its own bundle may hold it in E4
+  // or E5, so the device read cannot wait for W.
+  logic oldest_leads;
+
+  assign oldest_leads = oldest_held && oldest_stage != 4'(FIRST);
+
   // Reservation of LR/SC
   logic                  reservation_q;
   logic [LSU_LINE_W-1:0] reservation_line_q;
@@ -160,36 +188,44 @@ module lod_lsu_pending
   // of the second instruction of a pair retires the first.
   logic oldest_discarded;
 
-  assign oldest_discarded = oldest_in_w
-                            && (oldest_pipe ? record_q[LAST][0].valid && record_q[LAST][0].pend.fault.valid
-                                            : oldest.native && record_q[LAST][1].valid
-                                              && record_q[LAST][1].pend.fault.valid);
+  assign oldest_discarded = oldest_leads
+                            && (oldest_pipe ? first_fault : oldest.native && second_fault);
 
   // The LS0 device load of a native bundle also waits while the LS1 load can
   // still fault through its refill, because that fault discards the whole
   // bundle. LS1 takes the lookup engine meanwhile, so it never waits on us.
   logic device_waits_partner;
   logic partner_lookup;
-  pend_kind_e partner_kind;
 
-  assign partner_kind = record_q[LAST][1].pend.kind;
-  assign device_waits_partner = oldest_in_w && !oldest_pipe && oldest.native
-                                && oldest.kind == PEND_DEVICE && record_q[LAST][1].valid
-                                && (partner_kind == PEND_LOOKUP || partner_kind == PEND_REFILL
-                                    || partner_kind == PEND_DRAIN);
-  assign partner_lookup = device_waits_partner && partner_kind == PEND_LOOKUP;
+  assign device_waits_partner = oldest_leads && !oldest_pipe && oldest.native
+                                && oldest.kind == PEND_DEVICE && second_valid
+                                && (second_kind == PEND_LOOKUP || second_kind == PEND_REFILL
+                                    || second_kind == PEND_DRAIN);
+  assign partner_lookup = device_waits_partner && second_kind == PEND_LOOKUP;
 
   assign lookup_valid = (oldest_valid && oldest.kind == PEND_LOOKUP) || atomic_now || partner_lookup;
   assign lookup_atomic = atomic_now;
-  assign lookup_address = partner_lookup ? record_q[LAST][1].pend.paddr : oldest.paddr;
-  assign lookup_set = partner_lookup ? record_q[LAST][1].pend.set : oldest.set;
+  assign lookup_address = partner_lookup ? second_paddr : oldest.paddr;
+  assign lookup_set = partner_lookup ? second_set : oldest.set;
+
+  // Stage of the bundle whose device read has been sent, until it leaves W.
+  // At most one bundle is marked, because a read goes out only for the
+  // oldest bundle in flight.
+  logic [LAST:FIRST] sent_q;
+  logic [LAST:FIRST] sent_now;
+
+  always_comb begin
+    for (int s = FIRST; s <= LAST; s++) begin
+      sent_now[s] = sent_q[s] || (device_read_valid && oldest_stage == 4'(s));
+    end
+  end
 
   // One device read at a time; the answer to a read whose load was killed is dropped
   logic device_inflight_q;
   logic device_drop_q;
   logic device_answer;
 
-  assign device_read_valid = oldest_in_w && oldest.kind == PEND_DEVICE && sb_committed_empty
+  assign device_read_valid = oldest_leads && oldest.kind == PEND_DEVICE && sb_committed_empty
                              && !device_inflight_q && !runahead_ctrl.active && !oldest_discarded
                              && !device_waits_partner;
   assign device_answer = device_read_done && !device_drop_q;
@@ -205,7 +241,7 @@ module lod_lsu_pending
       if (device_read_valid) begin
         device_inflight_q <= 1'b1;
       end
-      if ((device_inflight_q || device_read_valid) && issue_pipe.kill[ST_W]) begin
+      if ((device_inflight_q || device_read_valid) && |(sent_now & issue_pipe.kill[LAST:FIRST])) begin
         device_drop_q <= 1'b1;
       end
     end
@@ -339,7 +375,7 @@ module lod_lsu_pending
         logic owner;
         logic lookup_owner;
         owner = oldest_valid && s == int'(oldest_stage) && p == int'(oldest_pipe);
-        lookup_owner = partner_lookup ? s == LAST && p == 1 : owner;
+        lookup_owner = partner_lookup ? s == int'(oldest_stage) && p == 1 : owner;
         if (s == FIRST && e3_first[p]) begin
           current[s][p].valid = e3_valid[p];
           current[s][p].pend = e3_pend[p];
@@ -500,27 +536,33 @@ module lod_lsu_pending
     end
   end
 
-  // A bundle in W whose device read has been sent must not be discarded. It
-  // does not start runahead, whose rollback would read the device a second
-  // time, and commit takes no interrupt in front of it.
-  logic device_sent_w_q;
-
+  // A bundle whose device read has been sent must not be discarded. No
+  // runahead starts while it is in flight, because the rollback would read
+  // the device a second time, and commit takes no interrupt in front of it.
+  // The mark moves with the bundle like the records.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      device_sent_w_q <= 1'b0;
-    end else if (device_read_valid) begin
-      device_sent_w_q <= 1'b1;
-    end else if (!issue_pipe.hold[ST_W] || issue_pipe.kill[ST_W]) begin
-      device_sent_w_q <= 1'b0;
+      sent_q <= '0;
+    end else begin
+      for (int s = FIRST; s <= LAST; s++) begin
+        if (issue_pipe.hold[s]) begin
+          sent_q[s] <= sent_now[s] && !issue_pipe.kill[s];
+        end else if (s == FIRST) begin
+          sent_q[s] <= 1'b0;
+        end else begin
+          sent_q[s] <= sent_now[s-1] && issue_pipe.valid[s-1] && !issue_pipe.hold[s-1]
+                       && !issue_pipe.kill[s-1];
+        end
+      end
     end
   end
 
-  assign device_sent_w = device_sent_w_q;
+  assign device_sent_w = sent_q[LAST];
 
-  assign lsu_runahead.w_miss_wait = oldest_in_w && oldest.kind == PEND_REFILL && !device_sent_w_q;
+  assign lsu_runahead.w_miss_wait = oldest_in_w && oldest.kind == PEND_REFILL && !sent_q[LAST];
   // The runahead control matches the stage with the held bundle, which keeps
   // the pipe control off the entry path
-  assign lsu_runahead.oldest_miss_wait = oldest_valid && oldest.kind == PEND_REFILL && !device_sent_w_q;
+  assign lsu_runahead.oldest_miss_wait = oldest_valid && oldest.kind == PEND_REFILL && !(|sent_q);
   assign lsu_runahead.oldest_stage = stage_e'(oldest_stage);
   assign w_miss_mshr = oldest.mshr;
   assign lsu_runahead.trigger_returned = trigger_q

@@ -19,7 +19,7 @@ package lod_lsu_pkg;
     PEND_DRAIN,      // overlapping older stores must drain first
     PEND_LOOKUP,     // lookup again through the fill engine
     PEND_REFILL,     // an MSHR brings the line
-    PEND_DEVICE,     // device read at W
+    PEND_DEVICE,     // device read, oldest bundle from E4
     PEND_ATOMIC,     // atomic or LR/SC at W
     PEND_READY
   } pend_kind_e;
