@@ -166,8 +166,8 @@ fixes are in its specification, follow in a section of their own.
    * - B4
      - Runahead repeats a device read paired with a missing load.
      - data corruption
-     - Runahead never reads a device, and does not start on a bundle in W whose
-       device read has been sent.
+     - Runahead never reads a device, and does not start while a bundle whose
+       device read has been sent is in flight.
      - ``top.device_runahead``: device reads paired with and behind missing loads, runahead on, each read performed once
    * - B5
      - A refill error for a committed store cannot be precise and blocks the

@@ -228,34 +228,51 @@ In E3, ``lsu_issue_e3`` gives each pipe's outcome:
 
 ``lsu_issue_return`` delivers pending loads strictly in program order (LS0
 before LS1 within a bundle). ``lod_issue`` gives each return to the oldest
-bundle with a pending load on that pipe, in whatever stage it is. A device
-load, an atomic and LR/SC are performed only when they are the oldest pending
-load and their bundle is in W, after older stores have drained. Runahead never
-reads a device, and does not start on a bundle in W whose device read has been
-sent, so a device read is performed exactly once. A flop in ``lod_lsu_pending``
-records that the read of the W bundle has gone out and reaches commit as
-``lsu_commit_device_sent_w``. A device load that its own bundle already
-discards gets no read and returns zero at once. That is the load in ``LS1``
-when ``LS0`` of its bundle has an exception, and the load in either pipe of a
-firmware bundle whose other access has an exception. The pending record takes
-the exception from the E3 register (an E2 exception) or from a returned
-response. The events that E3 itself finds, but for the device pair below, are
-left out to keep the alias and store buffer checks off the record's path, and
-they occur only in native regions, which never read a device.
+bundle with a pending load on that pipe, in whatever stage it is. An atomic
+and LR/SC are performed only when they are the oldest pending load and their
+bundle is in W, after older stores have drained.
+
+A device load is read when it is the oldest pending load, older stores have
+drained and its bundle is the oldest one in flight, in E4 or a later stage.
+The read cannot wait for W, because a bundle holds in E4 or E5 while one of
+its own micro-ops reads a load result there (native code contract, section
+"Same-bundle rules"). For example, a firmware bundle with ``ld r52, 0(r50)``
+from the device in ``LS0`` and ``addi r54, r52, 1`` in ``ALU0`` holds in E4,
+and its read goes out from E4 as soon as the last older bundle has left W.
+E3 never sends, so the record already holds the exceptions of both accesses
+that the read decision looks at. Once a bundle leads the pipe, nothing
+discards it before W. Commit decides only on the bundle in W, a mispredict
+kills IS to E4 from a branch bundle in E5, and a runahead exit needs runahead
+active, which blocks device reads. A bit per stage in ``lod_lsu_pending``
+marks the bundle whose read has been sent and moves with it until it leaves
+W. Runahead does not start while a bit is set, and the W bit reaches commit
+as ``lsu_commit_device_sent_w``, so a device read is performed exactly once.
+``a_device_read_oldest_bundle`` and ``a_device_read_bundle_kept`` in the
+load/store checker check that a read goes out only for the leading bundle
+and that this bundle is never killed before W.
+
+A device load that its own bundle already discards gets no read and returns
+zero at once. That is the load in ``LS1`` when ``LS0`` of its bundle has an
+exception, and the load in either pipe of a firmware bundle whose other access
+has an exception. The pending record takes the exception from the E3 register
+(an E2 exception) or from a returned response. The events that E3 itself
+finds, but for the device pair below, are left out to keep the alias and store
+buffer checks off the record's path, and they occur only in native regions,
+which never read a device.
 
 A firmware bundle is discarded whole by an exception of either access, so an
 exception that ``LS1`` learns after the ``LS0`` device read has gone out would
 lose the device's value. The ``LS0`` device load of a native bundle therefore
-waits in W while the ``LS1`` record is in ``PEND_DRAIN``, ``PEND_LOOKUP`` or
-``PEND_REFILL``. Lookups normally serve the oldest pending load only, so
-during that wait ``LS1`` takes the lookup engine itself, and the two never
-wait on each other. For example, with ``ld`` from 0x1000_0100 in ``LS0`` and
-``ld`` from a missing line in ``LS1``, the refill goes out first. If it returns
-an error, ``LS1`` faults, ``LS0`` is answered without a read, and the firmware
-exception follows. If it succeeds, ``LS1`` looks the line up again, hits, and
-only then is the device read. An error response to a device read cannot be
-foreseen, so a second device load in the same bundle could still lose the
-first one's value. A native bundle with device loads in both pipes is
+waits while the ``LS1`` record of its stage is in ``PEND_DRAIN``,
+``PEND_LOOKUP`` or ``PEND_REFILL``. Lookups normally serve the oldest pending
+load only, so during that wait ``LS1`` takes the lookup engine itself, and the
+two never wait on each other. For example, with ``ld`` from 0x1000_0100 in
+``LS0`` and ``ld`` from a missing line in ``LS1``, the refill goes out first.
+If it returns an error, ``LS1`` faults, ``LS0`` is answered without a read, and
+the firmware exception follows. If it succeeds, ``LS1`` looks the line up
+again, hits, and only then is the device read. An error response to a device
+read cannot be foreseen, so a second device load in the same bundle could still
+lose the first one's value. A native bundle with device loads in both pipes is
 therefore illegal: E3 gives ``LS1`` cause 33, which also enters its pending
 record, and neither device is read. ``a_device_read_partner_settled`` and
 ``a_device_read_partner_no_fault`` in the load/store checker check both rules.
@@ -1277,8 +1294,8 @@ committed entry to drain                                             drains
 load overlaps a gated store it cannot        ``EVT_NO_FORWARD``      the load waits for the
 forward from (partial overlap, or a                                  overlapping stores to drain
 synonym store)
-load or store to device memory (below        ``EVT_DEVICE_NATIVE``   performed at W in order
-``MEMORY_BASE``)
+load or store to device memory (below        ``EVT_DEVICE_NATIVE``   performed in order as the
+``MEMORY_BASE``)                                                     oldest access
 load in ``LS1`` overlapping the store in     ``EVT_ILLEGAL_BUNDLE``  never paired by the guest
 ``LS0`` of its own bundle                                            decoder; firmware: raised
 checking store overlapping an entry of its   ``EVT_ALIAS_FAULT``     no alias attributes
@@ -2635,9 +2652,13 @@ When the second instruction of a guest pair faults, the first instruction's
 writes and stores still land and ``minstret`` advances by one before the trap.
 
 A guest bundle whose device read has been sent (``lsu_commit_device_sent_w``)
-is never discarded, because its replay would read the device again. A pending
-interrupt waits for the next bundle, and the bundle retires or traps on the
-load's own access fault. The other ways of leaving W keep the load as they are:
+is never discarded, because its replay would read the device again. The read
+may have gone out from E4 to E7, while the bundle led the pipe, and the flag
+is set from the bundle's first cycle in W. Nothing that commit does can
+discard the bundle before then, since commit decides only on the bundle in W.
+In W a pending interrupt waits for the next bundle, and the bundle retires or
+traps on the load's own access fault. The other ways of leaving W keep the
+load as they are:
 
 * An exception or code modification of the second instruction of a pair
   retires the first, which keeps a device load that comes first.
@@ -2646,13 +2667,16 @@ load's own access fault. The other ways of leaving W keep the load as they are:
   load/store unit sends no read behind an exception of that first load.
 * The other internal events belong to native regions, where a device access
   raises ``EVT_DEVICE_NATIVE`` in E2 and no read is sent.
-* Runahead does not start on such a bundle, so its exit never rolls one back.
+* Runahead does not start while such a bundle is in flight, so its exit never
+  rolls one back.
 * A micro-interrupt is taken only after its bundle has retired.
 
 * In firmware context an exception of any access discards the whole bundle,
   so the load/store unit holds the ``LS0`` device read back until the ``LS1``
   load can no longer fault, and a bundle with device loads in both pipes is
-  illegal before either read is sent (see "Load/store pipes").
+  illegal before either read is sent (see "Load/store pipes"). No other
+  micro-op of a firmware bundle raises an exception at W, because a firmware
+  operation is alone in its bundle and an illegal bundle carries no micro-op.
 
 Because the flag is a flop output, the interrupt path to the flush gains one
 AND gate.
@@ -2800,7 +2824,7 @@ one of them fails:
        of the last commit point is complete (design review row 21)
    * - the oldest pending load waits for a refill
      - load/store unit: ``oldest_miss_wait`` (kind ``PEND_REFILL``, and no
-       device read sent for a W bundle)
+       bundle in flight whose device read has been sent)
    * - that load belongs to the held bundle
      - ``oldest_stage`` equals ``held_stage``
 
