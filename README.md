@@ -242,13 +242,6 @@ other limits are below.
   another register, or a guest jump or return, into a translation that only
   the BTB predicts still costs three bubbles with an empty fetch queue.
   No test measures that case.
-- A firmware bundle with a device load hangs when one of its own micro-ops
-  reads a load result of that bundle (an ALU operand or store data), for the
-  device load or for an LS1 load that misses beside it. The bundle holds in E4
-  or E5 for the value, and the device read is sent only from W. The tests
-  `top.device_firmware_random_1` to `_3` stop at such a bundle and are listed
-  in `dv/known_failures.txt`. Firmware can avoid it by reading a device load's
-  result in a later bundle.
 - A native bundle whose LS1 load overlaps its LS0 store rolls back with the
   store's alias fault or store-buffer-full event, not as an illegal bundle,
   when that store also finds the store buffer full of gated stores. The
