@@ -1374,6 +1374,43 @@ NATIVE_XLATE_firmware_device_store_order := --native $(TOP_CASES)/firmware_devic
 NATIVE_ARGS_firmware_device_store_order := +device_latency=1
 NATIVE_MIN_COMMITS_firmware_device_store_order := 0
 
+# Firmware bundles whose own ALU, MD, FP or store micro-ops read the result
+# of their device load, or of the load beside it, with refills that succeed,
+# hit or fail beside the device load, a device read answered with SLVERR, and
+# the load with its reader in the routine's first bundle. The refill of a
+# missing load in the other pipe must return before the device is read, and
+# the SLVERR register is read once in each of the two rounds. A hang ends at
+# the bench's watchdog, and a run past the cycle limit fails.
+DEVICE_CONSUMER_TESTS := device_firmware_consumer device_firmware_consumer_slow_device \
+  device_firmware_consumer_slow_memory device_firmware_consumer_backpressure
+NATIVE_SELF_TESTS += $(DEVICE_CONSUMER_TESTS)
+$(foreach t,$(DEVICE_CONSUMER_TESTS),$(eval NATIVE_PROGRAM_$(t) := device_firmware_consumer))
+$(foreach t,$(DEVICE_CONSUMER_TESTS),$(eval NATIVE_XLATE_$(t) := --native $(TOP_CASES)/device_firmware_consumer.nat))
+$(foreach t,$(DEVICE_CONSUMER_TESTS),$(eval NATIVE_MIN_COMMITS_$(t) := 0))
+$(foreach t,$(DEVICE_CONSUMER_TESTS),$(eval $(NATIVE_PROG)/$(t).tc.hex: $(TOP_CASES)/device_firmware_consumer.nat))
+$(foreach t,$(DEVICE_CONSUMER_TESTS),$(eval NATIVE_EXPECT_$(t) = $$(DEVICE_CONSUMER_EXPECT)))
+consumer_symbol = $(call native_symbol,device_firmware_consumer,$(1))
+consumer_line = $$(shell grep -w $(1) $(NATIVE_PROG)/device_firmware_consumer.syms | cut -c7-16)
+consumer_first = "(?s)\A(?:(?!read id 13 address $(2) |response $(call consumer_line,$(1))).)*+response $(call consumer_line,$(1))"
+DEVICE_CONSUMER_SLVERR := read id 13 address 00400001f8
+DEVICE_CONSUMER_BENCH = +slverr_low=400001f8 +slverr_high=400001ff \
+  +decerr_low=$(call consumer_symbol,consumer_error_lines) +decerr_high=$(call consumer_symbol,consumer_error_last) \
+  +read_trace +line_trace +watch_low=$(call consumer_symbol,consumer_lines) \
+  +watch_high=$(call consumer_symbol,consumer_lines_last) +timeout=400000
+DEVICE_CONSUMER_EXPECT = --expect "^console: device_firmware_consumer: [0-9]+ cases in each of 2 rounds, 0 failed, 0 guest traps" \
+  --expect $(call consumer_first,consumer_order_ls1,0040000150) \
+  --expect $(call consumer_first,consumer_order_ls0,0040000158) \
+  --expect "(?s)\A(?:(?:(?!$(DEVICE_CONSUMER_SLVERR) ).)*+$(DEVICE_CONSUMER_SLVERR) ){2}(?:(?!$(DEVICE_CONSUMER_SLVERR) ).)*+\Z"
+NATIVE_ARGS_device_firmware_consumer = $(DEVICE_CONSUMER_BENCH) +l2_latency=30 +dram_latency=60 \
+  +device_latency=1 +device_latency_high=12
+NATIVE_ARGS_device_firmware_consumer_slow_device = $(DEVICE_CONSUMER_BENCH) +l2_latency=30 +dram_latency=60 \
+  +device_latency=20 +device_latency_high=90
+NATIVE_ARGS_device_firmware_consumer_slow_memory = $(DEVICE_CONSUMER_BENCH) +l2_latency=150 +dram_latency=300 \
+  +device_latency=1 +device_latency_high=30
+NATIVE_ARGS_device_firmware_consumer_backpressure = $(DEVICE_CONSUMER_BENCH) +l2_latency=45 +dram_latency=60 \
+  +device_latency=1 +device_latency_high=90 +ready_percent=50 +valid_percent=60
+NATIVE_SEED_device_firmware_consumer_backpressure := 2
+
 native_program = $(or $(NATIVE_PROGRAM_$(1)),$(1))
 native_check = $(or $(NATIVE_CHECK_$(1)),$(if $(filter $(1),$(NATIVE_SELF_TESTS)),nself,nspike))
 native_sim_args = $(TOP_SIM_FILES) \
