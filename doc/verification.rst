@@ -611,7 +611,7 @@ at ``0x8000_0000``.
      - a device store in ``LS0`` and a device load in ``LS1`` of one firmware bundle: the load reads the SEIP line before the store that raises it is written, and the guest reads the raised line afterwards
    * - ``device_firmware_consumer``, ``_slow_device``, ``_slow_memory``, ``_backpressure``
      - self
-     - firmware bundles whose own micro-ops read the result of their device load or of the load beside it. The device load in ``LS0`` is read by ``ALU0``, is ``LS1`` store data, or sits beside a missing ``LS1`` load that ``ALU0`` reads, and in ``LS1`` behind a missing ``LS0`` load it is read by ``ALU0``. Further cases make the ``LS1`` device load ``LS0`` store data and the ``ALU0`` result of the device load ``LS1`` store data, read the device load from MD and from an FP conversion, read an FP device load with an FP move, put a refill that ends in DECERR in either pipe beside a device load that ``ALU0`` reads, answer the device read with SLVERR, and place the load and its reader in the routine's first bundle. The same bundle with a main memory line in place of the device is the control. The cases run twice, with cold lines and then with the lines cached. Each case checks the device's read count and read log, the record that the firmware stores in the translation cache range (``r54`` is the loaded value plus one), and ``fwexccause``, ``fwexcpc`` and ``fwexctval`` for the three cases that end in a load access fault. A refill error leaves the device unread. At the bus the missing line's refill must return before the device read, and the SLVERR register is read exactly once a round. Memory takes 30 and 60 cycles against device latencies of 1 to 12 and of 20 to 90, 150 and 300 against 1 to 30, and 45 and 60 with 50 and 60 percent ready and valid against 1 to 90. A run past 400,000 cycles fails. On the RTL before the load/store unit's change (``234aaa8``) all four runs hang at the first case until the bench's 20,000-cycle watchdog ends them, and every case but the control hangs when run alone with the first run's latencies
+     - firmware bundles whose own micro-ops read the result of their device load or of the load beside it. The device load in ``LS0`` is read by ``ALU0``, is ``LS1`` store data, or sits beside a missing ``LS1`` load that ``ALU0`` reads, and in ``LS1`` behind a missing ``LS0`` load it is read by ``ALU0``. Further cases make the ``LS1`` device load ``LS0`` store data and the ``ALU0`` result of the device load ``LS1`` store data, read the device load from MD and from an FP conversion, read an FP device load with an FP move, put a refill that ends in DECERR in either pipe beside a device load that ``ALU0`` reads, answer the device read with SLVERR, and place the load and its reader in the routine's first bundle. The same bundle with a main memory line in place of the device is the control. The cases run twice, with cold lines and then with the lines cached. Each case checks the device's read count and read log, the record that the firmware stores in the translation cache range (``r54`` is the loaded value plus one), and ``fwexccause``, ``fwexcpc`` and ``fwexctval`` for the three cases that end in a load access fault. A refill error leaves the device unread. At the bus the missing line's refill must return before the device read, and the SLVERR register is read exactly once a round. Memory takes 30 and 60 cycles against device latencies of 1 to 12 and of 20 to 90, 150 and 300 against 1 to 30, and 45 and 60 with 50 and 60 percent ready and valid against 1 to 90. A run past 400,000 cycles fails. On the RTL before the load/store unit's change (``234aaa8``) all four runs hang at the first case until the bench's 20,000-cycle watchdog ends them, and every case but the control hangs when run alone with the first run's latencies. With the change (``02228c1``) all four pass
    * - ``store_refill_error``
      - self
      - committed stores whose write-allocate refill ends in SLVERR are dropped, ``dbtstatus.BUSERR`` is set and interrupt 16 is taken, with no hang (review row B5)
