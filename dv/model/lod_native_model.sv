@@ -425,7 +425,8 @@ package lod_native_model_pkg;
         end
         default: return 1'b0;
       endcase
-      if (single) result[63:32] = '1;
+      // FMV.X.W goes to an integer register, sign-extended rather than NaN-boxed
+      if (single && fp_op_e'(uop.op) != FP_MV_XF) result[63:32] = '1;
       return 1'b1;
     endfunction
 
