@@ -868,6 +868,36 @@ $(NATIVE_PROG)/device_firmware_random_%.elf: $(NATIVE_PROG)/device_firmware_rand
   $(TOP_CASES)/native.h $(TOP_CASES)/native_link.ld
 	$(RISCV_CC) $(NATIVE_CFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/lib.c $< -o $@ $(NATIVE_LDFLAGS)
 
+# Seeds 4 to 6 of the streams with --consumers: in most bundles ALU, MD and
+# FP operations and the store data of either slot read the bundle's own device
+# load or the load beside it, with FP loads and stores, and device reads that
+# answer with an error. Each seed has its own memory and device timing and
+# backpressure. The generator's device error range at 0x4000_0700 answers
+# DECERR or SLVERR, and its memory error lines the other code.
+DEVICE_FIRMWARE_CONSUMER_SEEDS := 4 5 6
+DEVICE_FIRMWARE_CONSUMER_TESTS := $(addprefix device_firmware_random_consumer_,$(DEVICE_FIRMWARE_CONSUMER_SEEDS))
+NATIVE_SELF_TESTS += $(DEVICE_FIRMWARE_CONSUMER_TESTS)
+DEVICE_FIRMWARE_CONSUMER_4 := +slverr_low=80a00400 +slverr_high=80a007ff +decerr_low=40000700 +decerr_high=400007ff \
+  +l2_latency=30 +dram_latency=60 +device_latency=1 +device_latency_high=8 +ready_percent=100 +valid_percent=100
+DEVICE_FIRMWARE_CONSUMER_5 := +slverr_low=40000700 +slverr_high=400007ff +decerr_low=80a00400 +decerr_high=80a007ff \
+  +l2_latency=80 +dram_latency=250 +device_latency=1 +device_latency_high=120 +ready_percent=40 +valid_percent=50
+DEVICE_FIRMWARE_CONSUMER_6 := +slverr_low=80a00400 +slverr_high=80a007ff +decerr_low=40000700 +decerr_high=400007ff \
+  +l2_latency=10 +dram_latency=400 +device_latency=40 +device_latency_high=200 +ready_percent=70 +valid_percent=25
+$(foreach s,$(DEVICE_FIRMWARE_CONSUMER_SEEDS),\
+  $(eval NATIVE_ARGS_device_firmware_random_consumer_$(s) := +read_trace $(DEVICE_FIRMWARE_CONSUMER_$(s)))\
+  $(eval NATIVE_SEED_device_firmware_random_consumer_$(s) := $(s)))
+$(foreach t,$(DEVICE_FIRMWARE_CONSUMER_TESTS),$(eval NATIVE_XLATE_$(t) := --native $(NATIVE_PROG)/$(t).nat))
+$(foreach t,$(DEVICE_FIRMWARE_CONSUMER_TESTS),$(eval NATIVE_EXPECT_$(t) := @$(NATIVE_PROG)/$(t).expect))
+$(foreach t,$(DEVICE_FIRMWARE_CONSUMER_TESTS),$(eval NATIVE_MIN_COMMITS_$(t) := 0))
+$(foreach t,$(DEVICE_FIRMWARE_CONSUMER_TESTS),$(eval \
+  $(NATIVE_PROG)/$(t).nat $(NATIVE_PROG)/$(t).expect $(NATIVE_PROG)/$(t).reads: $(NATIVE_PROG)/$(t).c ;))
+$(foreach t,$(DEVICE_FIRMWARE_CONSUMER_TESTS),$(eval $(NATIVE_PROG)/$(t).tc.hex: $(NATIVE_PROG)/$(t).nat))
+$(foreach t,$(DEVICE_FIRMWARE_CONSUMER_TESTS),$(eval \
+  $(TOP_RUN)/$(t).result: $(NATIVE_PROG)/$(t).expect $(NATIVE_PROG)/$(t).reads))
+
+$(NATIVE_PROG)/device_firmware_random_consumer_%.c: $(TOP_CASES)/device_firmware_random.py | $(NATIVE_PROG)
+	$(PYTHON) $< $@ --seed $* --consumers $(call device_firmware_files,device_firmware_random_consumer_$*)
+
 # Alias check cost: loop bodies timed by the difference of a short and a long
 # call, with every conditional branch in the timed rounds predicted
 NATIVE_SELF_TESTS += alias_throughput
