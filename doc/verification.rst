@@ -836,6 +836,9 @@ Tests
    * - ``device_firmware_random_later_1`` to ``_3``
      - self
      - the same, except that in a bundle with a device load no micro-op reads a load result of that bundle
+   * - ``device_firmware_random_consumer_4`` to ``_6``
+     - self
+     - the streams of ``--consumers``, seeds 4 to 6. Four bundles in five hold a device load in ``LS0`` or ``LS1`` beside a load that misses, hits, meets a bus error or is misaligned, or beside a store, and in most of them ALU, MD and FP operands and the store data of either pipe read that device load or the load beside it. About a third of the loads go to FP registers, and some device reads answer with SLVERR or DECERR. Memory is 30/60, 80/250 and 10/400 cycles, the device takes 1 to 8, 1 to 120 and 40 to 200 cycles, and ready and valid are 100, 40/50 and 70/25 percent. On the RTL in which such a bundle held in E4 or E5 while its device read waited for W, each run stopped at its first such bundle and was ended by the cycle watchdog
    * - ``native_loop_a0`` to ``_a7``
      - figure
      - micro-ops per cycle on a loop of seven-slot bundles
@@ -926,6 +929,26 @@ moved. The generator also writes the device reads in bus order, and
 ``native_compare.py --device-reads`` checks the bench's read trace
 (``+read_trace``) against that list, ID 13 included. A last case reads every
 device register once, so that the last device stores are seen too.
+
+With ``--consumers`` most bundles also hold an MD operation and FP
+operations, and ALU, MD and FP operands and the store data of either pipe
+read the loads of their own bundle. That includes a store in ``LS0`` whose
+data is the ``LS1`` load, because the loads of a bundle are performed before
+its stores. FP loads and stores (FLW, FLD, FSW, FSD) and the FP operations
+FMV.X.W, FMV.X.D, FCVT.D.L, FCVT.D.LU and double add, subtract, multiply and
+divide come in too, predicted in round to nearest even (``frm`` is 0), and the
+case stores f40 to f47 in the last 64 bytes of its record. Some device loads
+go to ``0x4000_0700`` to ``0x4000_07FF``, which the bench answers with SLVERR
+or DECERR as ``dv/tests.mk`` sets per seed, or just below the bench's device
+window, where the bench answers DECERR as for any unmapped address. Such a
+read is sent as any other device read and raises a load access fault (cause
+5) at the load's address. It is not sent when another access of the bundle
+faults first or the bundle is illegal. For example, a device load in ``LS0``
+whose read answers DECERR beside an ``LS1`` load that misses takes cause 5 at
+the device address after the refill, and the trace holds the read, while
+beside an ``LS1`` load whose refill returns SLVERR it takes cause 5 at the
+``LS1`` address and the device is not read. The bench's ``device reads`` line
+counts the reads of its own window only, and the list holds them all.
 
 The micro-ops figure counts the valid slots of the native bundles at W from
 the second visit of the loop head (``+native_window``, written by the
