@@ -832,13 +832,13 @@ Tests
      - random blocks with their accesses inside 32 bytes, translated with each store and load pair hoisted into a protected load and a checking store, so that stores, loads and empty slots meet the checking store in LS1
    * - ``device_firmware_random_1`` to ``_3``
      - self
-     - 48 random firmware streams of two to six bundles each, seeds 1 to 3. LS0 and LS1 each hold a device load (the counter or one of four scratch registers), a load that hits, misses or meets SLVERR or DECERR, a misaligned load, a cacheable or device store, or nothing, beside random ALU operations. Memory is 20/80, 60/200 and 150/400 cycles with 100, 50/60 and 30/40 percent ready and valid. Every case's registers, stores and firmware exceptions must match the generator's model, and the device reads at the bus must match its list in order (below)
+     - 48 random firmware streams of two to six bundles each, seeds 1 to 3. LS0 and LS1 each hold a device load (the counter or one of four scratch registers), a load that hits, misses or meets SLVERR or DECERR, a misaligned load, a cacheable or device store, or nothing, beside random ALU operations. Memory is 20/80, 60/200 and 150/400 cycles with 100, 50/60 and 30/40 percent ready and valid. Every case's registers, stores and firmware exceptions must match the generator's model, and the device reads at the bus must match its list in order (below). On the RTL in which a bundle held in E4 or E5 for its own device load while the read waited for W, all three stopped at their first bundle that read its own device load
    * - ``device_firmware_random_later_1`` to ``_3``
      - self
      - the same, except that in a bundle with a device load no micro-op reads a load result of that bundle
    * - ``device_firmware_random_consumer_4`` to ``_6``
      - self
-     - the streams of ``--consumers``, seeds 4 to 6. Four bundles in five hold a device load in ``LS0`` or ``LS1`` beside a load that misses, hits, meets a bus error or is misaligned, or beside a store, and in most of them ALU, MD and FP operands and the store data of either pipe read that device load or the load beside it. About a third of the loads go to FP registers, and some device reads answer with SLVERR or DECERR. Memory is 30/60, 80/250 and 10/400 cycles, the device takes 1 to 8, 1 to 120 and 40 to 200 cycles, and ready and valid are 100, 40/50 and 70/25 percent. On the RTL in which such a bundle held in E4 or E5 while its device read waited for W, each run stopped at its first such bundle and was ended by the cycle watchdog
+     - the streams of ``--consumers``, seeds 4 to 6. Four bundles in five hold a device load in ``LS0`` or ``LS1`` beside a load that misses, hits, meets a bus error or is misaligned, or beside a store, and in most of them ALU, MD and FP operands and the store data of either pipe read that device load or the load beside it. About 30 percent of the loads go to FP registers, and some device reads answer with SLVERR or DECERR. Memory is 30/60, 80/250 and 10/400 cycles, the device takes 1 to 8, 1 to 120 and 40 to 200 cycles, and ready and valid are 100, 40/50 and 70/25 percent. On that RTL each run stopped at its first such bundle, where the cycle watchdog ended it
    * - ``native_loop_a0`` to ``_a7``
      - figure
      - micro-ops per cycle on a loop of seven-slot bundles
