@@ -835,10 +835,13 @@ Tests
      - random blocks with their accesses inside 32 bytes, translated with each store and load pair hoisted into a protected load and a checking store, so that stores, loads and empty slots meet the checking store in LS1
    * - ``device_firmware_random_1`` to ``_3``
      - self
-     - 48 random firmware streams of two to six bundles each, seeds 1 to 3. LS0 and LS1 each hold a device load (the counter or one of four scratch registers), a load that hits, misses or meets SLVERR or DECERR, a misaligned load, a cacheable or device store, or nothing, beside random ALU operations. Memory is 20/80, 60/200 and 150/400 cycles with 100, 50/60 and 30/40 percent ready and valid. Every case's registers, stores and firmware exceptions must match the generator's model, and the device reads at the bus must match its list in order (below)
+     - 48 random firmware streams of two to six bundles each, seeds 1 to 3. LS0 and LS1 each hold a device load (the counter or one of four scratch registers), a load that hits, misses or meets SLVERR or DECERR, a misaligned load, a cacheable or device store, or nothing, beside random ALU operations. Memory is 20/80, 60/200 and 150/400 cycles with 100, 50/60 and 30/40 percent ready and valid. Every case's registers, stores and firmware exceptions must match the generator's model, and the device reads at the bus must match its list in order (below). On the RTL in which a bundle held in E4 or E5 for its own device load while the read waited for W, all three stopped at their first bundle that read its own device load
    * - ``device_firmware_random_later_1`` to ``_3``
      - self
      - the same, except that in a bundle with a device load no micro-op reads a load result of that bundle
+   * - ``device_firmware_random_consumer_4`` to ``_6``
+     - self
+     - the streams of ``--consumers``, seeds 4 to 6. Four bundles in five hold a device load in ``LS0`` or ``LS1`` beside a load that misses, hits, meets a bus error or is misaligned, or beside a store, and in most of them ALU, MD and FP operands and the store data of either pipe read that device load or the load beside it. About 30 percent of the loads go to FP registers, and some device reads answer with SLVERR or DECERR. Memory is 30/60, 80/250 and 10/400 cycles, the device takes 1 to 8, 1 to 120 and 40 to 200 cycles, and ready and valid are 100, 40/50 and 70/25 percent. On that RTL each run stopped at its first such bundle, where the cycle watchdog ended it
    * - ``native_loop_a0`` to ``_a7``
      - figure
      - micro-ops per cycle on a loop of seven-slot bundles
@@ -929,6 +932,26 @@ moved. The generator also writes the device reads in bus order, and
 ``native_compare.py --device-reads`` checks the bench's read trace
 (``+read_trace``) against that list, ID 13 included. A last case reads every
 device register once, so that the last device stores are seen too.
+
+With ``--consumers`` most bundles also hold an MD operation and FP
+operations, and ALU, MD and FP operands and the store data of either pipe
+read the loads of their own bundle. That includes a store in ``LS0`` whose
+data is the ``LS1`` load, because the loads of a bundle are performed before
+its stores. FP loads and stores (FLW, FLD, FSW, FSD) and the FP operations
+FMV.X.W, FMV.X.D, FCVT.D.L, FCVT.D.LU and double add, subtract, multiply and
+divide come in too, predicted in round to nearest even (``frm`` is 0), and the
+case stores f40 to f47 in the last 64 bytes of its record. Some device loads
+go to ``0x4000_0700`` to ``0x4000_07FF``, which the bench answers with SLVERR
+or DECERR as ``dv/tests.mk`` sets per seed, or just below the bench's device
+window, where the bench answers DECERR as for any unmapped address. Such a
+read is sent as any other device read and raises a load access fault (cause
+5) at the load's address. It is not sent when another access of the bundle
+faults first or the bundle is illegal. For example, a device load in ``LS0``
+whose read answers DECERR beside an ``LS1`` load that misses takes cause 5 at
+the device address after the refill, and the trace holds the read, while
+beside an ``LS1`` load whose refill returns SLVERR it takes cause 5 at the
+``LS1`` address and the device is not read. The bench's ``device reads`` line
+counts the reads of its own window only, and the list holds them all.
 
 The micro-ops figure counts the valid slots of the native bundles at W from
 the second visit of the loop head (``+native_window``, written by the
