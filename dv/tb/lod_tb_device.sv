@@ -10,6 +10,7 @@ module lod_tb_device
   input  logic [63:0] time_value,
   input  logic        runahead_enter,
   input  logic        runahead_active,
+  input  int unsigned data_refills_open,
 
   input  logic        dev_read_valid,
   input  logic [11:0] dev_read_offset,
@@ -35,6 +36,7 @@ module lod_tb_device
   logic [63:0] scratch [32];
   logic [63:0] read_count;
   logic [59:0] read_log;
+  logic [63:0] access_log;
   int unsigned random_period = 400;
   string       console_line = "";
 
@@ -94,6 +96,8 @@ module lod_tb_device
       DEV_ENTRY_DELAY: dev_read_data = entry_delay;
       DEV_READ_COUNT: dev_read_data = read_count;
       DEV_READ_LOG: dev_read_data = {4'd0, read_log};
+      DEV_ACCESS_LOG: dev_read_data = access_log;
+      DEV_OPEN_REFILLS: dev_read_data = 64'(data_refills_open);
       default: begin
         if (dev_read_offset >= DEV_SCRATCH) begin
           dev_read_data = scratch[dev_read_offset[7:3]];
@@ -132,6 +136,7 @@ module lod_tb_device
       entry_delay <= '0;
       read_count <= '0;
       read_log <= '0;
+      access_log <= '0;
       for (int i = 0; i < 32; i++) begin
         scratch[i] <= '0;
       end
@@ -148,6 +153,20 @@ module lod_tb_device
           && (dev_read_offset & 12'hff8) != DEV_READ_LOG) begin
         read_count <= read_count + 1;
         read_log <= {read_log[47:0], dev_read_offset};
+      end
+
+      // Reads and writes in one log. The write strobe comes a cycle after its
+      // W beat, so a write goes in ahead of a read of the same cycle.
+      begin
+        automatic logic [63:0] log = access_log;
+        if (dev_write_valid) begin
+          log = {log[47:0], 4'h8, dev_write_offset};
+        end
+        if (dev_read_valid && (dev_read_offset & 12'hff8) != DEV_READ_COUNT
+            && (dev_read_offset & 12'hff8) != DEV_READ_LOG) begin
+          log = {log[47:0], 4'h0, dev_read_offset};
+        end
+        access_log <= log;
       end
 
       // Armed delay raises its lines once

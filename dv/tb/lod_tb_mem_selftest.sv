@@ -121,6 +121,7 @@ module lod_tb_mem_selftest;
     .time_value       (64'd0),
     .runahead_enter   (1'b0),
     .runahead_active  (1'b0),
+    .data_refills_open (data_reads_outstanding),
     .dev_read_valid   (dev_read_valid),
     .dev_read_offset  (dev_read_offset),
     .dev_read_data    (dev_read_data),

@@ -25,6 +25,8 @@ package lod_tb_pkg;
   localparam logic [11:0] DEV_ENTRY_DELAY = 12'h080;
   localparam logic [11:0] DEV_READ_COUNT = 12'h088;
   localparam logic [11:0] DEV_READ_LOG = 12'h090;
+  localparam logic [11:0] DEV_ACCESS_LOG = 12'h0c0;
+  localparam logic [11:0] DEV_OPEN_REFILLS = 12'h0c8;
   localparam logic [11:0] DEV_SCRATCH = 12'h100;
 
   // Interrupt line bits in the delay and random masks

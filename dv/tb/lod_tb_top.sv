@@ -342,6 +342,7 @@ module lod_tb_top;
     .time_value       (time_value),
     .runahead_enter   (rst_n && core_runahead_ctrl.enter),
     .runahead_active  (rst_n && core_runahead_ctrl.active),
+    .data_refills_open (data_reads_outstanding),
     .dev_read_valid   (dev_read_valid),
     .dev_read_offset  (dev_read_offset),
     .dev_read_data    (dev_read_data),

@@ -22,6 +22,8 @@
 #define DEV_ENTRY_DELAY    (DEVICE_BASE + 0x80)
 #define DEV_READ_COUNT     (DEVICE_BASE + 0x88)
 #define DEV_READ_LOG       (DEVICE_BASE + 0x90)
+#define DEV_ACCESS_LOG     (DEVICE_BASE + 0xc0)
+#define DEV_OPEN_REFILLS   (DEVICE_BASE + 0xc8)
 #define DEV_SCRATCH        (DEVICE_BASE + 0x100)
 
 #define IRQ_LINE_MSI       1
