@@ -213,6 +213,12 @@ wide and reset with the model.
    * - ``0x090``
      - read log
      - offsets of the last five reads that the read count counts, 12 bits each, the newest in bits 11:0
+   * - ``0x0c0``
+     - access log
+     - the last four device reads and writes in bus order, 16 bits each, the newest in bits 15:0. An entry holds the offset in bits 11:0 and has bit 15 set for a write. Reads of the read count and read log are left out, and a write is logged ahead of a read taken in the same cycle
+   * - ``0x0c8``
+     - open refills
+     - data refills (IDs 2 to 9) accepted on AR whose last R beat has not yet been taken, as the read is accepted
    * - ``0x100``
      - scratch
      - 32 read/write words

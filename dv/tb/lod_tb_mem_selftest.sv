@@ -66,6 +66,7 @@ module lod_tb_mem_selftest;
   int          b_seen = 0;
   int          b_errors_seen = 0;
   int          last_r_id = -1;
+  logic [63:0] device_data = '0;
   int          r_beat [16];
   logic [1:0]  b_expected [16][$];
 
@@ -234,6 +235,9 @@ module lod_tb_mem_selftest;
             $error("selftest: RLAST wrong on ID %0d", axi_rid);
             errors++;
           end
+          if (axi_rid == 4'd13) begin
+            device_data = axi_rdata[63:0];
+          end
           beats_seen++;
           r_beat[axi_rid]++;
           if (axi_rlast) begin
@@ -367,6 +371,20 @@ module lod_tb_mem_selftest;
     end
     if (u_device.read_count != 64'd2 || u_device.read_log[23:0] != {DEV_COUNTER, DEV_COUNTER}) begin
       $error("selftest: read count %0d, log %h after two reads", u_device.read_count, u_device.read_log);
+      errors++;
+    end
+
+    // Open data refills and the access log. Two refills of lines not read
+    // before are still out at the read, and the log holds a write, then the read.
+    single[0] = {64'd0, 64'd7};
+    send_write(4'd1, TB_DEVICE_BASE + 40'(DEV_SCRATCH), 8'd0, 3'd3, single, 16'h00ff, 2'b00);
+    wait_idle();
+    send_ar(4'd2, TB_MEMORY_BASE + 40'h8000, 8'd3, 3'd4, 2'b00);
+    send_ar(4'd3, TB_MEMORY_BASE + 40'h8040, 8'd3, 3'd4, 2'b00);
+    send_ar(4'd13, TB_DEVICE_BASE + 40'(DEV_OPEN_REFILLS), 8'd0, 3'd3, 2'b00);
+    wait_idle();
+    if (device_data != 64'd2 || u_device.access_log[31:0] != {4'h8, DEV_SCRATCH, 4'h0, DEV_OPEN_REFILLS}) begin
+      $error("selftest: %0d open refills read, access log %h", device_data, u_device.access_log);
       errors++;
     end
 
