@@ -606,6 +606,9 @@ at ``0x8000_0000``.
    * - ``device_pair_fault``
      - self
      - a device counter read paired with an illegal instruction, a misaligned or out-of-range load or store, a bus error on a device read, ECALL or EBREAK, on either side of the pair; the trap taken at the faulting instruction and the read performed once, or not before the older instruction's handler returns
+   * - ``device_firmware_consumer_order``, ``_slow_device``, ``_backpressure``, ``_runahead``
+     - self
+     - firmware bundles in which an ALU, store data, multiply or FP micro-op reads the bundle's own device load, each checked against the device row of "Memory ordering" in the interface specification (below). They hung on the RTL from before the device read could leave E4, at the first such bundle, and the translation case alone passed there
    * - ``device_firmware_pair``
      - self
      - device loads in firmware bundles. Native-class device loads in both LS0 and LS1 of one bundle (two registers either way round, and the counter twice), and guest-class ones, make the bundle illegal with ``fwexctval`` at the LS1 load and read nothing, while the same loads in two bundles and as a guest pair are read once each and in order. A device load beside an LS1 load that waits for the drain of an older half-doubleword store is read once when the line comes back and never when its refill fails. MEI rises 0 to 354 cycles after its arming store and MTI 24 to 378 cycles after its compare write, six cycles apart, across the 200-cycle refill of the LS1 load, with and without SLVERR: the bundle ends as it does alone, the counter is read once or not at all, and the interrupt is taken after the micro-interrupt return, at ``fwresumepc`` when it was pending there. A device load beside an LS1 store to memory, to another device register or to its own register is read once and the store lands
@@ -647,6 +650,66 @@ at ``0x8000_0000``.
 registers but the stack, globals and data base, loads and stores of every width
 into a 2 KB data area, short forward branches, compressed forms and FP moves
 and arithmetic. Every register is loaded with a random value first.
+
+``device_firmware_consumer_order`` enters one firmware routine per case
+through ``dbtswuint`` and then checks the routine's record, the device's read
+count, counter and access log, and the memory the routine stored to. The
+cases follow the rules of the device row in turn.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Rule
+     - Cases
+     - Checked
+   * - older stores drain first
+     - The two bundles before the consumer bundle store to two lines that
+       miss, then to one of them again and to a device register. The
+       consumer bundle stores to another device register itself. ALU, store
+       data, multiply and FP consumers, each with the device load reading the
+       open refills, the access log and the counter, and once without the
+       older stores
+     - no refill open and the older device store newest in the log at the
+       read. Afterwards the log holds the older store, the read and the
+       bundle's own store in that order, and every stored word is in place
+   * - no read while another access can fault
+     - a misaligned load, a load above the 40-bit address space or one in an
+       SLVERR line beside the device load: in LS1 with the ALU reading LS0 or
+       both loads, and in LS0 with the device load in LS1
+     - the firmware exception with that load's cause and address, ``fwexcpc``
+       at the bundle, no register written and no device read
+   * - the other load is served first
+     - the same routines with the other load missing or hitting, the device
+       load reading the counter or the open refills
+     - both loads and the consumers' results, one read, no refill open at it
+   * - one read under interrupts
+     - the pairs with a missing LS1 or LS0 load, and the device load alone.
+       MEI and MTI rise at 48 offsets over one and a half times the routine's
+       run without an interrupt
+     - the bundle ends as it does alone, the counter is read once, and one
+       interrupt is taken after the return (at ``fwresumepc`` when it was
+       pending there), none in firmware context. Each refill sweep must put
+       four arrivals in the wait and some before and after it
+   * - runahead
+     - runahead on with the miss timer at 2, 12, 40 and 120 cycles: the
+       pairs with a missing LS1 or LS0 load, and a younger bundle whose own
+       load misses while the consumer's read is out
+     - the values and one read. A guest miss must start an episode first,
+       and the program prints the episodes of the firmware rounds, none in
+       the runs so far
+   * - a translation rolls back
+     - guest functions whose translation holds a device load and an ALU
+       consumer in one region bundle, with a guest-class and a native-class
+       load, six calls each
+     - a rollback with cause 36 at each function in the commit log, and one
+       read and the right result per call
+
+The four runs differ in timing. The base run has 200 and 300-cycle memory
+and a device that answers in 1 to 12 cycles, ``_slow_device`` 60 and 150
+against 40 to 150, ``_backpressure`` 100 and 200 with 40 and 50 percent
+ready and valid against 1 to 30, and ``_runahead`` the 150-cycle memory of the
+runahead figures against 60 to 120.
 
 Interrupt checking scheme
 ^^^^^^^^^^^^^^^^^^^^^^^^^

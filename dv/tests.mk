@@ -910,6 +910,40 @@ NATIVE_ARGS_device_codemod := +device_latency=1 +device_latency_high=12
 NATIVE_MIN_COMMITS_device_codemod := 0
 $(NATIVE_PROG)/device_codemod.tc.hex: $(TOP_CASES)/firmware_log.nat
 $(NATIVE_PROG)/device_codemod.elf: $(TOP_CASES)/profile.h
+# Firmware bundles that read their own device load's result, against the
+# device row of the memory ordering table: stores of older bundles (two lines
+# that miss, and a device store) written before the read and the bundle's own
+# device store after it, for ALU, store data, multiply and FP consumers; no
+# read beside an LS1 load that is misaligned, outside memory or fails its
+# refill; the read after the other load's refill, in either pipe; MEI and MTI
+# swept over the wait; and runahead with the miss timer swept. A translation
+# with the same bundle must roll back, and the guest code reads the device
+# once. The runs differ in memory, device latency and readiness, the last with
+# the 150-cycle memory of the runahead figures.
+DEVICE_CONSUMER_TESTS := device_firmware_consumer_order device_firmware_consumer_order_slow_device \
+  device_firmware_consumer_order_backpressure device_firmware_consumer_order_runahead
+DEVICE_CONSUMER_COMMON = +slverr_low=$(call native_symbol,device_firmware_consumer_order,order_error_lines) \
+  +slverr_high=$(call native_symbol,device_firmware_consumer_order,order_error_last) +time_divider=1
+NATIVE_SELF_TESTS += $(DEVICE_CONSUMER_TESTS)
+$(foreach t,$(DEVICE_CONSUMER_TESTS),$(eval NATIVE_PROGRAM_$(t) := device_firmware_consumer_order))
+$(foreach t,$(DEVICE_CONSUMER_TESTS),$(eval \
+  NATIVE_XLATE_$(t) := --native $(TOP_CASES)/device_firmware_consumer_order.nat))
+$(foreach t,$(DEVICE_CONSUMER_TESTS),$(eval NATIVE_MIN_COMMITS_$(t) := 0))
+$(foreach t,$(DEVICE_CONSUMER_TESTS),$(eval NATIVE_EXPECT_$(t) := \
+  --expect "^console: device_firmware_consumer_order: 0 failed" \
+  --expect-rollback order_xlate_guest:36 --expect-rollback order_xlate_native:36))
+$(foreach t,$(DEVICE_CONSUMER_TESTS),$(eval \
+  $(NATIVE_PROG)/$(t).tc.hex: $(TOP_CASES)/device_firmware_consumer_order.nat))
+NATIVE_ARGS_device_firmware_consumer_order = $(DEVICE_CONSUMER_COMMON) +l2_latency=200 +dram_latency=300 \
+  +ready_percent=100 +valid_percent=100 +device_latency=1 +device_latency_high=12
+NATIVE_ARGS_device_firmware_consumer_order_slow_device = $(DEVICE_CONSUMER_COMMON) +l2_latency=60 \
+  +dram_latency=150 +ready_percent=100 +valid_percent=100 +device_latency=40 +device_latency_high=150
+NATIVE_ARGS_device_firmware_consumer_order_backpressure = $(DEVICE_CONSUMER_COMMON) +l2_latency=100 \
+  +dram_latency=200 +ready_percent=40 +valid_percent=50 +device_latency=1 +device_latency_high=30
+NATIVE_SEED_device_firmware_consumer_order_backpressure := 2
+NATIVE_ARGS_device_firmware_consumer_order_runahead = $(DEVICE_CONSUMER_COMMON) +l2_latency=150 \
+  +dram_latency=150 +ready_percent=100 +valid_percent=100 +device_latency=60 +device_latency_high=120
+
 # Device loads in firmware bundles: device loads in both LS0 and LS1 make the
 # bundle illegal and read nothing, while in two bundles or a guest pair both
 # are read in order; the LS0 device load waits for an LS1 load that waits for
