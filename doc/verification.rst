@@ -608,7 +608,7 @@ at ``0x8000_0000``.
      - a device counter read paired with an illegal instruction, a misaligned or out-of-range load or store, a bus error on a device read, ECALL or EBREAK, on either side of the pair; the trap taken at the faulting instruction and the read performed once, or not before the older instruction's handler returns
    * - ``device_firmware_consumer_order``, ``_slow_device``, ``_backpressure``, ``_runahead``
      - self
-     - firmware bundles in which an ALU, store data, multiply or FP micro-op reads the bundle's own device load, each checked against the device row of "Memory ordering" in the interface specification (below). They hung on the RTL from before the device read could leave E4, at the first such bundle, and the translation case alone passed there
+     - firmware bundles in which an ALU, store data, multiply or FP micro-op reads the bundle's own device load, each checked against the device row of "Memory ordering" in the interface specification (below). On the RTL from before the device read could leave E4 the runs hung at the first of these bundles. Run group by group there, the translation case passed and every other group hung at its first firmware case. Of the faulting loads, run one by one, only the misaligned and the out-of-range LS0 load beside an LS1 device load passed
    * - ``device_firmware_pair``
      - self
      - device loads in firmware bundles. Native-class device loads in both LS0 and LS1 of one bundle (two registers either way round, and the counter twice), and guest-class ones, make the bundle illegal with ``fwexctval`` at the LS1 load and read nothing, while the same loads in two bundles and as a guest pair are read once each and in order. A device load beside an LS1 load that waits for the drain of an older half-doubleword store is read once when the line comes back and never when its refill fails. MEI rises 0 to 354 cycles after its arming store and MTI 24 to 378 cycles after its compare write, six cycles apart, across the 200-cycle refill of the LS1 load, with and without SLVERR: the bundle ends as it does alone, the counter is read once or not at all, and the interrupt is taken after the micro-interrupt return, at ``fwresumepc`` when it was pending there. A device load beside an LS1 store to memory, to another device register or to its own register is read once and the store lands
@@ -696,8 +696,9 @@ cases follow the rules of the device row in turn.
        pairs with a missing LS1 or LS0 load, and a younger bundle whose own
        load misses while the consumer's read is out
      - the values and one read. A guest miss must start an episode first,
-       and the program prints the episodes of the firmware rounds, none in
-       the runs so far
+       and the program prints the episodes of the firmware rounds. In all
+       four runs none starts in firmware context, so these rounds show that
+       the setting leaves the read alone rather than an episode beside it
    * - a translation rolls back
      - guest functions whose translation holds a device load and an ALU
        consumer in one region bundle, with a guest-class and a native-class
