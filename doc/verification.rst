@@ -2682,9 +2682,9 @@ Results
 ^^^^^^^
 
 The figures below come from one run of ``make gate`` on the netlist of the
-current RTL (827,273 cells, 129,013 flops, 128 macros), in which the LS0
-device read of a native bundle waits until the LS1 load of the bundle can no
-longer fault, with the six checkers above and one simulator thread. The host
+current RTL (830,562 cells, 129,020 flops, 128 macros), in which a device read
+goes out from E4 once its bundle is the oldest in flight, with the six
+checkers above and one simulator thread. The host
 was shared with other jobs, and CPU time is the better guide to what a run
 costs. Peak memory is that of the whole run.
 
@@ -2702,19 +2702,20 @@ costs. Peak memory is that of the whole run.
      - 9,366
      - pass: 555 stores match Spike
      - none in 9,356 cycles
-     - 2 min 2 s
-     - 2 min 3 s
-     - 2.6 GB
+     - 1 min 11 s
+     - 2 min 16 s
+     - 2.7 GB
    * - ``native_basic``
      - 36,282
      - pass: 6,857 guest records and 1,711 native commits match Spike
      - none in 36,272 cycles
-     - 5 min 8 s
-     - 4 min 56 s
-     - 2.5 GB
+     - 3 min 28 s
+     - 4 min 35 s
+     - 2.9 GB
 
 The commit logs of both runs are equal, byte for byte, to those of the RTL
-runs of the same tree. On the tree before the wait for the LS1 load (817,865
+runs of the same tree. On the tree before the device read from E4 (827,273
+cells, 129,013 flops), on the one before the wait for the LS1 load (817,865
 cells) and on the one before the device read, alias check and boot address
 changes (819,378 cells, 128,948 flops) both tests passed in the same cycles.
 On an earlier RTL (801,543 cells, 127,781 flops) both passed in 9,366 and

@@ -146,7 +146,7 @@ Spike where Spike models the program.
 | line and branch coverage of the RTL (procedural code) over every top-level test that runs the core, guest and native, and the FPU, native-decoder and page walker benches | 90 %, every cover point | 98.5 % of lines and 97.5 % of branches over 275 runs, three of them the known failures `device_firmware_random_1` to `_3`; of the lines and branch arms added since the release, all ran but three lines and one arm of the write register's filter for two writes of one register in a bundle (`lod_issue_wr`); every cover point hit but `c_r_stalled`, excluded with its reason (Lodi-DBT verification, section "Runs of the tree with the device loads of native bundles"). The vector modules are not in the core and are not counted | `make coverage` |
 | mutants: 30 one-line faults drawn across the units, and 6 more on the prefetcher's lines, each killed by its test or proved equivalent, at most two waived | 36 | 31 killed, 4 proved equivalent (M15, M16, M17, M38), 1 waived by reading (M31) | `make mutants`, `make mutants-prove` |
 | formal proofs (SymbiYosys) | every run passes | 9 runs pass: 6 full proofs, 3 bounded at 15, 7 and 6 cycles (`formal/README.rst`), on the RTL with the stride prefetcher | `make formal` |
-| clock at the slow corner of ASAP7, full core, synthesis estimate | 400 MHz | met by the estimate with 76 ps to spare; 827,273 cells, 129,013 flops, 128 macros (netlist without buffering: -747 ps, on a path from the issue unit's operand selects through runahead and commit to a D-cache data macro) | `make synth` |
+| clock at the slow corner of ASAP7, full core, synthesis estimate | 400 MHz | met by the estimate with 70 ps to spare; 830,562 cells, 129,020 flops, 128 macros (netlist without buffering: -509 ps, on a path from the issue unit's operand selects into an FP product row of E5) | `make synth` |
 | layout of each unit at 400 MHz, full size with its SRAM macros: every net routed, no router DRC violation, no negative setup slack at the slow corner (WC) or hold slack at the fast one (BC) | 12 units | 12 of 12 units meet every figure at both corners (below) | `make pnr`, `make pnr-report`, `make pnr-UNIT` for the rows run again |
 | routed netlist of each unit proved equal to its RTL | 12 units | 12 routed netlists proved for any power-up of the RTL (`replace` mode), the MMU's and the FPU's also from reset | `make equiv`, `make equiv-UNIT` for the rows run again |
 | full-core netlist from unknown values: top-level tests against Spike, AXI control outputs known after reset | both pass | both pass, with commit logs equal to the RTL runs; no unknown control output in 9,356 and 36,272 cycles after reset | `make gate` |
@@ -158,9 +158,9 @@ The table is the output of `make pnr-report`, one run of each unit on the RTL
 that the unit has now: the int and biu rows from `make pnr` on the release RTL,
 and every other row from `make pnr-UNIT` after a later change to that unit
 (`syn/README.rst`, section "Layout"). The lsu row comes from `make pnr-lsu`
-after the LS0 device read of a native bundle was made to wait until the LS1
-load of the bundle can no longer fault, and its routed netlist is proved by
-`make equiv-lsu` on the same tree. Cells
+after a device read was allowed to go out from E4 once its bundle is the
+oldest in flight, and its routed netlist is proved by `make equiv-lsu` on the
+same tree. Cells
 count every placed instance but the macros, tap and fill cells.
 
 | Unit | Cells | Macros | Core area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Unrouted | DRC | Status |
@@ -172,7 +172,7 @@ count every placed instance but the macros, tap and fill cells.
 | issue | 323,904 | 0 | 62,726 | 165.8 | 87.5 | 945.2 | 14.6 | 0 | 0 | met |
 | int | 28,989 | 0 | 6,750 | 69.4 | 86.8 | 802.5 | 20.0 | 0 | 0 | met |
 | fpu | 50,179 | 0 | 11,857 | 78.1 | 97.3 | 1046.4 | 19.0 | 0 | 0 | met |
-| lsu | 383,430 | 34 | 191,201 | 61.5 | 9.9 | 828.9 | 15.8 | 0 | 0 | met |
+| lsu | 378,666 | 34 | 191,626 | 113.6 | 22.2 | 830.8 | 8.4 | 0 | 0 | met |
 | mmu | 16,647 | 12 | 13,205 | 340.1 | 61.5 | 967.0 | 22.0 | 0 | 0 | met |
 | commit | 62,424 | 0 | 8,487 | 51.4 | 103.9 | 753.0 | 22.0 | 0 | 0 | met |
 | runahead | 194 | 0 | 33 | 847.3 | 103.2 | 1156.2 | 25.1 | 0 | 0 | met |
@@ -267,15 +267,17 @@ other limits are below.
   flight on read ID 12, which the interconnect must accept.
 - The prefetcher's counter write in the exact cycle whose events it loses
   (project review row 27) is not tested.
-- The full core meets 400 MHz by the synthesis estimate with 76 ps to spare,
-  against 13 ps and 27 ps on the two trees before, and its worst path runs
-  from the issue unit's write register to the integer unit's E5 register.
+- The full core meets 400 MHz by the synthesis estimate with 70 ps to spare,
+  against 76, 13 and 27 ps on the three trees before, and its worst path runs
+  from the issue unit's write register to the integer multiplier's E5
+  register.
   Runahead entry
   from a held bundle is decided in the cycle it acts, from the issue unit's
   stall of E4 and E5, so the entry pulse reaches commit's kills and the
   load/store unit's entry marks through four units in one cycle. The estimate
-  meets it, but it is the worst endpoint of the unbuffered netlist (-747 ps),
-  and the units' layouts time it only against their port budgets.
+  meets it, but the unbuffered netlist misses it by 437 ps, second only to the
+  FP product rows (-509 ps), and the units' layouts time it only against
+  their port budgets.
 - Layout runs unit by unit and the units are not joined, so the paths between
   units, among them the D-cache address path from the W flush decision through
   the issue unit, are timed only by the synthesis estimate of the full core.
