@@ -606,6 +606,12 @@ at ``0x8000_0000``.
    * - ``firmware_device_younger_fault``
      - self
      - a firmware bundle reads the device counter in ``LS0`` with a 150-cycle device latency, and the next bundle's ``LS1`` load fails its refill while the read is outstanding: the counter is read once, the first bundle retires and the firmware exception (cause 5) is taken at the second
+   * - ``device_early_irq``
+     - self
+     - guest device counter reads, each behind a FENCE, so that the bundle reaches E4 with the pipe ahead of it empty and its read goes out from E4. The load stands alone, first in a pair and second in a pair, at device latencies of 1 to 12 cycles, and MEI rises 0 to 95 cycles after its arming store and MTI 24 to 119 cycles after its compare write. Each read is performed once, so the sent mark must follow the bundle from E4 to W, and some interrupts of each kind must be taken inside the run of loads
+   * - ``device_early_runahead``
+     - self
+     - guest pairs behind a FENCE with runahead on, a miss timer of 2 and 150 and 250-cycle memory: the device read in ``LS0`` beside a missing load, which goes out from E4, the missing load in ``LS0`` beside the device read, and the device read alone ahead of a missing load. Each read is performed once, so runahead must not start on the first pair after its read has gone out, and the pairs with the miss first must still start runahead
    * - ``firmware_device_store_order``
      - self
      - a device store in ``LS0`` and a device load in ``LS1`` of one firmware bundle: the load reads the SEIP line before the store that raises it is written, and the guest reads the raised line afterwards

@@ -61,6 +61,12 @@ TOP_PROGRAM_device_irq_backpressure := device_irq
 TOP_ARGS_device_irq_backpressure := +device_latency=1 +device_latency_high=12 +ready_percent=50 +valid_percent=50 \
   +time_divider=1
 TOP_SEED_device_irq_backpressure := 2
+# Guest device reads behind a FENCE, which go out from E4: under MEI and MTI
+# swept over the cycles after arming, and beside missing loads with runahead on
+TOP_SELF_TESTS += device_early_irq device_early_runahead
+TOP_ARGS_device_early_irq := +device_latency=1 +device_latency_high=12 +ready_percent=100 +valid_percent=100 \
+  +time_divider=1
+TOP_ARGS_device_early_runahead := +l2_latency=150 +dram_latency=250 +device_latency=60
 # Device counter loads paired with an illegal instruction, a misaligned or
 # out-of-range load or store, a device read that ends in a bus error, ECALL or
 # EBREAK, on either side of the pair
