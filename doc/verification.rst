@@ -2414,8 +2414,8 @@ and the random firmware streams were merged into one tree. One run of
 ``HOME``, took 1,533 s of wall time (11,419 s of user CPU time), of which the
 test step took 828 s and coverage 1,374 s beside it, and ended with 339 passed
 and 0 failed. Four known failures were reported and not counted: the waived
-mutant M31 and ``device_firmware_random_1`` to ``_3``, which stop at a firmware
-bundle that reads its own device load (README, "Known issues"). The other 271
+mutant M31 and ``device_firmware_random_1`` to ``_3``, which stopped at a firmware
+bundle that reads its own device load. The other 271
 top-level results passed, and every figure met its target with the values of
 the README, the prefetch figure included. Coverage was 98.5 % of lines and
 97.5 % of branches over 275 runs, the three known failures among them. The
@@ -2423,6 +2423,29 @@ three lines and one branch arm of the ``lod_issue_wr`` filter again did not
 run, and every other line and arm added since the release did, the new ones
 of ``lod_lsu_pending`` and ``lod_lsu_pipe`` included. After that clone only
 documents changed.
+
+Runs of the tree with the early device read
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The device read that goes out once its bundle is the oldest in flight in E4 to
+W, the layout and proofs of the load/store unit, the consumer tests of firmware
+bundles, the consumer mode of the random firmware streams, the ordering tests
+with the device's access log and the guest tests of reads sent from E4 were
+merged into one tree. One run of ``bash .ci/run`` on a clean clone of it, with
+``CI=true`` and an empty ``HOME``, took 1,423 s of wall time (10,736 s of user
+CPU time), of which the test step took 669 s and coverage 1,269 s beside it,
+and ended with 355 passed and 0 failed. One known failure was reported and not
+counted, the waived mutant M31. All 287 top-level results passed, and every
+figure met its target with the values of the README. Coverage was 98.5 % of
+lines and 97.5 % of branches over 288 runs, none of them failed. Of the lines
+and branch arms added since the release, all ran but the three lines and one
+arm of the ``lod_issue_wr`` filter and one line and one arm of
+``lod_lsu_pending``: the drop of a device answer whose bundle is killed while
+its read is out. No test reaches it, because a bundle whose read has gone out
+leads the pipe and is not killed before W (``a_device_read_bundle_kept``), and
+commit decides on a W bundle only once its loads have returned. A run of every
+top-level test on the RTL before this change, with a message on that line,
+never printed it either. After that clone only documents changed.
 
 Runs after the return probe
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -143,7 +143,7 @@ Spike where Spike models the program.
 | bubbles on a predicted EXIT into another translation | at most 2 | 1.00 with a next-fetch hit, 0.00 with the BTB only | `make exit-native-figure` (`top.exit_to_native`), `make exit-btb-figure` (`top.exit_to_native_btb`) |
 | bubbles on a predicted EXIT into another translation, BTB only, fetch queue empty | at most 2 | 1.00 (3.00 before the return-address probe, design review row D1) | `make exit-btb-empty-figure` (`top.exit_to_native_btb_empty`) |
 | bubbles on a predicted `EXIT x1` back to guest code | 0, as a predicted guest return | 0.00 | `make exit-guest-figure` (`top.exit_to_guest`) |
-| line and branch coverage of the RTL (procedural code) over every top-level test that runs the core, guest and native, and the FPU, native-decoder and page walker benches | 90 %, every cover point | 98.5 % of lines and 97.5 % of branches over 275 runs, three of them the known failures `device_firmware_random_1` to `_3`; of the lines and branch arms added since the release, all ran but three lines and one arm of the write register's filter for two writes of one register in a bundle (`lod_issue_wr`); every cover point hit but `c_r_stalled`, excluded with its reason (Lodi-DBT verification, section "Runs of the tree with the device loads of native bundles"). The vector modules are not in the core and are not counted | `make coverage` |
+| line and branch coverage of the RTL (procedural code) over every top-level test that runs the core, guest and native, and the FPU, native-decoder and page walker benches | 90 %, every cover point | 98.5 % of lines and 97.5 % of branches over 288 runs; of the lines and branch arms added since the release, all ran but three lines and one arm of the write register's filter for two writes of one register in a bundle (`lod_issue_wr`) and one line and one arm of the load/store unit's drop of a device answer whose bundle is killed while its read is out, which no bundle reaches (`lod_lsu_pending`); every cover point hit but `c_r_stalled`, excluded with its reason (Lodi-DBT verification, section "Runs of the tree with the early device read"). The vector modules are not in the core and are not counted | `make coverage` |
 | mutants: 30 one-line faults drawn across the units, and 6 more on the prefetcher's lines, each killed by its test or proved equivalent, at most two waived | 36 | 31 killed, 4 proved equivalent (M15, M16, M17, M38), 1 waived by reading (M31) | `make mutants`, `make mutants-prove` |
 | formal proofs (SymbiYosys) | every run passes | 9 runs pass: 6 full proofs, 3 bounded at 15, 7 and 6 cycles (`formal/README.rst`), on the RTL with the stride prefetcher | `make formal` |
 | clock at the slow corner of ASAP7, full core, synthesis estimate | 400 MHz | met by the estimate with 70 ps to spare; 830,562 cells, 129,020 flops, 128 macros (netlist without buffering: -509 ps, on a path from the issue unit's operand selects into an FP product row of E5) | `make synth` |
